@@ -1,0 +1,94 @@
+// Single-port RAM wrapper
+
+module psc_ram_sp #(
+    parameter  int unsigned DEPTH = 2048,
+    parameter  int unsigned WIDTH = 39,
+    localparam int unsigned AddrW = $clog2(DEPTH)
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    output logic [WIDTH-1:0] rdata_o
+);
+
+`ifdef PSC_ASAP7_MACROS
+  localparam int unsigned MacroDepth = 2048;
+  localparam int unsigned MacroWidth = 39;
+  localparam bit UseMacro = (WIDTH == MacroWidth) && (DEPTH % MacroDepth == 0);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef PSC_ASAP7_MACROS
+    localparam int unsigned Banks = DEPTH / MacroDepth;
+    localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
+
+    logic [Banks-1:0][WIDTH-1:0] bank_rdata;
+    logic [BankW-1:0] bank_select_q;
+    logic [BankW-1:0] bank_select;
+
+    // Select a macro by the high address bits
+    if (Banks > 1) begin : g_select
+      assign bank_select = addr_i[AddrW-1-:BankW];
+    end else begin : g_single
+      assign bank_select = '0;
+    end
+
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      fakeram7_2048x39 u_macro (
+          .clk   (clk_i),
+          .ce_in (req_i && (bank_select == BankW'(bank))),
+          .we_in (we_i),
+          .addr_in(addr_i[10:0]),
+          .wd_in (wdata_i),
+          .rd_out(bank_rdata[bank])
+      );
+    end
+
+    // Remember the bank for the read data mux
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        bank_select_q <= bank_select;
+      end
+    end
+
+    assign rdata_o = bank_rdata[bank_select_q];
+`endif
+  end else begin : g_model
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    // Read or write one word
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+`ifndef SYNTHESIS
+    // Invert one stored bit, for fault injection by testbenches
+    function automatic void flip_bit(input logic [AddrW-1:0] address,
+                                     input logic [$clog2(WIDTH)-1:0] bit_index);
+      mem[address][bit_index] = ~mem[address][bit_index];
+    endfunction
+
+    function automatic logic [WIDTH-1:0] peek(input logic [AddrW-1:0] address);
+      return mem[address];
+    endfunction
+
+    function automatic void poke(input logic [AddrW-1:0] address, input logic [WIDTH-1:0] value);
+      mem[address] = value;
+    endfunction
+`endif
+  end
+
+endmodule
