@@ -1,0 +1,146 @@
+# Simulation, lint and elaboration flow
+
+POPPY ?= poppy
+VERILATOR ?= verilator
+SLANG ?= slang
+GATESYN ?= gatesyn
+
+# Wall-clock limit of one build or run, in seconds
+TEST_TIMEOUT ?= 900
+VL_BUILD_JOBS ?= 2
+TIMESCALE ?= 1ns/1ps
+
+# A run passes when it exits 0 and its log holds this line
+TEST_PASS_RE ?= ^PASS: [1-9][0-9]* checks
+
+# Threads stay at one so that a seed replays exactly.
+POPPY_FLAGS ?= --threads 1 --timescale $(TIMESCALE)
+
+# Random register start from the seed; timing for testbench delays
+VL_FLAGS ?= --binary --assert --timing --timescale $(TIMESCALE) \
+  --x-assign unique --x-initial unique --build-jobs $(VL_BUILD_JOBS)
+VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1)
+
+VL_LINT_FLAGS ?= --lint-only -Wall
+SLANG_FLAGS ?= -f lint/slang.f
+
+# Dead logic counts too, so loops and drivers are checked where no output depends on them.
+ELAB_FLAGS ?= --rules chip --no-latches --portable
+# Anything that the reader guesses is an error, but for dropped assertions (GUESS-109), since the
+# chip rules drop every assertion on purpose.
+ELAB_RUN_FLAGS ?= --no-guess --allow GUESS-109
+
+RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
+DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2> /dev/null)
+
+# Tool presence and versions
+.PHONY: tools
+tools:
+	@for tool in $(POPPY) $(VERILATOR) $(SLANG) $(GATESYN); do \
+	  command -v $$tool > /dev/null || { echo "$$tool not found on PATH: install it before this flow runs"; exit 1; }; \
+	  $$tool --version 2>&1 | sed -n 1p; \
+	done
+
+# Variants of a top: A and B where it takes SURGERY_EN, else its default
+top_variants = $(if $(shell grep -sqE '^\s*parameter\s.*\bSURGERY_EN\b' rtl/$(1).sv && echo y),A B,default)
+variant_gen = $(if $(filter A,$(1)),-GSURGERY_EN=1,$(if $(filter B,$(1)),-GSURGERY_EN=0))
+
+# File list arguments: a .f entry is read relative to its own folder
+src_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-F $(f),$(f)))
+
+# Run a logged command; on failure show the log tail and stop
+# $(1): label, $(2): log, $(3): command
+define logged
+	@mkdir -p $(dir $(2))
+	@if timeout -k 10 $(TEST_TIMEOUT) $(3) > $(2) 2>&1; then \
+	  echo "$(1): pass"; \
+	else \
+	  rc=$$?; tail -n 40 $(2); echo "$(1): fail (exit $$rc, log $(2))"; exit 1; \
+	fi
+endef
+
+# Lint and elaboration of a top in a variant
+# $(1): top, $(2): variant
+define top_rules
+$(BUILD)/lint/$(1).$(2).verilator.ok: $(RTL_FILES) lint/waivers.vlt
+	$$(call logged,lint verilator $(1) $(2),$$(basename $$@).log,$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(1) $(call variant_gen,$(2)) lint/waivers.vlt -F $(call top_flist,$(1)))
+	@touch $$@
+
+$(BUILD)/lint/$(1).$(2).slang.ok: $(RTL_FILES) lint/slang.f
+	$$(call logged,lint slang $(1) $(2),$$(basename $$@).log,$(SLANG) $(SLANG_FLAGS) --top $(1) $(subst -G,-G ,$(call variant_gen,$(2))) -F $(call top_flist,$(1)))
+	@touch $$@
+
+$(BUILD)/elab/$(1).$(2).ok: $(RTL_FILES)
+	@rm -f $$(basename $$@).json
+	$$(call logged,elab $(1) $(2),$$(basename $$@).log,$(GATESYN) $(ELAB_RUN_FLAGS) --run-record $$(basename $$@).json lint --top $(1) $(ELAB_FLAGS) $(call variant_gen,$(2)) -F $(call top_flist,$(1)))
+	@touch $$@
+endef
+
+top_stamps = $(foreach t,$(1),$(foreach v,$(call top_variants,$(t)),$(BUILD)/$(2)/$(t).$(v)$(3)))
+LINT_STAMPS := $(call top_stamps,$(LINT_TOPS),lint,.verilator.ok) $(call top_stamps,$(LINT_TOPS),lint,.slang.ok)
+ELAB_STAMPS := $(call top_stamps,$(ELAB_TOPS),elab,.ok)
+$(foreach t,$(sort $(LINT_TOPS) $(ELAB_TOPS)),$(foreach v,$(call top_variants,$(t)),$(eval $(call top_rules,$(t),$(v)))))
+
+# Run one seed: sort its end into pass, fail, nobuild or timeout
+# $(1): run folder and seed stem, $(2): label, $(3): run command, $(4): build check
+define seed_run
+	@mkdir -p $(dir $(1))
+	@rm -f $(1).status
+	@start=$$(date +%s); rc=0; \
+	timeout -k 10 $(TEST_TIMEOUT) $(3) > $(1).log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=timeout; \
+	elif [ $$rc -ne 0 ]; then status=fail; \
+	elif grep -Eq '$(TEST_PASS_RE)' $(1).log; then status=pass; \
+	else status=fail; echo "no line matching '$(TEST_PASS_RE)'" >> $(1).log; fi; \
+	if [ $$status = fail ] && ! timeout -k 10 $(TEST_TIMEOUT) $(4) > $(1).build.log 2>&1; then status=nobuild; fi; \
+	echo $$status > $(1).status; \
+	echo "$(2): $$status ($$(( $$(date +%s) - start )) s)"; \
+	if [ $$status != pass ]; then tail -n 20 $(1).log; echo "log $(1).log"; exit 1; fi
+	@touch $(1).ok
+endef
+
+# Rules of one test of dv/tests.mk
+# $(1): test name
+define test_rules
+$(1)_SEEDS ?= 1
+$(1)_sources = $$(call src_args,$$($(1)_FILES))
+$(1)_gen = $$(addprefix -G,$$($(1)_PARAMS))
+$(1)_sim = $(POPPY) sim $(POPPY_FLAGS) --top $$($(1)_TOP) $$($(1)_gen) $$($(1)_sources)
+$(1)_vdir = $(BUILD)/test/verilator/$(1)
+
+$(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
+	$$(call seed_run,$(BUILD)/test/sim/$(1)/s$$*,test $(1) sim seed $$*,$$($(1)_sim) --seed $$* +seed=$$* $$($(1)_ARGS),$$($(1)_sim) --lint-only)
+
+$(BUILD)/test/verilator/$(1)/sim: $(RTL_FILES) $(DV_FILES) lint/waivers.vlt
+	@rm -rf $$($(1)_vdir)/obj
+	$$(call logged,test $(1) verilator build,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources))
+
+$(BUILD)/test/verilator/$(1)/s%.ok: $(BUILD)/test/verilator/$(1)/sim $$($(1)_DEPS)
+	$$(call seed_run,$$($(1)_vdir)/s$$*,test $(1) verilator seed $$*,$$($(1)_vdir)/sim $$(call VL_RUN_FLAGS,$$*) $$($(1)_ARGS),test -x $$($(1)_vdir)/sim)
+
+.PHONY: test-$(1) test-sim-$(1) test-verilator-$(1) mutant-test-$(1) mutant-check-$(1)
+test-sim-$(1): $$(foreach s,$$($(1)_SEEDS),$(BUILD)/test/sim/$(1)/s$$(s).ok)
+test-verilator-$(1): $$(foreach s,$$($(1)_SEEDS),$(BUILD)/test/verilator/$(1)/s$$(s).ok)
+test-$(1): test-sim-$(1) test-verilator-$(1)
+
+# Mutant runs use the simulator alone and leave one status word
+mutant-check-$(1): $$($(1)_DEPS)
+	$$(call logged,mutant build $(1),$(BUILD)/mutant/$(1).check.log,$$($(1)_sim) --lint-only)
+
+mutant-test-$(1):
+	@mkdir -p $(BUILD)/mutant
+	@rm -f $(BUILD)/mutant/$(1).status
+	@$$(MAKE) --no-print-directory -k test-sim-$(1) || true
+	@statuses=$$$$(cat $$(foreach s,$$($(1)_SEEDS),$(BUILD)/test/sim/$(1)/s$$(s).status) 2> /dev/null || true); \
+	status=error; \
+	if [ $$$$(wc -l <<< "$$$$statuses") -eq $$(words $$($(1)_SEEDS)) ]; then \
+	  for word in timeout nobuild fail pass; do \
+	    if grep -qx $$$$word <<< "$$$$statuses"; then status=$$$$word; break; fi; \
+	  done; \
+	fi; \
+	echo $$$$status > $(BUILD)/mutant/$(1).status
+endef
+
+$(foreach t,$(TESTS),$(eval $(call test_rules,$(t))))
+TEST_STAMPS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS), \
+  $(BUILD)/test/sim/$(t)/s$(s).ok $(BUILD)/test/verilator/$(t)/s$(s).ok))
