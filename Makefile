@@ -1,0 +1,81 @@
+# Pescara-QEC build
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+MAKEFLAGS += --no-builtin-rules
+
+BUILD ?= build
+
+# Tops linted and elaborated, as A and B where the top takes SURGERY_EN
+LINT_TOPS ?= psc_ram_sp psc_reset_sync psc_secded_enc psc_secded_dec
+ELAB_TOPS ?= $(LINT_TOPS)
+
+# File list of a top: FLIST_TOP, else rtl/TOP.f where it exists, else DESIGN_F
+DESIGN_F ?= rtl/psc_common.f
+top_flist = $(firstword $(FLIST_$(1)) $(wildcard rtl/$(1).f) $(DESIGN_F))
+
+# Murphi models for make model
+MURPHI_MODELS ?= $(sort $(wildcard dv/protocol/*.m))
+MODEL_TIMEOUT ?= 300
+
+MUTANT_JOBS ?= 2
+
+include dv/tests.mk
+include tools/flow.mk
+
+# Record a finished CI target, refusing one that had nothing to check
+define ci_done
+	@[ -n "$(strip $(2))" ] || { echo "$(1): nothing to check"; exit 1; }
+	@mkdir -p $(BUILD)/ci && touch $(BUILD)/ci/$(1).ok
+endef
+
+.PHONY: lint test elab mutants model ci clean help
+
+lint: $(LINT_STAMPS)
+	$(call ci_done,$@,$^)
+
+test: $(TEST_STAMPS)
+	$(call ci_done,$@,$^)
+
+elab: $(ELAB_STAMPS)
+	$(call ci_done,$@,$^)
+
+mutants:
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+	$(call ci_done,$@,run)
+
+ci: lint test elab mutants
+
+# Check each Murphi model with rumur
+model:
+	@[ -n "$(MURPHI_MODELS)" ] || { echo "model: no Murphi model under dv/protocol"; exit 1; }
+	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@failed=0; \
+	for m in $(MURPHI_MODELS); do \
+	  name=$(BUILD)/model/$$(basename $$m .m); \
+	  echo "model $$m: checking"; \
+	  if rumur --output $$name.c $$m && cc -std=c11 -O2 -mcx16 -o $$name $$name.c -lpthread \
+	      && timeout $(MODEL_TIMEOUT) $$name > $$name.log 2>&1; then \
+	    echo "model $$m: pass ($$(grep -m1 'states,' $$name.log | xargs))"; \
+	  else \
+	    failed=$$((failed + 1)); tail -n 40 $$name.log 2> /dev/null || true; echo "model $$m: fail (log $$name.log)"; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
+
+help:
+	@echo "make lint       Verilator -Wall and slang on each top of LINT_TOPS, as A and B"
+	@echo "make test       each test of dv/tests.mk in the simulator and in Verilator"
+	@echo "make elab       synthesis read of each top of ELAB_TOPS, as A and B"
+	@echo "make mutants    enabled rows of dv/mutants/mutants.tsv against their tests"
+	@echo "make model      Murphi models of dv/protocol (outside CI)"
+	@echo "make ci         lint, test, elab and mutants"
+	@echo "make tools      tool versions"
+	@echo "make clean      remove $(BUILD)/"
+	@echo "make test-NAME, test-sim-NAME, test-verilator-NAME for one test of: $(TESTS)"

@@ -1,0 +1,18 @@
+# Test registry
+
+# A test is a name in TESTS and these variables:
+#   NAME_TOP     testbench top module
+#   NAME_FILES   sources and file lists (.f, read relative to their own folder), in compile order
+#   NAME_ARGS    plusargs of every run
+#   NAME_SEEDS   seeds of 1 and above, one run each in both simulators (default 1); a run gets
+#                its seed as the simulator's seed and as +seed=N
+#   NAME_PARAMS  parameters of the testbench top as NAME=VALUE
+#   NAME_DEPS    files that the runs read, such as vectors made by a rule of this file
+# A run passes when it exits 0 within the time limit and prints a line "PASS: N checks" with N above 0.
+# Failed assertions and $error end a run with a nonzero exit in both simulators.
+
+# SECDED encoder and decoder against a reference code
+TESTS += secded
+secded_TOP := tb_secded
+secded_FILES := rtl/psc_common.f dv/tb/tb_secded.sv
+secded_SEEDS := 1 2
