@@ -127,6 +127,12 @@ change this:
   the window is not final, and do not exist when it is final, unless the top
   flag is set.
 
+The timelike edge between layers L and L + 1 therefore joins two nodes only
+when both layers are present, L has no top flag and L + 1 has no bottom flag.
+Otherwise the TU edge of L and the TD edge of L + 1 each end on a time boundary
+of their own. Time-boundary and open-top edges are boundary edges in every rule
+below, like the spatial ones.
+
 Edge weights and erasures
 -------------------------
 
@@ -137,10 +143,14 @@ Every edge weighs two half-edges, with two exceptions that weigh zero:
 * a timelike edge, including a time-boundary edge, that touches a layer whose
   round is erased.
 
+An open-top edge of an erased last layer also weighs zero.
+
 The canonical key of an edge is the address of its lower-address endpoint
 followed by the edge's index at that node. A boundary edge has one endpoint,
-so its key is {node address, index}. Keys order edges wherever this chapter
-says "canonical order".
+so its key is {node address, index}. The lower-address endpoint is always the
+edge's owner, whose node word holds its growth state. Keys order edges wherever
+this chapter says "canonical order", and a correction record names an edge by
+its key.
 
 Detectors and defects
 ---------------------
@@ -150,7 +160,12 @@ in r - 1, with the time boundaries that the architecture specification states
 for allocation, merge, split, readout and erased rounds. A node is a defect
 when its detector is 1. Window layer 0 also takes the carry row of the
 previous window of the same tile: every carry bit is XORed into the detector of
-the matching node.
+the matching node. A carry bit of a graph that is absent in layer 0 is
+ignored.
+
+When the allocation round A itself is erased, the substitute row holds the
+basis value for the deterministic type. The other type has no reference at A,
+so it has no detector at A + 1 either, and its bottom boundary moves to A + 2.
 
 Growth
 ------
