@@ -36,7 +36,23 @@ endef
 lint: $(LINT_STAMPS)
 	$(call ci_done,$@,$^)
 
-test: $(TEST_STAMPS)
+# Script tests: NAME_CMD must exit 0
+SCRIPT_TESTS := lattice model regs
+lattice_CMD := python3 dv/model/check_lattice.py
+model_CMD := python3 -m unittest discover -s dv/model -p 'test_*.py'
+regs_CMD := python3 dv/tests/check_regs.py
+SCRIPT_STAMPS := $(foreach t,$(SCRIPT_TESTS),$(BUILD)/script/$(t).ok)
+
+$(BUILD)/script/%.ok: $(RTL_FILES) $(DV_FILES) sw/psc_regs.h doc/interface.rst
+	@mkdir -p $(dir $@)
+	@echo "script test $*: running"
+	@if timeout -k 10 $(TEST_TIMEOUT) $($*_CMD) > $(BUILD)/script/$*.log 2>&1; then \
+	  echo "script test $*: pass"; touch $@; \
+	else \
+	  tail -n 30 $(BUILD)/script/$*.log; echo "script test $*: fail (log $(BUILD)/script/$*.log)"; exit 1; \
+	fi
+
+test: $(SCRIPT_STAMPS) $(TEST_STAMPS)
 	$(call ci_done,$@,$^)
 
 elab: $(ELAB_STAMPS)
