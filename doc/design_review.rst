@@ -1,0 +1,185 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by reviewers who saw
+only the requirements and the draft architecture. Each finding below is a
+failing case that was worked through the draft step by step, and each one
+changed the design. Findings R1 to R13 come from that first review. S1 to S6
+come from a second review of the revised architecture. The architecture
+specification describes every fix in its own section.
+
+The last column names the test or run that covers the case. Where the unit is
+not built yet, it names the directed test that the unit will get. Unit tests
+run with ``make test`` and the Murphi models with ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Two neighbouring defects fuse in one growth step. Their other edges stay
+       half-grown in words that peeling never visits, and defect-free erasure
+       clusters are never peeled, so the next window starts with grown edges.
+     - data corruption
+     - A touched list records every word first written in a decode, and a
+       clear pass rewrites exactly those words.
+     - ``dv/tb/tb_tile_decoder.sv``, back-to-back windows of one tile
+       (``make test``)
+   * - R2
+     - At the split round the seam owner had to send a SYNDROME and a READOUT
+       packet for one tile-round. The second was dropped as a duplicate, so
+       the round's detectors or the byproduct were wrong.
+     - wrong outcome
+     - One packet per tile-round. The owner's SYNDROME packet at E carries the
+       seam readouts in its seam field.
+     - not built yet; planned test: ``split_seam_readout``, a split whose
+       owner packet at E carries the readouts
+   * - R3
+     - An X error on a facing qubit just before S flips the raw seam product.
+       The tile committed the facing edge at layer S onto a seam node that
+       does not exist, and the frame sample before S missed it.
+     - wrong outcome
+     - Facing edges of the measured graph at layer S end on the outcome cut,
+       and their committed parity enters the outcome.
+     - not built yet; planned test: ``merge_facing_error``, an X error on a
+       facing qubit in round S - 1
+   * - R4
+     - A measurement error on a facing stabilizer at E gives one defect in the
+       seam and one in the tile buffer. Only the next tile window commits the
+       edge between them, after the seam window has already run.
+     - wrong outcome
+     - The window that ends at E commits the edges from its first buffer
+       layer into the seam region, raising a seam defect and a carry defect.
+     - not built yet; planned test: ``split_measurement_error``, a
+       measurement error on a facing stabilizer at E
+   * - R5
+     - With back-to-back merges, or a MEASURE soon after a split, a frame
+       sample or readout outcome was formed before the earlier split's
+       byproduct had arrived.
+     - wrong outcome
+     - Samples and readout outcomes after a split wait for its byproduct (the
+       rule as refined by S2).
+     - not built yet; planned test: ``merge_back_to_back``, one tile merged
+       with two neighbours in turn and then measured
+   * - R6
+     - An erased round left a stale ring slot as raw(r), so about half the
+       detectors of round r + 1 were silently wrong.
+     - data corruption
+     - The builder keeps the last good raw row, uses it for an erased round
+       and writes it into the erased slot.
+     - not built yet; planned test: ``erased_round_stale_slot``, a round
+       erased after its slot held an older round
+   * - R7
+     - Four merges split at E and four start at E + 1. The old merges held
+       their slots until their seam windows ran, which needed rounds that
+       could not be built without free slots.
+     - hang
+     - A merge holds its slot from S to E only. A seam job queue of eight
+       keeps the record, and seam rows last until S + 64.
+     - not built yet; planned test: ``four_merges_turnover``
+   * - R8
+     - A MERGE was accepted against the present state after an accepted
+       MEASURE of the same tile, a later-round command could queue ahead of an
+       earlier one, and a two-tile command could reach one queue only.
+     - hang, data corruption
+     - Commands are checked against the projected state, rounds per tile
+       must increase, and two-tile commands enter both queues at once.
+     - not built yet; planned test: ``command_projected_state``
+   * - R9
+     - A window that contains a split restarts after an uncorrectable word,
+       and the rebuild uses the current layout records and gets the time
+       boundaries wrong.
+     - data corruption
+     - The builder writes each round's layer tag into the raw row, and a
+       rebuild uses that tag.
+     - not built yet; planned test: ``restart_across_split``, an
+       uncorrectable detector word in a window that contains E
+   * - R10
+     - A split off the 13-round grid shortened the window ending at E to seven
+       rounds. The engine was still busy at E + d and the outcome took about
+       5,200 cycles.
+     - target miss
+     - Both graphs decode at once, and the window ending at E gets a full
+       commit region while earlier windows take the remainder.
+     - not built yet; planned test: ``split_off_grid_reaction``, which
+       measures the reaction time
+   * - R11
+     - Merges every 14 rounds forced two seven-round windows per gap, 137 %
+       engine load with one graph at a time, and hold within two merges.
+     - target miss
+     - Commit regions may run from ceil(d / 2) to 32 - d rounds, so a
+       14-round gap is one 27-layer window.
+     - not built yet; planned test: ``backlog_merges``, eight tiles and four
+       merges over 2,000 rounds without hold
+   * - R12
+     - With MEASURE at E + 1, the window ending at E needed buffer rounds
+       after the readout and never became ready. Its deadline counted from
+       readiness, so OUTCOME and FENCE never came.
+     - hang
+     - A buffer never reaches past M and that window becomes the final
+       window. Deadlines count from the window's last layer.
+     - not built yet; planned test: ``measure_after_split``, MEASURE at
+       E + 1 followed by FENCE
+   * - R13
+     - The detector row did not fit in the 12 words planned for it.
+     - minor
+     - Rows have a stride of 16 words. Detector rows use all 16.
+     - ``dv/tb/tb_tile_decoder.sv`` reads 16-word detector rows
+       (``make test``). Window store not built yet; planned test:
+       ``store_row_map``, every field of both row kinds at slots 0 and 63
+   * - S1
+     - A tile allocated in X is ZZ-merged on its west column and then on its
+       east column. One frame bit per type cannot serve both, because the
+       columns differ by the random product of all its Z stabilizers.
+     - wrong outcome
+     - An offset bit per graph and tile holds that product, corrected, from
+       the allocation round. Merges on the east or south edge apply it.
+     - not built yet; planned test: ``merge_east_edge``, the case as stated
+   * - S2
+     - With splits at 1053, 1067 and 1081, each byproduct arrives after the
+       next split, so a count of pending byproducts never returns to zero and
+       samples wait forever.
+     - hang
+     - Each pending split is kept with its round, and a sample waits only for
+       earlier splits. An aborted seam window returns an untrusted result.
+     - not built yet; planned test: ``split_chain``, the case as stated, and
+       ``seam_abort_pending``
+   * - S3
+     - An erased readout round, or an erased split round at the seam owner,
+       gives a meaningless result that is marked good.
+     - wrong outcome
+     - The readout outcome is untrusted with ``FAULT_READOUT_ERASED``. For an
+       erased split round both frames become untrusted with
+       ``FAULT_SPLIT_ERASED``.
+     - not built yet; planned tests: ``erased_readout``, ``erased_split``
+   * - S4
+     - A window restarted during peeling had already applied seam crossings
+       and cut parities, and applied them again on the second decode.
+     - data corruption
+     - Every result of a window is staged and released only after the whole
+       window decoded without an uncorrectable error.
+     - ``dv/tb/tb_tile_decoder.sv``, injected uncorrectable table word and
+       reset tests (``make test``)
+   * - S5
+     - A free-running round timer drifts against the front end until every
+       round falls outside the receive window and is erased.
+     - data loss
+     - The timer is anchored to the stream by the rule of the interface
+       specification.
+     - ``dv/protocol/replay_drift.m`` (``make model``). Link receiver not
+       built yet; planned test: ``link_clock_drift``, a front end whose clock
+       runs fast and then slow against the block's
+   * - S6
+     - A tile idle for more than 2^23 rounds (8.4 s) rejects valid commands,
+       because the modulo compare sees its stale last command round as a
+       future round.
+     - commands rejected
+     - A tile's last command round is ignored once the current round has
+       passed it.
+     - not built yet; planned test: ``idle_tile_wrap``, a command to a tile
+       idle for more than 2^23 rounds
