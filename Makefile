@@ -16,10 +16,6 @@ ELAB_TOPS ?= $(LINT_TOPS)
 DESIGN_F ?= rtl/psc_common.f
 top_flist = $(firstword $(FLIST_$(1)) $(wildcard rtl/$(1).f) $(DESIGN_F))
 
-# Murphi models for make model
-MURPHI_MODELS ?= $(sort $(wildcard dv/protocol/*.m))
-MODEL_TIMEOUT ?= 300
-
 MUTANT_JOBS ?= 2
 
 include dv/tests.mk
@@ -64,23 +60,9 @@ mutants:
 
 ci: lint test elab mutants
 
-# Check each Murphi model with rumur
+# Check the replay protocol models with rumur
 model:
-	@[ -n "$(MURPHI_MODELS)" ] || { echo "model: no Murphi model under dv/protocol"; exit 1; }
-	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
-	@mkdir -p $(BUILD)/model
-	@failed=0; \
-	for m in $(MURPHI_MODELS); do \
-	  name=$(BUILD)/model/$$(basename $$m .m); \
-	  echo "model $$m: checking"; \
-	  if rumur --output $$name.c $$m && cc -std=c11 -O2 -mcx16 -o $$name $$name.c -lpthread \
-	      && timeout $(MODEL_TIMEOUT) $$name > $$name.log 2>&1; then \
-	    echo "model $$m: pass ($$(grep -m1 'states,' $$name.log | xargs))"; \
-	  else \
-	    failed=$$((failed + 1)); tail -n 40 $$name.log 2> /dev/null || true; echo "model $$m: fail (log $$name.log)"; \
-	  fi; \
-	done; \
-	[ $$failed -eq 0 ]
+	bash dv/protocol/run_models.sh $(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)
