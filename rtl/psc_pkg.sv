@@ -50,7 +50,7 @@ package psc_pkg;
   localparam int unsigned ROW_WORDS = 16;
   localparam int unsigned ROW_WORD_W = 4;
 
-  // Row word map shared by raw rows and detector rows
+  // Detector row word map
   localparam int unsigned ROW_WORD_HEADER = 0;
   localparam int unsigned ROW_WORD_DET_Z = 1;
   localparam int unsigned ROW_WORD_DET_X = 5;
@@ -58,8 +58,10 @@ package psc_pkg;
   localparam int unsigned ROW_WORD_ERASURE = 9;
   localparam int unsigned ERASURE_WORDS = 6;
   localparam int unsigned ROW_WORD_SEAM = 15;
-  localparam int unsigned ROW_WORD_READOUT = 1;
-  localparam int unsigned READOUT_WORDS = 6;
+
+  // Raw row: header word, then packet payload bits 383:0 in words 1 to 12
+  localparam int unsigned ROW_WORD_RAW_PAYLOAD = 1;
+  localparam int unsigned RAW_PAYLOAD_WORDS = 12;
 
   // Syndrome packets
   localparam int unsigned SYN_DATA_W = 128;
