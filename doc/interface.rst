@@ -845,9 +845,13 @@ that cycle.
 Command lead
 ~~~~~~~~~~~~
 
-A timed command (ALLOC, MERGE, SPLIT, MEASURE) must name a round that is after
-current + ``CMD_LEAD``, where current is the current round in the cycle in
-which the command is taken from the command port. Section Commands gives the
+A timed command (ALLOC, MERGE, SPLIT, MEASURE) must name a round r that is
+after current + ``CMD_LEAD`` and less than 2^22 rounds ahead of current, that
+is CMD_LEAD < (r - current) mod 2^24 < 2^22, where current is the current round
+in the cycle in which the command is taken from the command port. The horizon
+of 2^22 rounds (about 4 s at one round per microsecond) keeps every queued
+round within 2^23 of every other one, so the modulo compare between them stays
+unambiguous. Section Commands gives the
 exact rule, which also involves the last command round of each tile.
 
 Receive window and replay timing
@@ -1062,7 +1066,8 @@ gives the error code. The ERROR word carries that code.
        its round is not S + L of that merge.
    * - 9
      - PAST_ROUND
-     - A timed command's round is not after current + ``CMD_LEAD``, or, for a
+     - A timed command's round is not after current + ``CMD_LEAD``, or is
+       2^22 or more rounds ahead of current, or, for a
        tile that it names, not after the tile's last command round while the
        current round has not yet reached that round.
    * - 10
