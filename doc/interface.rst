@@ -547,7 +547,7 @@ configuration.
      - 480
      - Cycles per round while the timer runs freely
    * - ``MISS_ROUNDS``
-     - 1
+     - 2
      - Rounds after round r at which round r is first requested
    * - ``RETRY_ROUNDS``
      - 2
@@ -644,7 +644,7 @@ For a live tile, a round r that is Empty when ``cur`` − r reaches
 ``MISS_ROUNDS`` is requested on the replay channel with {tile, round}. It is
 requested again each time ``cur`` − r reaches ``MISS_ROUNDS`` + k ×
 ``RETRY_ROUNDS`` below ``REPLAY_DEADLINE``. With the reset values a round is
-requested at r + 1, r + 3 and r + 5 and erased at r + 6. Replayed packets
+requested at r + 2 and r + 4 and erased at r + 6. Replayed packets
 carry the replay flag and pass the same acceptance checks.
 
 When ``cur`` − r reaches or passes ``REPLAY_DEADLINE`` and the slot is still
@@ -661,6 +661,13 @@ reach the front end before the first transmission has left it, or while
 it is in flight. The front end must ignore a request for a round that it
 has not sent yet, and must be able to resend any of the last
 ``REPLAY_DEADLINE`` rounds.
+
+The reset value of ``MISS_ROUNDS`` is 2 for this reason. The first packet of
+round r anchors the timer to r + 1 while the packets of the other tiles for
+round r are still on the link, so a value of 1 would request most of them at
+once, and a chip clock that runs slightly fast would request every tile's
+round r each round. With 2, the first request comes a full round period after
+the anchor.
 
 Slot reuse
 ~~~~~~~~~~
@@ -1564,7 +1571,7 @@ Every other address from 0x000 to 0xFFC is unmapped.
    * - 3:0
      - MISS_ROUNDS
      - RW
-     - 1
+     - 2
      - rounds from a round to its first replay request
    * - 7:4
      - RETRY_ROUNDS

@@ -100,7 +100,7 @@ package psc_pkg;
   // CSR reset values
   localparam logic [15:0] ROUND_PERIOD_RESET = 16'd480;
   localparam logic [7:0] CMD_LEAD_RESET = 8'd4;
-  localparam logic [3:0] MISS_ROUNDS_RESET = 4'd1;
+  localparam logic [3:0] MISS_ROUNDS_RESET = 4'd2;
   localparam logic [3:0] RETRY_ROUNDS_RESET = 4'd2;
   localparam logic [7:0] REPLAY_DEADLINE_RESET = 8'd6;
   localparam logic [3:0] AHEAD_ROUNDS_RESET = 4'd2;
