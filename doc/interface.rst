@@ -587,8 +587,9 @@ the stream whatever the frequency offset. While no anchoring packet arrives
 the timer runs freely. The timer can only move forward. If a gap in the
 stream lets it run two or more rounds ahead of the packets (r + 1 older
 than ``cur``), no packet can anchor it again. At 20 ppm this needs a gap of
-about 50,000 rounds without any anchoring packet. After such a gap you must
-stop and restart the timer.
+about 50,000 rounds without any anchoring packet. The start bit cannot be
+cleared by software, so after such a gap you must reset the block and
+allocate the patches again.
 
 When ``cur`` changes, by a tick or by an anchor, the receiver applies the
 request and erasure rules below to the new value. An anchor can move ``cur``
@@ -652,7 +653,8 @@ Empty, the round is erased. A slot that is Filling is not erased at that
 moment. When its CRC arrives, a good packet is kept as Valid, and a bad
 one erases the round.
 
-If the replay queue is full, a new request is dropped and counted. The
+The replay queue holds 16 requests. If it is full, a new request is dropped
+and counted. The
 deadline still erases the round.
 
 The timer may reach r + ``MISS_ROUNDS`` before packet r arrives, because
@@ -1841,7 +1843,8 @@ states the outcome:
 
 A command is checked with the register values of the cycle in which it is
 taken from the command port, and a packet with the current round and the
-register values of the cycle in which its last beat is taken. A register write
+register values of the cycle in which its first beat is taken, because the
+receiver checks the header and reserves the slot at that beat. A register write
 whose handshake is at the same edge is not yet seen by either.
 
 Layer tag
