@@ -131,7 +131,9 @@ The timelike edge between layers L and L + 1 therefore joins two nodes only
 when both layers are present, L has no top flag and L + 1 has no bottom flag.
 Otherwise the TU edge of L and the TD edge of L + 1 each end on a time boundary
 of their own. Time-boundary and open-top edges are boundary edges in every rule
-below, like the spatial ones.
+below, like the spatial ones. The builder sets a top or bottom flag only on a
+present layer whose neighbour in that direction is absent, so that the flag
+still marks the boundary when the absent layer lies outside the window.
 
 Edge weights and erasures
 -------------------------

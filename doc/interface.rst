@@ -873,7 +873,7 @@ current round reaches r + ``MISS_ROUNDS``, and again each time the current
 round reaches r + ``MISS_ROUNDS`` + n ``RETRY_ROUNDS`` for n of 1 and above,
 while that is before r + ``REPLAY_DEADLINE``. When the current round reaches r
 + ``REPLAY_DEADLINE``, the round is erased. With the reset values a missing
-round is requested at r + 1, r + 3 and r + 5 and erased at r + 6. A value of 0
+round is requested at r + 2 and r + 4 and erased at r + 6. A value of 0
 in ``MISS_ROUNDS``, ``RETRY_ROUNDS`` or ``REPLAY_DEADLINE`` acts as 1. Section
 Link protocol states the remaining rules.
 
