@@ -1,0 +1,136 @@
+// Detector words and defect stream
+
+module psc_uf_defects
+  import psc_pkg::*;
+  import psc_uf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Detector words of one graph, carry applied
+    input logic                   write_valid_i,
+    input logic [DET_INDEX_W-1:0] write_index_i,
+    input logic [     WORD_W-1:0] write_data_i,
+
+    // Ascending defect stream, closed by one end beat
+    input  logic       start_i,
+    output logic       stream_valid_o,
+    input  logic       stream_ready_i,
+    output node_addr_t stream_node_o,
+    output logic       stream_end_o
+);
+
+  typedef enum logic [2:0] {
+    STREAM_IDLE,
+    STREAM_SELECT,
+    STREAM_LOAD,
+    STREAM_EMIT,
+    STREAM_END
+  } stream_state_e;
+
+  stream_state_e state_q;
+  logic [DET_ENTRIES-1:0] nonzero_q;
+  logic [DET_ENTRIES-1:0] remaining_q;
+  logic [DET_INDEX_W-1:0] index_q;
+  logic [WORD_W-1:0] word_q;
+  logic [DET_INDEX_W-1:0] next_index;
+  logic [$clog2(WORD_W)-1:0] next_bit;
+  logic [WORD_W-1:0] read_data;
+  logic read_select;
+  logic beat_taken;
+
+  // Find the next nonzero word and the next set bit
+  always_comb begin
+    next_index = '0;
+    for (int i = DET_ENTRIES - 1; i >= 0; i--) begin
+      if (remaining_q[i]) begin
+        next_index = DET_INDEX_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    next_bit = '0;
+    for (int b = WORD_W - 1; b >= 0; b--) begin
+      if (word_q[b]) begin
+        next_bit = $clog2(WORD_W)'(b);
+      end
+    end
+  end
+
+  assign read_select = (state_q == STREAM_SELECT) && (remaining_q != '0);
+
+  psc_ram_sp #(
+      .DEPTH(DET_ENTRIES),
+      .WIDTH(WORD_W)
+  ) u_words (
+      .clk_i  (clk_i),
+      .req_i  (write_valid_i || read_select),
+      .we_i   (write_valid_i),
+      .addr_i (write_valid_i ? write_index_i : next_index),
+      .wdata_i(write_data_i),
+      .rdata_o(read_data)
+  );
+
+  assign beat_taken = stream_valid_o && stream_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= STREAM_IDLE;
+      nonzero_q <= '0;
+      remaining_q <= '0;
+      index_q <= '0;
+      word_q <= '0;
+    end else if (clear_i) begin
+      state_q <= STREAM_IDLE;
+      nonzero_q <= '0;
+      remaining_q <= '0;
+    end else begin
+      if (write_valid_i) begin
+        nonzero_q[write_index_i] <= (write_data_i != '0);
+      end
+      case (state_q)
+        STREAM_IDLE: begin
+          if (start_i) begin
+            remaining_q <= nonzero_q;
+            state_q <= STREAM_SELECT;
+          end
+        end
+        STREAM_SELECT: begin
+          if (remaining_q == '0) begin
+            state_q <= STREAM_END;
+          end else begin
+            remaining_q[next_index] <= 1'b0;
+            index_q <= next_index;
+            state_q <= STREAM_LOAD;
+          end
+        end
+        STREAM_LOAD: begin
+          word_q  <= read_data;
+          state_q <= STREAM_EMIT;
+        end
+        STREAM_EMIT: begin
+          if (beat_taken) begin
+            word_q[next_bit] <= 1'b0;
+            if ((word_q & (word_q - 1'b1)) == '0) begin
+              state_q <= STREAM_SELECT;
+            end
+          end
+        end
+        STREAM_END: begin
+          if (beat_taken) begin
+            state_q <= STREAM_IDLE;
+          end
+        end
+        default: state_q <= STREAM_IDLE;
+      endcase
+    end
+  end
+
+  // Word k of a layer holds plaquette rows 4k to 4k+3, one byte each
+  assign stream_valid_o = (state_q == STREAM_EMIT) || (state_q == STREAM_END);
+  assign stream_end_o   = (state_q == STREAM_END);
+  assign stream_node_o  = {index_q[DET_INDEX_W-1:2], index_q[1:0], next_bit[4:3], next_bit[2:0]};
+
+endmodule

@@ -1,0 +1,352 @@
+// Union-find engine checker
+
+// Simulation only: synthesis reads the decode core without its checker
+`ifndef SYNTHESIS
+module psc_uf_engine_checker
+  import psc_pkg::*;
+  import psc_uf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports of the tile decoder
+    input logic        job_valid,
+    input logic        job_ready,
+    input logic        store_req_valid,
+    input logic        store_req_ready,
+    input row_req_t    store_req,
+    input logic        store_rsp_valid,
+    input logic        done_valid,
+    input logic        done_ready,
+    input dec_done_t   done,
+    input logic        commit_valid,
+    input logic        commit_ready,
+    input commit_rec_t commit,
+    input logic        trace_valid,
+    input logic        trace_ready,
+    input correction_t trace,
+    input carry_row_t  carry,
+
+    // Engine status and peel handshakes
+    input logic                         status_valid,
+    input dec_status_e                  status,
+    input logic        [NUM_GRAPHS-1:0] peel_start,
+    input logic        [NUM_GRAPHS-1:0] peel_abort,
+    input logic        [NUM_GRAPHS-1:0] peel_done,
+    input logic        [NUM_GRAPHS-1:0] peel_uncorrectable,
+    input logic        [NUM_GRAPHS-1:0] peel_req_valid,
+    input logic        [NUM_GRAPHS-1:0] peel_req_we,
+    input node_addr_t  [NUM_GRAPHS-1:0] peel_req_addr,
+    input logic        [NUM_GRAPHS-1:0] defect_valid,
+    input logic        [NUM_GRAPHS-1:0] defect_ready,
+    input node_addr_t  [NUM_GRAPHS-1:0] defect_node,
+    input logic        [NUM_GRAPHS-1:0] defect_end,
+
+    // Inside each graph
+    input phase_e     [NUM_GRAPHS-1:0]                    phase,
+    input logic       [NUM_GRAPHS-1:0]                    table_req,
+    input logic       [NUM_GRAPHS-1:0]                    table_we,
+    input node_addr_t [NUM_GRAPHS-1:0]                    table_addr,
+    input code_word_t [NUM_GRAPHS-1:0]                    table_wdata,
+    input logic       [NUM_GRAPHS-1:0]                    touch_valid,
+    input node_addr_t [NUM_GRAPHS-1:0]                    touch_addr,
+    input logic       [NUM_GRAPHS-1:0]                    touched_overflow,
+    input logic       [NUM_GRAPHS-1:0]                    result_valid,
+    input uf_op_t     [NUM_GRAPHS-1:0]                    result_op,
+    input logic       [NUM_GRAPHS-1:0]                    issue_valid,
+    input uf_op_t     [NUM_GRAPHS-1:0]                    issue_op,
+    input logic       [NUM_GRAPHS-1:0]                    port_free,
+    input logic       [NUM_GRAPHS-1:0][   QUEUE_ADDR_W:0] list_words,
+    input logic       [NUM_GRAPHS-1:0][   QUEUE_ADDR_W:0] parked_words,
+    input logic       [NUM_GRAPHS-1:0]                    list_push,
+    input logic       [NUM_GRAPHS-1:0][QUEUE_SPACE_W-1:0] list_space,
+    input logic       [NUM_GRAPHS-1:0]                    park_push,
+    input logic       [NUM_GRAPHS-1:0][QUEUE_SPACE_W-1:0] parked_space,
+    input logic       [NUM_GRAPHS-1:0]                    fused_push,
+    input logic       [NUM_GRAPHS-1:0][FUSED_SPACE_W-1:0] fused_count,
+    input logic       [NUM_GRAPHS-1:0][    NODE_ADDR_W:0] odd_count
+);
+
+  // Assertions start on the first edge after reset
+  logic checks_q;
+  logic checks_on;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_q <= 1'b0;
+    end else begin
+      checks_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = checks_q && rst_ni;
+
+  // Handshakes hold until taken
+  property hold_request(logic valid, logic ready, logic [63:0] data);
+    @(posedge clk_i) disable iff (!checks_on) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  assert_store_hold :
+  assert property (hold_request(store_req_valid, store_req_ready, 64'(store_req)));
+  assert_done_hold :
+  assert property (hold_request(done_valid, done_ready, 64'(done)));
+  assert_commit_hold :
+  assert property (hold_request(commit_valid, commit_ready, 64'(commit)));
+
+  // A trace beat may be withdrawn only by an abort of its peel unit
+  assert_trace_hold :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    trace_valid && !trace_ready && (peel_abort == '0) |=> trace_valid && $stable(
+      trace
+  ));
+
+  for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_stream
+    assert_defect_hold :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      defect_valid[g] && !defect_ready[g] && !peel_abort[g] |=> defect_valid[g]
+        && $stable(
+        defect_node[g]
+    ) && $stable(
+        defect_end[g]
+    ));
+
+    // Defects reach the peel unit in ascending address order
+    node_addr_t last_defect_q;
+    logic last_defect_valid_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_defect_valid_q <= 1'b0;
+        last_defect_q <= '0;
+      end else if (peel_start[g]) begin
+        last_defect_valid_q <= 1'b0;
+      end else if (defect_valid[g] && defect_ready[g] && !defect_end[g]) begin
+        last_defect_valid_q <= 1'b1;
+        last_defect_q <= defect_node[g];
+      end
+    end
+
+    assert_defect_ascending :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      defect_valid[g] && !defect_end[g] && last_defect_valid_q |-> defect_node[g] > last_defect_q);
+  end
+
+  // At most eight row reads outstanding
+  int outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= 0;
+    end else begin
+      outstanding_q <= outstanding_q + int'(store_req_valid && store_req_ready)
+          - int'(store_rsp_valid);
+    end
+  end
+
+  assert_outstanding :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    (outstanding_q >= 0) && (outstanding_q <= int'(ROW_OUTSTANDING)));
+
+  // Release only after both graphs peeled without an uncorrectable word
+  logic [NUM_GRAPHS-1:0] peel_clean_q;
+  logic release_ok_q;
+  logic aborted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peel_clean_q <= '0;
+      release_ok_q <= 1'b0;
+      aborted_q <= 1'b0;
+    end else if (job_valid && job_ready) begin
+      peel_clean_q <= '0;
+      release_ok_q <= 1'b0;
+      aborted_q <= 1'b0;
+    end else begin
+      peel_clean_q <= peel_clean_q | (peel_done & ~peel_uncorrectable);
+      if (status_valid) begin
+        release_ok_q <= (status == DEC_OK);
+        aborted_q <= (status == DEC_ABORTED);
+      end
+    end
+  end
+
+  assert_ok_after_peels :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    status_valid && (status == DEC_OK) |-> (&(peel_clean_q | (peel_done & ~peel_uncorrectable))));
+  assert_commit_released :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    commit_valid |-> release_ok_q && (&peel_clean_q));
+  assert_carry_released :
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$stable(
+      carry
+  ) |-> (release_ok_q && (&peel_clean_q)) || aborted_q);
+
+  // Shadow of both node tables, built from the writes at the RAM ports
+  node_word_t shadow[NUM_GRAPHS][NODE_COUNT];
+  bit written[NUM_GRAPHS][NODE_COUNT];
+  bit touched[NUM_GRAPHS][NODE_COUNT];
+  bit swept[NUM_GRAPHS];
+
+  initial begin
+    for (int g = 0; g < NUM_GRAPHS; g++) begin
+      swept[g] = 1'b0;
+      for (int a = 0; a < NODE_COUNT; a++) begin
+        shadow[g][a]  = CLEAN_WORD;
+        written[g][a] = 1'b0;
+        touched[g][a] = 1'b0;
+      end
+    end
+  end
+
+  // Follow parent links to the root, counting steps
+  function automatic node_addr_t chain_root(input logic g, input node_addr_t start,
+                                            output int steps);
+    node_addr_t node;
+    node  = start;
+    steps = 0;
+    while (!shadow[g][node].is_root && (steps <= int'(MAX_CHAIN))) begin
+      node = shadow[g][node].link;
+      steps++;
+    end
+    return node;
+  endfunction
+
+  // Every root's parity is the XOR of its members' defects, and the odd roots are counted
+  function automatic void check_clusters(input logic g, input int expected_odd);
+    bit parity[NODE_COUNT];
+    int odd;
+    node_addr_t root;
+    int steps;
+    for (int a = 0; a < NODE_COUNT; a++) begin
+      parity[a] = 1'b0;
+    end
+    for (int a = 0; a < NODE_COUNT; a++) begin
+      if (shadow[g][a] != CLEAN_WORD) begin
+        root = chain_root(g, NODE_ADDR_W'(a), steps);
+        assert (steps <= int'(MAX_CHAIN))
+        else $error("graph %0d: node %03h is %0d steps from a root", g, a, steps);
+        parity[root] ^= shadow[g][a].defect;
+      end
+    end
+    odd = 0;
+    for (int a = 0; a < NODE_COUNT; a++) begin
+      if (shadow[g][a].is_root) begin
+        assert (shadow[g][a].parity == parity[a])
+        else
+          $error(
+              "graph %0d: root %03h parity %0b, defects give %0b",
+              g,
+              a,
+              shadow[g][a].parity,
+              parity[a]
+          );
+        odd += int'(is_odd(shadow[g][a].parity, shadow[g][a].boundary));
+      end
+    end
+    assert (odd == expected_odd)
+    else $error("graph %0d: %0d odd clusters, counter says %0d", g, odd, expected_odd);
+  endfunction
+
+  for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_shadow
+    phase_e phase_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q <= PH_SWEEP;
+      end else begin
+        phase_q <= phase[g];
+      end
+    end
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (rst_ni) begin
+        // Start a decode with empty sets
+        if ((phase_q == PH_IDLE) && (phase[g] == PH_WAIT_ROWS)) begin
+          for (int a = 0; a < NODE_COUNT; a++) begin
+            written[g][a] <= 1'b0;
+            touched[g][a] <= 1'b0;
+          end
+        end
+
+        // Peel writes only words that the engine listed
+        if ((phase[g] == PH_PEEL) && peel_req_valid[g] && peel_req_we[g]) begin
+          assert (touched[g][peel_req_addr[g]] || touched_overflow[g])
+          else
+            $error(
+                "graph %0d: peel writes %03h, which is not in the touched list", g, peel_req_addr[g]
+            );
+        end
+
+        // Record writes and touched-list entries
+        if (table_req[g] && table_we[g]) begin
+          shadow[g][table_addr[g]] <= node_word_t'(table_wdata[g][WORD_W-1:0]);
+          if ((phase[g] != PH_SWEEP) && (phase[g] != PH_CLEAR)) begin
+            written[g][table_addr[g]] <= 1'b1;
+          end
+        end
+        if (touch_valid[g]) begin
+          touched[g][touch_addr[g]] <= 1'b1;
+        end
+
+        // Touched list complete at the start of the clear pass
+        if ((phase_q == PH_PEEL) && (phase[g] == PH_CLEAR) && !touched_overflow[g]) begin
+          for (int a = 0; a < NODE_COUNT; a++) begin
+            assert (!written[g][a] || touched[g][a])
+            else $error("graph %0d: word %03h written but not in the touched list", g, a);
+          end
+        end
+
+        // Table clean after the clear pass or the sweep
+        if (((phase_q == PH_CLEAR) || (phase_q == PH_SWEEP)) && (phase[g] == PH_IDLE)) begin
+          swept[g] <= 1'b1;
+          for (int a = 0; a < NODE_COUNT; a++) begin
+            assert (shadow[g][a] == CLEAN_WORD)
+            else $error("graph %0d: word %03h not clean after the clear pass", g, a);
+          end
+        end
+
+        // Cluster invariants at every step boundary
+        if ((phase_q == PH_SETTLE) && (phase[g] != PH_SETTLE) && (phase[g] != PH_STOPPED)
+            && swept[g]) begin
+          check_clusters(1'(g), int'(odd_count[g]));
+        end
+      end
+    end
+
+    // Finds end within the chain bound
+    assert_find_chain :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      result_valid[g] && ((result_op[g].kind == UOP_FIND_CLASSIFY)
+        || (result_op[g].kind == UOP_FIND_UNION)) |-> result_op[g].hops <= HOPS_W'(MAX_CHAIN));
+
+    // Growth ends with every cluster even
+    assert_no_odd_at_peel :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      peel_start[g] |-> odd_count[g] == '0);
+
+    // Credits keep every buffer from overflowing
+    assert_list_push_room :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      list_push[g] |-> list_space[g] != '0);
+    assert_parked_push_room :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      park_push[g] |-> parked_space[g] != '0);
+    assert_fused_room :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      fused_push[g] |-> fused_count[g] < FUSED_SPACE_W'(FUSED_DEPTH));
+    assert_queue_capacity :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      (list_words[g] <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS))
+        && (parked_words[g] <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS)));
+
+    // A table read is issued only when no write holds the port
+    assert_port_free :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      issue_valid[g] && (issue_op[g].kind != UOP_NOP) |-> port_free[g]);
+  end
+
+endmodule
+
+`endif

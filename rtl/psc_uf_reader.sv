@@ -1,0 +1,414 @@
+// Detector row reader
+
+module psc_uf_reader
+  import psc_pkg::*;
+  import psc_uf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Job control
+    input  logic       start_i,
+    input  logic       stop_i,
+    input  dec_job_t   job_i,
+    input  carry_row_t carry_i,
+    output logic       idle_o,
+    output logic       row_error_o,
+
+    // Window store
+    output logic     dec_store_req_valid_o,
+    input  logic     store_dec_req_ready_i,
+    output row_req_t dec_store_req_o,
+    input  logic     store_dec_rsp_valid_i,
+    input  row_rsp_t store_dec_rsp_i,
+
+    // Layer tags and detector words
+    output layer_tag_t [ MAX_LAYERS-1:0] tags_o,
+    output logic       [ NUM_GRAPHS-1:0] det_valid_o,
+    output logic       [DET_INDEX_W-1:0] det_index_o,
+    output logic       [     WORD_W-1:0] det_data_o,
+    output logic                         rows_done_o,
+
+    // Zero-weight scan, one layer at a time
+    output logic                   scan_valid_o,
+    output logic [    LAYER_W-1:0] scan_layer_o,
+    output logic [DATA_QUBITS-1:0] erasure_o,
+    input  logic [ NUM_GRAPHS-1:0] scan_ack_i,
+    output logic                   scan_finished_o
+);
+
+  localparam int unsigned OutW = $clog2(ROW_OUTSTANDING + 1);
+  localparam int unsigned PtrW = $clog2(ROW_OUTSTANDING);
+  localparam int unsigned ErasureW = ERASURE_WORDS * WORD_W;
+
+  typedef enum logic [2:0] {
+    RQ_IDLE,
+    RQ_HEADERS,
+    RQ_DET,
+    RQ_DET_WAIT,
+    RQ_SCAN_SELECT,
+    RQ_SCAN_FETCH,
+    RQ_SCAN_WAIT,
+    RQ_DRAIN
+  } request_state_e;
+
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [ROW_WORD_W-1:0] word;
+  } pending_t;
+
+  request_state_e state_q;
+  row_header_t [MAX_LAYERS-1:0] header_q;
+  logic [LAYER_COUNT_W-1:0] headers_in_q;
+  logic [LAYER_COUNT_W-1:0] layer_q;
+  logic [ROW_WORDS-1:0] words_q;
+  logic words_loaded_q;
+  logic rows_done_q;
+  logic scan_valid_q;
+  logic scan_finished_q;
+  logic [NUM_GRAPHS-1:0] scan_acked_q;
+  logic [ErasureW-1:0] erasure_q;
+
+  pending_t [ROW_OUTSTANDING-1:0] pending_q;
+  logic [PtrW-1:0] pending_head_q;
+  logic [PtrW-1:0] pending_tail_q;
+  logic [OutW-1:0] pending_count_q;
+
+  logic [NUM_GRAPHS-1:0] det_valid_q;
+  logic [DET_INDEX_W-1:0] det_index_q;
+  logic [WORD_W-1:0] det_data_q;
+
+  logic request_valid;
+  row_req_t request;
+  logic held_valid_q;
+  row_req_t held_q;
+  logic request_taken;
+  logic [ROW_WORD_W-1:0] next_word;
+  logic [ROW_WORDS-1:0] carry_words;
+  logic [MAX_LAYERS-1:0] need_scan;
+  logic [MAX_LAYERS-1:0] scan_candidates;
+  logic [LAYER_W-1:0] next_scan;
+  logic [HCOL_W-1:0] hcol_last;
+  logic [DET_STRIDE-1:0] hcol_mask;
+  pending_t head;
+
+  // Carry words of layer 0, one per graph and detector word
+  function automatic logic [WORD_W-1:0] carry_word(input carry_row_t carry, input int unsigned g,
+                                                   input int unsigned k);
+    logic [WORD_W-1:0] word;
+    word = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (4 * k + b < MAX_ROWS) begin
+        word[DET_STRIDE*b+:DET_STRIDE] = carry[g][4*k+b];
+      end
+    end
+    return word;
+  endfunction
+
+  always_comb begin
+    carry_words = '0;
+    for (int g = 0; g < NUM_GRAPHS; g++) begin
+      for (int k = 0; k < DET_WORDS; k++) begin
+        carry_words[ROW_WORD_DET_Z+DET_WORDS*g+k] = carry_word(carry_i, g, k) != '0;
+      end
+    end
+  end
+
+  // Layers whose zero-weight edges need a scan
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      logic in_window;
+      logic erased_below;
+      logic erased_above;
+      in_window = LAYER_COUNT_W'(l) < job_i.num_layers;
+      erased_below = (l > 0) && header_q[(l+MAX_LAYERS-1)%MAX_LAYERS].tag.erased;
+      erased_above = (LAYER_COUNT_W'(l + 1) < job_i.num_layers)
+          && header_q[(l+1)%MAX_LAYERS].tag.erased;
+      need_scan[l] = in_window && ((header_q[l].summary[ROW_WORD_ERASURE+:ERASURE_WORDS] != '0)
+          || header_q[l].tag.erased || erased_below || erased_above);
+    end
+  end
+
+  always_comb begin
+    scan_candidates = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      scan_candidates[l] = need_scan[l] && (LAYER_COUNT_W'(l) >= layer_q);
+    end
+    next_scan = '0;
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      if (scan_candidates[l]) begin
+        next_scan = LAYER_W'(l);
+      end
+    end
+  end
+
+  // Lowest row word still to read in this layer
+  always_comb begin
+    next_word = '0;
+    for (int w = ROW_WORDS - 1; w >= 0; w--) begin
+      if (words_q[w]) begin
+        next_word = ROW_WORD_W'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    request_valid = 1'b0;
+    request = '{slot: job_i.first_round[SLOT_W-1:0] + layer_q, word: next_word};
+    case (state_q)
+      RQ_HEADERS: begin
+        request_valid = 1'b1;
+        request.word  = ROW_WORD_W'(ROW_WORD_HEADER);
+      end
+      RQ_DET, RQ_SCAN_FETCH: request_valid = words_loaded_q && (words_q != '0);
+      RQ_DRAIN: begin
+        request_valid = held_valid_q;
+        request = held_q;
+      end
+      default: request_valid = 1'b0;
+    endcase
+    if (pending_count_q == OutW'(ROW_OUTSTANDING)) begin
+      request_valid = 1'b0;
+    end
+  end
+
+  assign dec_store_req_valid_o = request_valid;
+  assign dec_store_req_o = request;
+  assign request_taken = request_valid && store_dec_req_ready_i;
+
+  // A request offered when the job stops is still offered until taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_q <= '0;
+    end else if (state_q != RQ_DRAIN) begin
+      held_valid_q <= request_valid && !store_dec_req_ready_i;
+      held_q <= request;
+    end else if (request_taken) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  // Requests in flight, answered in order
+  assign head = pending_q[pending_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (request_taken) begin
+        pending_tail_q <= pending_tail_q + 1'b1;
+      end
+      if (store_dec_rsp_valid_i) begin
+        pending_head_q <= pending_head_q + 1'b1;
+      end
+      pending_count_q <= pending_count_q + OutW'(request_taken) - OutW'(store_dec_rsp_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request_taken) begin
+      pending_q[pending_tail_q] <= '{layer: layer_q[LAYER_W-1:0], word: request.word};
+    end
+  end
+
+  // Valid bits of a detector word: rows up to d, half-columns up to (d - 3) / 2
+  assign hcol_last = job_i.distance[DIST_W-1:1] - 1'b1;
+
+  always_comb begin
+    hcol_mask = '0;
+    for (int h = 0; h < DET_STRIDE; h++) begin
+      hcol_mask[h] = (HCOL_W'(h) <= hcol_last) && (h < MAX_HCOLS);
+    end
+  end
+
+  function automatic logic [WORD_W-1:0] det_mask(input logic [1:0] k, input distance_t distance,
+                                                 input logic [DET_STRIDE-1:0] hcols);
+    logic [WORD_W-1:0] mask;
+    mask = '0;
+    for (int b = 0; b < 4; b++) begin
+      if ({k, 2'(b)} <= ROW_W'(distance)) begin
+        mask[DET_STRIDE*b+:DET_STRIDE] = hcols;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Take each response in order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic [2:0] det_word;
+    logic [ROW_WORD_W-1:0] erasure_word;
+    logic graph;
+    logic [WORD_W-1:0] data;
+    if (!rst_ni) begin
+      header_q <= '0;
+      headers_in_q <= '0;
+      erasure_q <= '0;
+      det_valid_q <= '0;
+      det_index_q <= '0;
+      det_data_q <= '0;
+    end else begin
+      det_valid_q <= '0;
+      if (start_i && (state_q == RQ_IDLE)) begin
+        headers_in_q <= '0;
+      end
+      if ((state_q == RQ_SCAN_SELECT) && (scan_candidates != '0)) begin
+        erasure_q <= '0;
+      end
+      if (store_dec_rsp_valid_i && (state_q != RQ_DRAIN) && !store_dec_rsp_i.uncorrectable) begin
+        det_word = 3'(head.word - ROW_WORD_W'(ROW_WORD_DET_Z));
+        erasure_word = head.word - ROW_WORD_W'(ROW_WORD_ERASURE);
+        graph = det_word[2];
+        data = store_dec_rsp_i.data;
+        if (head.word == ROW_WORD_W'(ROW_WORD_HEADER)) begin
+          header_q[head.layer] <= row_header_t'(data);
+          headers_in_q <= headers_in_q + 1'b1;
+        end else if (head.word < ROW_WORD_W'(ROW_WORD_ERASURE)) begin
+          if (head.layer == '0) begin
+            data = data ^ carry_word(carry_i, int'(graph), int'(det_word[1:0]));
+          end
+          if (header_q[head.layer].tag.absent[graph]) begin
+            data = '0;
+          end
+          det_valid_q[graph] <= 1'b1;
+          det_index_q <= {head.layer, det_word[1:0]};
+          det_data_q <= data & det_mask(det_word[1:0], job_i.distance, hcol_mask);
+        end else if (head.word < ROW_WORD_W'(ROW_WORD_SEAM)) begin
+          erasure_q[WORD_W*int'(erasure_word)+:WORD_W] <= data;
+        end
+      end
+    end
+  end
+
+  assign row_error_o = store_dec_rsp_valid_i && store_dec_rsp_i.uncorrectable
+      && (state_q != RQ_DRAIN) && (state_q != RQ_IDLE);
+
+  // Request sequence: headers, detector words, then erasure words of each scanned layer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RQ_IDLE;
+      layer_q <= '0;
+      words_q <= '0;
+      words_loaded_q <= 1'b0;
+      rows_done_q <= 1'b0;
+      scan_valid_q <= 1'b0;
+      scan_finished_q <= 1'b0;
+      scan_acked_q <= '0;
+    end else if (stop_i && (state_q != RQ_DRAIN)) begin
+      state_q <= RQ_DRAIN;
+      scan_valid_q <= 1'b0;
+    end else begin
+      case (state_q)
+        RQ_IDLE: begin
+          if (start_i) begin
+            layer_q <= '0;
+            words_loaded_q <= 1'b0;
+            rows_done_q <= 1'b0;
+            scan_finished_q <= 1'b0;
+            scan_valid_q <= 1'b0;
+            state_q <= RQ_HEADERS;
+          end
+        end
+        RQ_HEADERS: begin
+          if (request_taken) begin
+            if (layer_q == job_i.num_layers - 1'b1) begin
+              layer_q <= '0;
+              state_q <= RQ_DET;
+            end else begin
+              layer_q <= layer_q + 1'b1;
+            end
+          end
+        end
+        RQ_DET: begin
+          if (!words_loaded_q) begin
+            if (headers_in_q > layer_q) begin
+              words_q <= (header_q[layer_q[LAYER_W-1:0]].summary
+                  | ((layer_q == '0) ? carry_words : '0))
+                  & ROW_WORDS'({DET_WORDS * NUM_GRAPHS{1'b1}} << ROW_WORD_DET_Z);
+              words_loaded_q <= 1'b1;
+            end
+          end else if (words_q == '0) begin
+            words_loaded_q <= 1'b0;
+            if (layer_q == job_i.num_layers - 1'b1) begin
+              state_q <= RQ_DET_WAIT;
+            end else begin
+              layer_q <= layer_q + 1'b1;
+            end
+          end else if (request_taken) begin
+            words_q[next_word] <= 1'b0;
+          end
+        end
+        RQ_DET_WAIT: begin
+          if (pending_count_q == '0) begin
+            rows_done_q <= 1'b1;
+            layer_q <= '0;
+            state_q <= RQ_SCAN_SELECT;
+          end
+        end
+        RQ_SCAN_SELECT: begin
+          if (scan_candidates == '0) begin
+            scan_finished_q <= 1'b1;
+            state_q <= RQ_IDLE;
+          end else begin
+            layer_q <= LAYER_COUNT_W'(next_scan);
+            words_q <= header_q[next_scan].summary
+                & ROW_WORDS'({ERASURE_WORDS{1'b1}} << ROW_WORD_ERASURE);
+            words_loaded_q <= 1'b1;
+            state_q <= RQ_SCAN_FETCH;
+          end
+        end
+        RQ_SCAN_FETCH: begin
+          if (words_q == '0) begin
+            words_loaded_q <= 1'b0;
+            state_q <= RQ_SCAN_WAIT;
+          end else if (request_taken) begin
+            words_q[next_word] <= 1'b0;
+          end
+        end
+        RQ_SCAN_WAIT: begin
+          if (!scan_valid_q) begin
+            if (pending_count_q == '0) begin
+              scan_valid_q <= 1'b1;
+              scan_acked_q <= '0;
+            end
+          end else if ((scan_acked_q | scan_ack_i) == '1) begin
+            scan_valid_q <= 1'b0;
+            layer_q <= layer_q + 1'b1;
+            state_q <= RQ_SCAN_SELECT;
+          end else begin
+            scan_acked_q <= scan_acked_q | scan_ack_i;
+          end
+        end
+        RQ_DRAIN: begin
+          if ((pending_count_q == '0) && !held_valid_q) begin
+            state_q <= RQ_IDLE;
+          end
+        end
+        default: state_q <= RQ_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      tags_o[l] = header_q[l].tag;
+    end
+  end
+
+  assign det_valid_o = det_valid_q;
+  assign det_index_o = det_index_q;
+  assign det_data_o = det_data_q;
+  assign rows_done_o = rows_done_q;
+  assign scan_valid_o = scan_valid_q;
+  assign scan_layer_o = layer_q[LAYER_W-1:0];
+  assign erasure_o = erasure_q[DATA_QUBITS-1:0];
+  assign scan_finished_o = scan_finished_q;
+  assign idle_o = (state_q == RQ_IDLE) && (pending_count_q == '0);
+
+  logic unused_erasure;
+  assign unused_erasure = ^{erasure_q[ErasureW-1:DATA_QUBITS], job_i.tile, job_i.first_round[ROUND_W-1:SLOT_W],
+                            job_i.commit_layers, job_i.final_window};
+
+endmodule
