@@ -1,0 +1,938 @@
+// Peeling unit
+
+module psc_peel
+  import psc_pkg::*;
+#(
+    parameter graph_e GRAPH = GRAPH_Z
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Start and stop
+    input logic                        engine_peel_start_i,
+    input logic                        engine_peel_abort_i,
+    // Tile and first round of the job are not needed for peeling
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dec_job_t                    engine_peel_job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input layer_tag_t [MAX_LAYERS-1:0] engine_peel_tags_i,
+
+    // Defect stream
+    input  logic       engine_peel_defect_valid_i,
+    output logic       peel_engine_defect_ready_o,
+    input  node_addr_t engine_peel_defect_node_i,
+    input  logic       engine_peel_defect_end_i,
+
+    // Node table port
+    output logic       peel_engine_req_valid_o,
+    input  logic       engine_peel_req_ready_i,
+    output logic       peel_engine_req_we_o,
+    output node_addr_t peel_engine_req_addr_o,
+    output node_word_t peel_engine_req_wdata_o,
+    input  logic       engine_peel_rsp_valid_i,
+    input  node_word_t engine_peel_rsp_data_i,
+    input  logic       engine_peel_rsp_uncorrectable_i,
+
+    // Committed flips
+    output logic        peel_trace_valid_o,
+    input  logic        trace_peel_ready_i,
+    output correction_t peel_trace_o,
+
+    // Staged results
+    output logic                                peel_engine_done_o,
+    output logic                                peel_engine_uncorrectable_o,
+    output logic                                peel_cut_parity_o,
+    output logic [MAX_ROWS-1:0][DET_STRIDE-1:0] peel_carry_o
+);
+
+  localparam int unsigned QueueDepth = NODE_COUNT;
+  localparam int unsigned QueueAddrW = NODE_ADDR_W;
+  localparam int unsigned QueueCheckW = 4;
+  localparam int unsigned MaxReads = 8;
+  localparam int unsigned ReadCountW = $clog2(MaxReads + 1);
+  localparam int unsigned RecentDepth = MaxReads;
+  localparam int unsigned EdgeSlots = 1 << EDGE_IDX_W;
+  // Mark of a node reached by the search pass, a parent edge value no tree uses
+  localparam logic [EDGE_IDX_W-1:0] ParentEdgeSearch = 3'd6;
+
+  // BFS queue entry. Its 35 bits leave no room for SECDED in the 39-bit macro word, so four
+  // interleaved parity bits guard it. A parity error ends the peel like an uncorrectable word.
+  typedef struct packed {
+    logic toggle;
+    logic [NODE_EDGES-1:0] full;
+    logic defect;
+    logic [EDGE_IDX_W-1:0] parent_edge;
+    logic [QueueAddrW-1:0] parent_index;
+    node_addr_t node;
+  } queue_entry_t;
+
+  localparam int unsigned QueueEntryW = $bits(queue_entry_t);
+  localparam int unsigned QueueWordW = CODE_W;
+
+  typedef struct packed {
+    logic [QueueCheckW-1:0] check;
+    queue_entry_t entry;
+  } queue_word_t;
+
+  // Node table read in flight
+  typedef struct packed {
+    logic root;
+    logic owner;
+    logic [EDGE_IDX_W-1:0] edge_idx;
+    logic [QueueAddrW-1:0] index;
+    node_addr_t node;
+  } read_tag_t;
+
+  typedef struct packed {
+    node_addr_t node;
+    node_word_t word;
+  } table_write_t;
+
+  typedef enum logic [2:0] {
+    PEEL_IDLE,
+    PEEL_DEFECT,
+    PEEL_SEARCH,
+    PEEL_WALK,
+    PEEL_DONE
+  } peel_state_e;
+
+  typedef enum logic [1:0] {
+    TOGGLE_IDLE,
+    TOGGLE_READ,
+    TOGGLE_WRITE
+  } toggle_state_e;
+
+  // Interleaved parity of a queue entry
+  function automatic logic [QueueCheckW-1:0] entry_check(queue_entry_t entry);
+    logic [QueueCheckW-1:0] check;
+    check = '0;
+    for (int unsigned i = 0; i < QueueEntryW; i++) begin
+      check[i%QueueCheckW] ^= entry[i];
+    end
+    return check;
+  endfunction
+
+  function automatic queue_word_t pack_entry(queue_entry_t entry);
+    return '{check: entry_check(entry), entry: entry};
+  endfunction
+
+  // Control state
+  peel_state_e state_q;
+  logic error_q;
+  logic rebuild_q;
+  logic root_issue_q;
+  node_addr_t root_node_q;
+  logic [EDGE_IDX_W-1:0] root_edge_q;
+  logic root_boundary_q;
+  logic boundary_found_q;
+  node_addr_t boundary_node_q;
+  logic [EDGE_IDX_W-1:0] boundary_edge_q;
+  logic [QueueAddrW-1:0] head_q;
+  logic [QueueAddrW-1:0] tail_q;
+  logic [ReadCountW-1:0] reads_pending_q;
+  logic [RecentDepth-1:0] recent_valid_q;
+  node_addr_t [RecentDepth-1:0] recent_node_q;
+  logic cut_parity_q;
+  logic [MAX_ROWS-1:0][DET_STRIDE-1:0] carry_q;
+
+  // Queue RAM port
+  logic queue_req;
+  logic queue_we;
+  logic [QueueAddrW-1:0] queue_addr;
+  queue_word_t queue_wdata;
+  queue_word_t queue_rdata;
+  queue_entry_t queue_rdata_entry;
+  logic queue_rdata_bad;
+
+  // Table writes and reads in flight
+  logic [ReadCountW-1:0] write_count_q;
+  logic write_push;
+  table_write_t write_push_data;
+  logic write_pop;
+  logic write_empty;
+  table_write_t write_head;
+  logic [ReadCountW-1:0] tag_count_q;
+  logic tag_push;
+  read_tag_t tag_push_data;
+  logic tag_pop;
+  logic tag_empty;
+  read_tag_t tag_head;
+
+  // Table request arbitration
+  logic read_room;
+  logic read_hold_q;
+  logic read_want;
+  node_addr_t read_node;
+  logic read_accept;
+  logic write_accept;
+
+  // Response stage
+  logic rsp_valid_r0_q;
+  node_word_t rsp_data_r0_q;
+  logic rsp_bad_r0_q;
+  read_tag_t rsp_tag_r0_q;
+  logic rsp_grown;
+  logic rsp_fresh;
+  logic rsp_recent;
+  logic rsp_skip;
+  logic discover;
+  queue_entry_t discover_entry;
+  node_word_t discover_word;
+
+  // Search pipeline
+  logic pop_issue;
+  logic pop_inflight_q;
+  logic [QueueAddrW-1:0] pop_index_q;
+  logic node_valid_f1_q;
+  node_t node_f1_q;
+  logic [EDGE_IDX_W-1:0] node_parent_edge_f1_q;
+  logic [NODE_EDGES-1:0] node_full_f1_q;
+  logic [QueueAddrW-1:0] node_index_f1_q;
+  logic node_advance_f1;
+  node_addr_t node_f2_q;
+  logic [EDGE_IDX_W-1:0] node_parent_edge_f2_q;
+  logic [NODE_EDGES-1:0] node_full_f2_q;
+  logic [QueueAddrW-1:0] node_index_f2_q;
+  logic [NODE_EDGES-1:0] node_sent_f2_q;
+  logic [NODE_EDGES-1:0] node_read_mask_f2;
+  logic [NODE_EDGES-1:0] node_remaining_f2;
+  logic [NODE_EDGES-1:0] node_boundary_mask_f2;
+  logic [EDGE_IDX_W-1:0] node_next_edge_f2;
+  logic [EDGE_IDX_W-1:0] node_boundary_edge_f2;
+  logic node_edge_want_f2;
+  logic node_edge_accept_f2;
+  logic node_done_f2;
+  logic search_idle;
+
+  // Reverse walk
+  toggle_state_e toggle_state_q;
+  logic [QueueAddrW-1:0] toggle_index_q;
+  logic walk_issue;
+  logic walk_issue_done_q;
+  logic [QueueAddrW-1:0] walk_next_q;
+  logic walk_inflight_q;
+  logic [QueueAddrW-1:0] walk_inflight_index_q;
+  logic walk_hold_valid_q;
+  queue_word_t walk_hold_word_q;
+  logic [QueueAddrW-1:0] walk_hold_index_q;
+  logic walk_present_w1;
+  queue_word_t walk_word_w1;
+  logic [QueueAddrW-1:0] walk_index_w1;
+  logic walk_bad_w1;
+  logic walk_advance_w1;
+  logic walk_block_valid_q;
+  logic [QueueAddrW-1:0] walk_block_parent_q;
+  logic walk_block_parity_q;
+  logic walk_near_valid_q;
+  logic [QueueAddrW-1:0] walk_near_index_q;
+  logic walk_parity_w1;
+  logic walk_flip_w1;
+  logic walk_same_block_w1;
+  logic walk_close_w1;
+  logic walk_close_near_w1;
+  logic walk_close_far_w1;
+  logic walk_root_w1;
+  logic walk_valid_w2_q;
+  node_addr_t walk_node_w2_q;
+  logic [EDGE_IDX_W-1:0] walk_edge_w2_q;
+  logic walk_advance_w2;
+  node_t walk_node_w3_q;
+  logic [EDGE_IDX_W-1:0] walk_edge_w3_q;
+  logic walk_advance_w3;
+  logic walk_idle;
+
+  // Adjacency stage, shared by the search and the walk
+  logic adj_en;
+  logic adj_valid_in;
+  node_t adj_node;
+  logic adj_valid;
+  // Peeling reads the growth from the node words and needs no weights or qubits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic adj_present;
+  logic [NODE_EDGES-1:0] adj_exists;
+  far_kind_e [NODE_EDGES-1:0] adj_far_kind;
+  node_t [NODE_EDGES-1:0] adj_far_node;
+  logic [NODE_EDGES-1:0] adj_owner;
+  logic [NODE_EDGES-1:0] adj_zero_weight;
+  logic [NODE_EDGES-1:0][DIST_W-1:0] adj_qubit_row;
+  logic [NODE_EDGES-1:0][DIST_W-1:0] adj_qubit_col;
+  logic [NODE_EDGES-1:0] adj_committed;
+  logic [NODE_EDGES-1:0] adj_cut;
+  logic [NODE_EDGES-1:0] adj_carry;
+  logic [NODE_EDGES-1:0] adj_seam;
+  logic [NODE_EDGES-1:0] adj_outcome_cut;
+  /* verilator lint_on UNUSEDSIGNAL */
+  far_kind_e [EdgeSlots-1:0] adj_far_kind_pad;
+  node_t [EdgeSlots-1:0] adj_far_node_pad;
+  logic [EdgeSlots-1:0] adj_owner_pad;
+  logic [EdgeSlots-1:0] adj_committed_pad;
+  logic [EdgeSlots-1:0] adj_cut_pad;
+  logic [EdgeSlots-1:0] adj_carry_pad;
+  logic [EdgeSlots-1:0][GROWTH_W-1:0] rsp_growth_pad;
+  logic walk_committed_w3;
+  node_t walk_key_node_w3;
+  logic [EDGE_IDX_W-1:0] walk_key_edge_w3;
+
+  // Events of the cycle
+  logic start;
+  logic defect_take;
+  logic fail;
+  logic search_end;
+  logic rebuild_start;
+  logic rebuild_skip;
+  logic walk_end;
+
+  assign start = engine_peel_start_i && !engine_peel_abort_i;
+
+  //--------------------------------------------------------------------------------------------
+  // Defect stream
+  //--------------------------------------------------------------------------------------------
+
+  // Take a defect only with every mark write accepted, so a skipped defect sees its own mark
+  assign peel_engine_defect_ready_o = (state_q == PEEL_DEFECT) && write_empty;
+  assign defect_take = engine_peel_defect_valid_i && peel_engine_defect_ready_o;
+
+  //--------------------------------------------------------------------------------------------
+  // Node table requests
+  //--------------------------------------------------------------------------------------------
+
+  // Mark writes waiting for the port, and tags of the reads in flight
+  psc_peel_fifo #(
+      .DATA_W($bits(table_write_t)),
+      .DEPTH (MaxReads)
+  ) u_write_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(engine_peel_abort_i || fail),
+      .push_i (write_push),
+      .data_i (write_push_data),
+      .pop_i  (write_pop),
+      .data_o (write_head),
+      .empty_o(write_empty),
+      .count_o(write_count_q)
+  );
+
+  psc_peel_fifo #(
+      .DATA_W($bits(read_tag_t)),
+      .DEPTH (MaxReads)
+  ) u_tag_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(engine_peel_abort_i || start),
+      .push_i (tag_push),
+      .data_i (tag_push_data),
+      .pop_i  (tag_pop),
+      .data_o (tag_head),
+      .empty_o(tag_empty),
+      .count_o(tag_count_q)
+  );
+
+  // Count reads against the writes they may cause, so the write buffer never overflows
+  assign read_room =
+      ({1'b0, reads_pending_q} + {1'b0, write_count_q}) < (ReadCountW + 1)'(MaxReads);
+  assign read_want = (state_q == PEEL_SEARCH) && (root_issue_q || node_edge_want_f2);
+  assign read_node = root_issue_q ? root_node_q : adj_far_node_pad[node_next_edge_f2];
+
+  // Writes go first, so a later read returns the mark, but a read once offered stays until taken.
+  // The recent list covers the marks that such a read overtakes.
+  always_comb begin
+    peel_engine_req_valid_o = 1'b0;
+    peel_engine_req_we_o = 1'b0;
+    peel_engine_req_addr_o = read_node;
+    peel_engine_req_wdata_o = write_head.word;
+    if (read_hold_q) begin
+      peel_engine_req_valid_o = 1'b1;
+    end else if (!write_empty && (state_q != PEEL_IDLE) && (state_q != PEEL_DONE)) begin
+      peel_engine_req_valid_o = 1'b1;
+      peel_engine_req_we_o = 1'b1;
+      peel_engine_req_addr_o = write_head.node;
+    end else if (read_want && read_room) begin
+      peel_engine_req_valid_o = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hold_q <= 1'b0;
+    end else begin
+      read_hold_q <= peel_engine_req_valid_o && !peel_engine_req_we_o && !engine_peel_req_ready_i
+          && !engine_peel_abort_i && !fail;
+    end
+  end
+
+  assign write_accept = peel_engine_req_valid_o && peel_engine_req_we_o && engine_peel_req_ready_i;
+  assign read_accept = peel_engine_req_valid_o && !peel_engine_req_we_o && engine_peel_req_ready_i;
+  assign write_pop = write_accept;
+  assign node_edge_accept_f2 = read_accept && !root_issue_q;
+
+  // Tag each read
+  assign tag_push = read_accept;
+  always_comb begin
+    tag_push_data = '0;
+    tag_push_data.node = read_node;
+    if (root_issue_q) begin
+      tag_push_data.root = 1'b1;
+    end else begin
+      tag_push_data.owner = adj_owner_pad[node_next_edge_f2];
+      tag_push_data.edge_idx = node_next_edge_f2;
+      tag_push_data.index = node_index_f2_q;
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Responses
+  //--------------------------------------------------------------------------------------------
+
+  // Register each response with its tag
+  assign tag_pop = engine_peel_rsp_valid_i && (state_q == PEEL_SEARCH) && !tag_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_r0_q <= 1'b0;
+    end else begin
+      rsp_valid_r0_q <= tag_pop && !engine_peel_abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_pop) begin
+      rsp_data_r0_q <= engine_peel_rsp_data_i;
+      rsp_bad_r0_q  <= engine_peel_rsp_uncorrectable_i;
+      rsp_tag_r0_q  <= tag_head;
+    end
+  end
+
+  // Decide whether the far node joins the tree
+  always_comb begin
+    rsp_recent = 1'b0;
+    for (int unsigned i = 0; i < RecentDepth; i++) begin
+      rsp_recent |= recent_valid_q[i] && (recent_node_q[i] == rsp_tag_r0_q.node);
+    end
+  end
+
+  assign rsp_grown = rsp_tag_r0_q.owner
+      || (rsp_growth_pad[EDGE_TU-rsp_tag_r0_q.edge_idx] == GROWTH_FULL);
+  assign rsp_fresh = rebuild_q
+      ? (rsp_data_r0_q.visited && (rsp_data_r0_q.parent_edge == ParentEdgeSearch))
+      : !rsp_data_r0_q.visited;
+  assign rsp_skip = (state_q == PEEL_SEARCH) && rsp_valid_r0_q && !rsp_bad_r0_q
+      && rsp_tag_r0_q.root && !rebuild_q && rsp_data_r0_q.visited;
+  assign discover = (state_q == PEEL_SEARCH) && rsp_valid_r0_q && !rsp_bad_r0_q
+      && (rsp_tag_r0_q.root ? !rsp_skip
+      : (rsp_grown && rsp_fresh && !rsp_recent));
+
+  // Build the queue entry and the marked word
+  always_comb begin
+    discover_entry.toggle = 1'b0;
+    discover_entry.defect = rsp_data_r0_q.defect;
+    discover_entry.node   = rsp_tag_r0_q.node;
+    for (int unsigned i = 0; i < NODE_EDGES; i++) begin
+      discover_entry.full[i] = (rsp_data_r0_q.growth[i] == GROWTH_FULL);
+    end
+    if (rsp_tag_r0_q.root) begin
+      discover_entry.parent_edge  = root_edge_q;
+      discover_entry.parent_index = '0;
+    end else begin
+      discover_entry.parent_edge  = EDGE_TU - rsp_tag_r0_q.edge_idx;
+      discover_entry.parent_index = rsp_tag_r0_q.index;
+    end
+    discover_word = rsp_data_r0_q;
+    discover_word.visited = 1'b1;
+    discover_word.parent_edge = rebuild_q ? discover_entry.parent_edge : ParentEdgeSearch;
+  end
+
+  assign write_push = discover;
+  assign write_push_data = '{node: rsp_tag_r0_q.node, word: discover_word};
+
+  //--------------------------------------------------------------------------------------------
+  // Search pipeline: pop, adjacency, one read per candidate edge
+  //--------------------------------------------------------------------------------------------
+
+  // Pop the next node when the queue RAM is free and the stage after it will be
+  assign pop_issue = (state_q == PEEL_SEARCH) && (head_q != tail_q) && !discover
+      && !pop_inflight_q && (!node_valid_f1_q || node_advance_f1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_inflight_q  <= 1'b0;
+      node_valid_f1_q <= 1'b0;
+    end else if (engine_peel_abort_i || fail || start) begin
+      pop_inflight_q  <= 1'b0;
+      node_valid_f1_q <= 1'b0;
+    end else begin
+      pop_inflight_q <= pop_issue;
+      if (pop_inflight_q) begin
+        node_valid_f1_q <= 1'b1;
+      end else if (node_advance_f1) begin
+        node_valid_f1_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_issue) begin
+      pop_index_q <= head_q;
+    end
+    if (pop_inflight_q) begin
+      node_f1_q <= queue_rdata_entry.node;
+      node_parent_edge_f1_q <= queue_rdata_entry.parent_edge;
+      node_full_f1_q <= queue_rdata_entry.full;
+      node_index_f1_q <= pop_index_q;
+    end
+  end
+
+  // Select the candidate edges of the node in stage 2
+  always_comb begin
+    for (int unsigned i = 0; i < NODE_EDGES; i++) begin
+      node_read_mask_f2[i] = adj_exists[i] && (adj_far_kind[i] == FAR_NODE)
+          && (node_parent_edge_f2_q != EDGE_IDX_W'(i))
+          && (!adj_owner[i] || node_full_f2_q[i]);
+      node_boundary_mask_f2[i] = adj_exists[i] && (adj_far_kind[i] != FAR_NODE)
+          && node_full_f2_q[i];
+    end
+  end
+
+  assign node_remaining_f2 = node_read_mask_f2 & ~node_sent_f2_q;
+
+  always_comb begin
+    node_next_edge_f2 = '0;
+    for (int i = NODE_EDGES - 1; i >= 0; i--) begin
+      if (node_remaining_f2[i]) begin
+        node_next_edge_f2 = EDGE_IDX_W'(i);
+      end
+    end
+    node_boundary_edge_f2 = '0;
+    for (int i = NODE_EDGES - 1; i >= 0; i--) begin
+      if (node_boundary_mask_f2[i]) begin
+        node_boundary_edge_f2 = EDGE_IDX_W'(i);
+      end
+    end
+  end
+
+  assign node_edge_want_f2 = (state_q == PEEL_SEARCH) && adj_valid && (node_remaining_f2 != '0);
+  assign node_done_f2 = (state_q == PEEL_SEARCH) && adj_valid
+      && ((node_remaining_f2 == '0) || (node_edge_accept_f2
+      && ((node_remaining_f2 & ~(NODE_EDGES'(1) << node_next_edge_f2)) == '0)));
+  assign node_advance_f1 = node_valid_f1_q && (!adj_valid || node_done_f2);
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == PEEL_SEARCH) && adj_en) begin
+      node_f2_q <= node_f1_q;
+      node_parent_edge_f2_q <= node_parent_edge_f1_q;
+      node_full_f2_q <= node_full_f1_q;
+      node_index_f2_q <= node_index_f1_q;
+      node_sent_f2_q <= '0;
+    end else if (node_edge_accept_f2) begin
+      node_sent_f2_q[node_next_edge_f2] <= 1'b1;
+    end
+  end
+
+  // A pass ends when the queue is empty and every read came back
+  assign search_idle = (state_q == PEEL_SEARCH) && !root_issue_q && (reads_pending_q == '0)
+      && !rsp_valid_r0_q && (head_q == tail_q) && !pop_inflight_q && !node_valid_f1_q
+      && !adj_valid;
+  assign search_end = search_idle && !fail;
+
+  // Rebuild from the first grown boundary edge unless that is at the search root
+  assign rebuild_start = search_end && !rebuild_q && boundary_found_q
+      && (boundary_node_q != root_node_q);
+  assign rebuild_skip = search_end && !rebuild_q && boundary_found_q
+      && (boundary_node_q == root_node_q);
+
+  //--------------------------------------------------------------------------------------------
+  // Reverse walk
+  //--------------------------------------------------------------------------------------------
+
+  // Read the queue backwards, one entry a cycle, keeping one entry in hand during a stall
+  assign walk_present_w1 = walk_hold_valid_q || walk_inflight_q;
+  assign walk_word_w1 = walk_hold_valid_q ? walk_hold_word_q : queue_rdata;
+  assign walk_index_w1 = walk_hold_valid_q ? walk_hold_index_q : walk_inflight_index_q;
+  assign walk_bad_w1 = walk_present_w1 && (entry_check(walk_word_w1.entry) != walk_word_w1.check);
+  assign walk_root_w1 = (walk_index_w1 == '0);
+  assign walk_advance_w1 = walk_present_w1 && !walk_bad_w1 && (toggle_state_q == TOGGLE_IDLE)
+      && (!walk_valid_w2_q || walk_advance_w2);
+  assign walk_issue = (state_q == PEEL_WALK) && !walk_issue_done_q
+      && (toggle_state_q == TOGGLE_IDLE) && (!walk_present_w1 || walk_advance_w1);
+
+  // Working parity: the defect, the toggles stored in the entry, the block that ends here
+  // and a toggle passed on from the entry above
+  assign walk_parity_w1 = walk_word_w1.entry.defect ^ walk_word_w1.entry.toggle
+      ^ (walk_block_valid_q && (walk_block_parent_q == walk_index_w1) && walk_block_parity_q)
+      ^ (walk_near_valid_q && (walk_near_index_q == walk_index_w1));
+  assign walk_flip_w1 = walk_parity_w1 && (!walk_root_w1 || root_boundary_q);
+
+  // Children of one parent are consecutive in the queue, so their toggles gather in a register.
+  // A finished block toggles its parent: directly when the parent is this entry, through the
+  // near register when it is the next entry (its read is already out), else by a
+  // read-modify-write of the parent's entry before the walk reaches it.
+  assign walk_same_block_w1 = walk_block_valid_q && !walk_root_w1
+      && (walk_block_parent_q == walk_word_w1.entry.parent_index);
+  assign walk_close_w1 = walk_block_valid_q && !walk_same_block_w1
+      && (walk_block_parent_q != walk_index_w1) && walk_block_parity_q;
+  assign walk_close_near_w1 = walk_close_w1 && (walk_block_parent_q == walk_index_w1 - 1'b1);
+  assign walk_close_far_w1 = walk_close_w1 && !walk_close_near_w1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_issue_done_q <= 1'b0;
+      walk_inflight_q <= 1'b0;
+      walk_hold_valid_q <= 1'b0;
+      walk_block_valid_q <= 1'b0;
+      walk_near_valid_q <= 1'b0;
+      toggle_state_q <= TOGGLE_IDLE;
+      walk_valid_w2_q <= 1'b0;
+    end else if (engine_peel_abort_i || fail || (state_q != PEEL_WALK)) begin
+      walk_issue_done_q <= 1'b0;
+      walk_inflight_q <= 1'b0;
+      walk_hold_valid_q <= 1'b0;
+      walk_block_valid_q <= 1'b0;
+      walk_near_valid_q <= 1'b0;
+      toggle_state_q <= TOGGLE_IDLE;
+      walk_valid_w2_q <= 1'b0;
+    end else begin
+      walk_inflight_q <= walk_issue;
+      if (walk_issue && (walk_next_q == '0)) begin
+        walk_issue_done_q <= 1'b1;
+      end
+
+      // Keep the entry that arrives during a stall
+      if (walk_inflight_q && !walk_advance_w1) begin
+        walk_hold_valid_q <= 1'b1;
+      end else if (walk_advance_w1) begin
+        walk_hold_valid_q <= 1'b0;
+      end
+
+      // Gather the block and pass a finished one on
+      if (walk_advance_w1) begin
+        walk_block_valid_q <= !walk_root_w1;
+        if (!walk_same_block_w1) begin
+          walk_block_parent_q <= walk_word_w1.entry.parent_index;
+          walk_block_parity_q <= walk_parity_w1;
+        end else begin
+          walk_block_parity_q <= walk_block_parity_q ^ walk_parity_w1;
+        end
+        walk_near_valid_q <= walk_close_near_w1;
+      end
+
+      // Toggle a parent entry that the walk has not read yet
+      case (toggle_state_q)
+        TOGGLE_IDLE: begin
+          if (walk_advance_w1 && walk_close_far_w1) begin
+            toggle_state_q <= TOGGLE_READ;
+          end
+        end
+        TOGGLE_READ: toggle_state_q <= TOGGLE_WRITE;
+        TOGGLE_WRITE: toggle_state_q <= TOGGLE_IDLE;
+        default: toggle_state_q <= TOGGLE_IDLE;
+      endcase
+
+      if (walk_advance_w1 && walk_flip_w1) begin
+        walk_valid_w2_q <= 1'b1;
+      end else if (walk_advance_w2) begin
+        walk_valid_w2_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (search_end) begin
+      walk_next_q <= tail_q - 1'b1;
+    end else if (walk_issue) begin
+      walk_next_q <= walk_next_q - 1'b1;
+    end
+    if (walk_issue) begin
+      walk_inflight_index_q <= walk_next_q;
+    end
+    if (walk_inflight_q && !walk_advance_w1) begin
+      walk_hold_word_q  <= queue_rdata;
+      walk_hold_index_q <= walk_inflight_index_q;
+    end
+    if (walk_advance_w1) begin
+      walk_near_index_q <= walk_block_parent_q;
+    end
+    if (walk_advance_w1 && walk_close_far_w1) begin
+      toggle_index_q <= walk_block_parent_q;
+    end
+    if (walk_advance_w1 && walk_flip_w1) begin
+      walk_node_w2_q <= walk_word_w1.entry.node;
+      walk_edge_w2_q <= walk_root_w1 ? root_edge_q : walk_word_w1.entry.parent_edge;
+    end
+    if ((state_q == PEEL_WALK) && adj_en) begin
+      walk_node_w3_q <= walk_node_w2_q;
+      walk_edge_w3_q <= walk_edge_w2_q;
+    end
+  end
+
+  // Emit the flipped edge under its canonical key
+  assign walk_committed_w3 = adj_committed_pad[walk_edge_w3_q];
+  assign walk_advance_w3 = (state_q == PEEL_WALK) && adj_valid
+      && (!walk_committed_w3 || trace_peel_ready_i);
+  assign walk_advance_w2 = walk_valid_w2_q && adj_en;
+
+  always_comb begin
+    walk_key_node_w3 = walk_node_w3_q;
+    walk_key_edge_w3 = walk_edge_w3_q;
+    if (((walk_edge_w3_q == EDGE_TD) || (walk_edge_w3_q == EDGE_UL)
+        || (walk_edge_w3_q == EDGE_UR)) && (adj_far_kind_pad[walk_edge_w3_q] == FAR_NODE)) begin
+      walk_key_node_w3 = adj_far_node_pad[walk_edge_w3_q];
+      walk_key_edge_w3 = EDGE_TU - walk_edge_w3_q;
+    end
+  end
+
+  assign peel_trace_valid_o = (state_q == PEEL_WALK) && adj_valid && walk_committed_w3;
+  assign peel_trace_o = '{
+          graph: GRAPH,
+          node: walk_key_node_w3,
+          edge_idx: edge_idx_e'(walk_key_edge_w3)
+      };
+
+  assign walk_idle = walk_issue_done_q && !walk_present_w1 && (toggle_state_q == TOGGLE_IDLE)
+      && !walk_valid_w2_q && !adj_valid;
+  assign walk_end = (state_q == PEEL_WALK) && walk_idle;
+
+  //--------------------------------------------------------------------------------------------
+  // Queue RAM
+  //--------------------------------------------------------------------------------------------
+
+  // Discoveries first, then the toggle of a parent entry, then reads
+  always_comb begin
+    queue_req = 1'b0;
+    queue_we = 1'b0;
+    queue_addr = head_q;
+    queue_wdata = pack_entry(discover_entry);
+    if (discover) begin
+      queue_req  = 1'b1;
+      queue_we   = 1'b1;
+      queue_addr = tail_q;
+    end else if (toggle_state_q == TOGGLE_READ) begin
+      queue_req  = 1'b1;
+      queue_addr = toggle_index_q;
+    end else if (toggle_state_q == TOGGLE_WRITE) begin
+      queue_req = 1'b1;
+      queue_we = 1'b1;
+      queue_addr = toggle_index_q;
+      queue_wdata = pack_entry(
+        '{
+            toggle: !queue_rdata_entry.toggle,
+            full: queue_rdata_entry.full,
+            defect: queue_rdata_entry.defect,
+            parent_edge: queue_rdata_entry.parent_edge,
+            parent_index: queue_rdata_entry.parent_index,
+            node: queue_rdata_entry.node
+        }
+      );
+    end else if (pop_issue) begin
+      queue_req = 1'b1;
+    end else if (walk_issue) begin
+      queue_req  = 1'b1;
+      queue_addr = walk_next_q;
+    end
+  end
+
+  psc_ram_sp #(
+      .DEPTH(QueueDepth),
+      .WIDTH(QueueWordW)
+  ) u_queue_ram (
+      .clk_i  (clk_i),
+      .req_i  (queue_req),
+      .we_i   (queue_we),
+      .addr_i (queue_addr),
+      .wdata_i(queue_wdata),
+      .rdata_o(queue_rdata)
+  );
+
+  assign queue_rdata_entry = queue_rdata.entry;
+  assign queue_rdata_bad = (entry_check(queue_rdata.entry) != queue_rdata.check);
+
+  //--------------------------------------------------------------------------------------------
+  // Adjacency
+  //--------------------------------------------------------------------------------------------
+
+  assign adj_node = (state_q == PEEL_WALK) ? walk_node_w2_q : node_f1_q;
+  assign adj_valid_in = (state_q == PEEL_WALK) ? walk_valid_w2_q : node_valid_f1_q;
+  assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_advance_w3)
+      : (!adj_valid || node_done_f2);
+
+  psc_adj_gen u_adj_gen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .en_i           (adj_en || engine_peel_abort_i || fail || start),
+      .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
+      .graph_i        (GRAPH),
+      .distance_i     (engine_peel_job_i.distance),
+      .node_i         (adj_node),
+      .num_layers_i   (engine_peel_job_i.num_layers),
+      .commit_layers_i(engine_peel_job_i.commit_layers),
+      .final_window_i (engine_peel_job_i.final_window),
+      .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
+      .tag_i          (engine_peel_tags_i[adj_node.layer]),
+      .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
+      .erasure_i      ('0),
+      .valid_o        (adj_valid),
+      .node_present_o (adj_present),
+      .exists_o       (adj_exists),
+      .far_kind_o     (adj_far_kind),
+      .far_node_o     (adj_far_node),
+      .owner_o        (adj_owner),
+      .zero_weight_o  (adj_zero_weight),
+      .qubit_row_o    (adj_qubit_row),
+      .qubit_col_o    (adj_qubit_col),
+      .committed_o    (adj_committed),
+      .cut_o          (adj_cut),
+      .carry_o        (adj_carry),
+      .seam_o         (adj_seam),
+      .outcome_cut_o  (adj_outcome_cut)
+  );
+
+  // Select per-edge outputs by a 3-bit index through views padded to eight edges
+  assign adj_far_kind_pad = {{(EdgeSlots - NODE_EDGES) {FAR_NONE}}, adj_far_kind};
+  assign adj_far_node_pad = {{(EdgeSlots - NODE_EDGES) {node_t'('0)}}, adj_far_node};
+  assign adj_owner_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_owner};
+  assign adj_committed_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_committed};
+  assign adj_cut_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_cut};
+  assign adj_carry_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_carry};
+  assign rsp_growth_pad = {{(EdgeSlots - NODE_EDGES) {GROWTH_W'(0)}}, rsp_data_r0_q.growth};
+
+  //--------------------------------------------------------------------------------------------
+  // Control
+  //--------------------------------------------------------------------------------------------
+
+  assign fail = ((state_q == PEEL_SEARCH) && ((rsp_valid_r0_q && rsp_bad_r0_q)
+      || (pop_inflight_q && queue_rdata_bad)))
+      || ((state_q == PEEL_WALK) && (walk_bad_w1
+      || ((toggle_state_q == TOGGLE_WRITE) && queue_rdata_bad)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PEEL_IDLE;
+      error_q <= 1'b0;
+      rebuild_q <= 1'b0;
+      root_issue_q <= 1'b0;
+      root_boundary_q <= 1'b0;
+      boundary_found_q <= 1'b0;
+      head_q <= '0;
+      tail_q <= '0;
+      reads_pending_q <= '0;
+      recent_valid_q <= '0;
+      cut_parity_q <= 1'b0;
+      carry_q <= '0;
+    end else if (engine_peel_abort_i) begin
+      state_q <= PEEL_IDLE;
+      error_q <= 1'b0;
+      root_issue_q <= 1'b0;
+      reads_pending_q <= '0;
+      recent_valid_q <= '0;
+      cut_parity_q <= 1'b0;
+      carry_q <= '0;
+    end else if (start) begin
+      state_q <= PEEL_DEFECT;
+      error_q <= 1'b0;
+      root_issue_q <= 1'b0;
+      reads_pending_q <= '0;
+      recent_valid_q <= '0;
+      cut_parity_q <= 1'b0;
+      carry_q <= '0;
+    end else if (fail) begin
+      state_q <= PEEL_DONE;
+      error_q <= 1'b1;
+      root_issue_q <= 1'b0;
+    end else begin
+      case (state_q)
+        PEEL_DEFECT: begin
+          if (defect_take && engine_peel_defect_end_i) begin
+            state_q <= PEEL_DONE;
+          end else if (defect_take) begin
+            state_q <= PEEL_SEARCH;
+            rebuild_q <= 1'b0;
+            root_issue_q <= 1'b1;
+            root_boundary_q <= 1'b0;
+            boundary_found_q <= 1'b0;
+            head_q <= '0;
+            tail_q <= '0;
+            recent_valid_q <= '0;
+          end
+        end
+        PEEL_SEARCH: begin
+          if (read_accept && root_issue_q) begin
+            root_issue_q <= 1'b0;
+          end
+          if (rsp_skip) begin
+            state_q <= PEEL_DEFECT;
+          end else if (rebuild_start) begin
+            rebuild_q <= 1'b1;
+            root_issue_q <= 1'b1;
+            root_boundary_q <= 1'b1;
+            head_q <= '0;
+            tail_q <= '0;
+            recent_valid_q <= '0;
+          end else if (search_end) begin
+            state_q <= PEEL_WALK;
+            root_boundary_q <= rebuild_q || rebuild_skip;
+          end
+          if (pop_issue) begin
+            head_q <= head_q + 1'b1;
+          end
+          if (discover) begin
+            tail_q <= tail_q + 1'b1;
+            recent_valid_q <= {recent_valid_q[RecentDepth-2:0], 1'b1};
+          end
+          reads_pending_q <= reads_pending_q + ReadCountW'(read_accept)
+              - ReadCountW'(rsp_valid_r0_q);
+          if (node_done_f2 && !rebuild_q && (node_boundary_mask_f2 != '0) && (!boundary_found_q
+              || ({node_f2_q, node_boundary_edge_f2}
+              < {boundary_node_q, boundary_edge_q}))) begin
+            boundary_found_q <= 1'b1;
+          end
+        end
+        PEEL_WALK: begin
+          if (walk_end) begin
+            state_q <= PEEL_DEFECT;
+          end
+          if (walk_advance_w3 && walk_committed_w3) begin
+            cut_parity_q <= cut_parity_q ^ adj_cut_pad[walk_edge_w3_q];
+            for (int unsigned row = 0; row < MAX_ROWS; row++) begin
+              for (int unsigned h = 0; h < DET_STRIDE; h++) begin
+                if (adj_carry_pad[walk_edge_w3_q] && (walk_node_w3_q.row == ROW_W'(row))
+                    && (walk_node_w3_q.hcol == HCOL_W'(h))) begin
+                  carry_q[row][h] <= !carry_q[row][h];
+                end
+              end
+            end
+          end
+        end
+        PEEL_DONE: begin
+          state_q <= PEEL_IDLE;
+        end
+        default: begin
+          state_q <= PEEL_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Root, first boundary edge and recent discoveries
+  always_ff @(posedge clk_i) begin
+    if (defect_take && !engine_peel_defect_end_i) begin
+      root_node_q <= engine_peel_defect_node_i;
+      root_edge_q <= PARENT_EDGE_NONE;
+    end else if (rebuild_start || rebuild_skip) begin
+      root_node_q <= boundary_node_q;
+      root_edge_q <= boundary_edge_q;
+    end
+    if (node_done_f2 && !rebuild_q && (node_boundary_mask_f2 != '0) && (!boundary_found_q
+        || ({node_f2_q, node_boundary_edge_f2}
+        < {boundary_node_q, boundary_edge_q}))) begin
+      boundary_node_q <= node_f2_q;
+      boundary_edge_q <= node_boundary_edge_f2;
+    end
+    if (discover) begin
+      recent_node_q <= {recent_node_q[RecentDepth-2:0], rsp_tag_r0_q.node};
+    end
+  end
+
+  assign peel_engine_done_o = (state_q == PEEL_DONE);
+  assign peel_engine_uncorrectable_o = error_q;
+  assign peel_cut_parity_o = cut_parity_q;
+  assign peel_carry_o = carry_q;
+
+endmodule
