@@ -9,11 +9,12 @@ MAKEFLAGS += --no-builtin-rules
 BUILD ?= build
 
 # Tops linted and elaborated, as A and B where the top takes SURGERY_EN
-LINT_TOPS ?= psc_ram_sp psc_reset_sync psc_secded_enc psc_secded_dec
+LINT_TOPS ?= psc_ram_sp psc_reset_sync psc_secded_enc psc_secded_dec psc_tile_decoder
 ELAB_TOPS ?= $(LINT_TOPS)
 
 # File list of a top: FLIST_TOP, else rtl/TOP.f where it exists, else DESIGN_F
 DESIGN_F ?= rtl/psc_common.f
+FLIST_psc_tile_decoder := rtl/psc_decode_core.f
 top_flist = $(firstword $(FLIST_$(1)) $(wildcard rtl/$(1).f) $(DESIGN_F))
 
 MUTANT_JOBS ?= 2

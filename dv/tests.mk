@@ -16,3 +16,11 @@ TESTS += secded
 secded_TOP := tb_secded
 secded_FILES := rtl/psc_common.f dv/tb/tb_secded.sv
 secded_SEEDS := 1 2
+
+include dv/tests/decoder_tests.mk
+
+# Adjacency generator against edges derived from the stabilizer supports
+TESTS += adj_gen
+adj_gen_TOP := tb_adj_gen
+adj_gen_FILES := rtl/psc_common.f rtl/psc_adj_gen.sv dv/tb/tb_adj_gen.sv
+adj_gen_SEEDS := 1 2

@@ -1,0 +1,857 @@
+// Tile decoder unit testbench
+
+module tb_tile_decoder;
+  import psc_pkg::*;
+  import psc_tb_decode_pkg::*;
+
+  localparam realtime ClockPeriod = 2ns;
+  localparam int unsigned ReadyWatchdogCycles = 20000;
+  localparam int unsigned MaxAttempts = 3;
+  localparam int unsigned PerfLimitCycles = 3000;
+
+  typedef enum int {
+    PLAN_NONE,
+    PLAN_TABLE,
+    PLAN_ROW,
+    PLAN_RESET,
+    PLAN_ABORT
+  } plan_e;
+
+  logic clk;
+  logic rst_ni;
+
+  // Decoder ports
+  logic sched_dec_job_valid;
+  logic dec_sched_job_ready;
+  dec_job_t sched_dec_job;
+  logic sched_dec_abort;
+  logic dec_store_req_valid;
+  logic store_dec_req_ready;
+  row_req_t dec_store_req;
+  logic store_dec_rsp_valid;
+  row_rsp_t store_dec_rsp;
+  logic dec_sched_done_valid;
+  logic sched_dec_done_ready;
+  dec_done_t dec_sched_done;
+  logic dec_commit_valid;
+  logic commit_dec_ready;
+  commit_rec_t dec_commit;
+  logic dec_trace_valid;
+  logic trace_dec_ready;
+  correction_t dec_trace;
+  carry_row_t dec_carry;
+
+  // Settings
+  string vector_list;
+  int unsigned inject_table_windows;
+  int unsigned inject_row_windows;
+  int unsigned reset_mid_windows;
+  int unsigned abort_mid_windows;
+  bit perf_mode;
+  bit scan_every;
+  int unsigned perf_min_windows;
+  int unsigned watchdog_cycles;
+  int unsigned stall_percent;
+  string require_cover;
+
+  // Vectors and plans
+  window_c windows[$];
+  window_c current_window;
+  string file_names[$];
+  int unsigned file_of[$];
+  plan_e plans[$];
+
+  // Attempt state shared with the monitor
+  longint unsigned cycle;
+  bit attempt_active;
+  longint unsigned attempt_start;
+  longint unsigned attempt_done_seen;
+  bit attempt_done;
+  dec_done_t attempt_done_record;
+  int unsigned attempt_commits;
+  commit_rec_t attempt_commit_record;
+  int unsigned attempt_traces[int unsigned];
+  carry_row_t attempt_carry_start;
+  bit attempt_carry_changed;
+  bit attempt_carry_nonzero_change;
+  bit done_hold;
+  bit scan_pending;
+  int unsigned last_attempt_cycles;
+  carry_row_t idle_carry;
+
+  // Results
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned skipped;
+  int unsigned file_passed[$];
+  int unsigned file_failed[$];
+  int unsigned file_skipped[$];
+  int unsigned perf_z[$];
+  int unsigned perf_x[$];
+  int unsigned perf_seen[$];
+  int unsigned table_landed;
+  int unsigned table_uncorrectable;
+  int unsigned row_landed;
+  int unsigned resets_mid;
+  int unsigned aborts_issued;
+  int unsigned aborts_taken;
+  int unsigned retries;
+  int unsigned cover_count[NUM_COVER];
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = ~clk;
+  end
+
+  psc_tile_decoder dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_ni),
+      .sched_dec_job_valid_i (sched_dec_job_valid),
+      .sched_dec_job_ready_o (dec_sched_job_ready),
+      .sched_dec_job_i       (sched_dec_job),
+      .sched_dec_abort_i     (sched_dec_abort),
+      .dec_store_req_valid_o (dec_store_req_valid),
+      .store_dec_req_ready_i (store_dec_req_ready),
+      .dec_store_req_o       (dec_store_req),
+      .store_dec_rsp_valid_i (store_dec_rsp_valid),
+      .store_dec_rsp_i       (store_dec_rsp),
+      .dec_sched_done_valid_o(dec_sched_done_valid),
+      .sched_dec_done_ready_i(sched_dec_done_ready),
+      .dec_sched_done_o      (dec_sched_done),
+      .dec_commit_valid_o    (dec_commit_valid),
+      .commit_dec_ready_i    (commit_dec_ready),
+      .dec_commit_o          (dec_commit),
+      .dec_trace_valid_o     (dec_trace_valid),
+      .trace_dec_ready_i     (trace_dec_ready),
+      .dec_trace_o           (dec_trace),
+      .dec_carry_o           (dec_carry)
+  );
+
+  psc_row_store_model u_store (
+      .clk_i                (clk),
+      .rst_ni               (rst_ni),
+      .dec_store_req_valid_i(dec_store_req_valid),
+      .store_dec_req_ready_o(store_dec_req_ready),
+      .dec_store_req_i      (dec_store_req),
+      .store_dec_rsp_valid_o(store_dec_rsp_valid),
+      .store_dec_rsp_o      (store_dec_rsp)
+  );
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("ERROR: %0t: %s", $time, text);
+  endfunction
+
+  function automatic void check(input bit condition, input string text);
+    checks++;
+    if (!condition) begin
+      fail(text);
+    end
+  endfunction
+
+  function automatic bit random_percent(input int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Watch the output ports and drive the ready inputs
+  always @(posedge clk) begin
+    int unsigned key;
+    cycle = cycle + 1;
+    if (!rst_ni) begin
+      if (dec_sched_job_ready !== 1'b0 || dec_store_req_valid !== 1'b0 ||
+          dec_sched_done_valid !== 1'b0 || dec_commit_valid !== 1'b0 || dec_trace_valid !== 1'b0) begin
+        fail($sformatf("in reset: job ready %b, store valid %b, done valid %b, commit valid %b, trace valid %b",
+                       dec_sched_job_ready, dec_store_req_valid, dec_sched_done_valid, dec_commit_valid,
+                       dec_trace_valid));
+      end
+      sched_dec_done_ready <= 1'b0;
+      commit_dec_ready <= 1'b0;
+      trace_dec_ready <= 1'b0;
+    end else begin
+      if ($isunknown({dec_sched_job_ready, dec_store_req_valid, dec_sched_done_valid, dec_commit_valid,
+                      dec_trace_valid})) begin
+        fail("unknown value on a valid or ready output");
+      end
+
+      // Collect corrections of the attempt
+      if (dec_trace_valid === 1'b1 && trace_dec_ready) begin
+        key = correction_key(32'(dec_trace.graph), 32'(dec_trace.node), 32'(dec_trace.edge_idx));
+        if (!attempt_active) begin
+          fail($sformatf("correction %s outside a decode", correction_text(key)));
+        end else if ($isunknown(dec_trace)) begin
+          fail($sformatf("correction with unknown bits %h", dec_trace));
+        end else if (attempt_traces.exists(key)) begin
+          fail($sformatf("correction %s sent twice in one decode", correction_text(key)));
+        end else begin
+          attempt_traces[key] = 1;
+        end
+      end
+
+      // Take the commit record
+      if (dec_commit_valid === 1'b1 && commit_dec_ready) begin
+        if (!attempt_active) begin
+          fail("commit record outside a decode");
+        end
+        attempt_commits++;
+        attempt_commit_record = dec_commit;
+      end
+
+      // Take the done record, which ends the attempt
+      if (attempt_active && dec_sched_done_valid === 1'b1 && attempt_done_seen == 0) begin
+        attempt_done_seen = cycle - attempt_start;
+      end
+      if (dec_sched_done_valid === 1'b1 && sched_dec_done_ready) begin
+        if (!attempt_active) begin
+          fail("done record outside a decode");
+        end
+        attempt_done_record = dec_sched_done;
+        attempt_done = 1'b1;
+        attempt_active = 1'b0;
+      end
+
+      // Follow the carry row
+      if (attempt_active) begin
+        if (dec_carry !== attempt_carry_start) begin
+          attempt_carry_changed = 1'b1;
+          if (dec_carry !== '0) begin
+            attempt_carry_nonzero_change = 1'b1;
+          end
+        end
+      end else if (!attempt_done && dec_carry !== idle_carry) begin
+        fail("carry row changed while no decode ran");
+        idle_carry = dec_carry;
+      end
+
+      sched_dec_done_ready <= !done_hold && !random_percent(stall_percent);
+      commit_dec_ready <= !random_percent(stall_percent);
+      trace_dec_ready <= !random_percent(stall_percent);
+    end
+  end
+
+  // Hold the inputs of a reset and wait until it ends
+  task automatic apply_reset(input int unsigned reset_cycles);
+    @(posedge clk);
+    #(ClockPeriod / 4);
+    rst_ni = 1'b0;
+    sched_dec_abort = 1'b0;
+    attempt_active = 1'b0;
+    idle_carry = '0;
+    psc_tb_decode_pkg::inject_armed = 1'b0;
+    u_store.corrupt_read(0);
+    repeat (reset_cycles) @(posedge clk);
+    #(ClockPeriod / 4);
+    rst_ni = 1'b1;
+    @(posedge clk);
+    check(dec_carry === '0, $sformatf("carry row after reset is %h, expected zero", dec_carry));
+    idle_carry = dec_carry;
+    scan_pending = 1'b1;
+  endtask
+
+  // Offer a window to the decoder; returns 0 when the ready never came
+  task automatic dispatch(input window_c w, output bit taken);
+    int unsigned waited;
+    sched_dec_job <= w.job();
+    sched_dec_job_valid <= 1'b1;
+    waited = 0;
+    taken = 1'b0;
+    while (waited < ReadyWatchdogCycles) begin
+      @(posedge clk);
+      if (rst_ni && sched_dec_job_valid && dec_sched_job_ready === 1'b1) begin
+        taken = 1'b1;
+        break;
+      end
+      waited++;
+    end
+
+    // Open the attempt at the handshake edge
+    sched_dec_job_valid <= 1'b0;
+    sched_dec_job <= dec_job_t'($urandom);
+    attempt_active = taken;
+    attempt_start = cycle;
+    attempt_done_seen = 0;
+    attempt_done = 1'b0;
+    attempt_commits = 0;
+    attempt_traces.delete();
+    attempt_carry_start = dec_carry;
+    attempt_carry_changed = 1'b0;
+    attempt_carry_nonzero_change = 1'b0;
+
+    // Check that the sweep or the clear pass left one clean code word everywhere
+    if (taken && (scan_pending || scan_every)) begin
+      scan_pending = 1'b0;
+      psc_tb_decode_pkg::scan_bad = 0;
+      psc_tb_decode_pkg::scan_mixed = 0;
+      psc_tb_decode_pkg::scan_words = 0;
+      psc_tb_decode_pkg::scan_id++;
+      @(negedge clk);
+      #(ClockPeriod / 8);
+      check(psc_tb_decode_pkg::scan_words == NODE_COUNT * psc_tb_decode_pkg::tap_count &&
+            psc_tb_decode_pkg::tap_count > 0,
+            $sformatf("node table scan read %0d words of %0d tables", psc_tb_decode_pkg::scan_words,
+                      psc_tb_decode_pkg::tap_count));
+      check(psc_tb_decode_pkg::scan_bad == 0,
+            $sformatf("%s: %0d node table words hold no clean code word when the job is taken", w.name(),
+                      psc_tb_decode_pkg::scan_bad));
+      check(psc_tb_decode_pkg::scan_mixed == 0,
+            $sformatf("%s: %0d node table words differ from word 0 of their table when the job is taken",
+                      w.name(), psc_tb_decode_pkg::scan_mixed));
+    end
+  endtask
+
+  // Compare a finished DEC_OK attempt with the window's expected values
+  task automatic compare_window(input window_c w);
+    commit_rec_t expected_commit;
+    carry_row_t expected_carry;
+    int unsigned missing;
+    int unsigned extra;
+
+    // Commit record
+    expected_commit.tile = w.tile;
+    expected_commit.first_round = w.first_round;
+    expected_commit.commit_layers = LAYER_COUNT_W'(w.commit_layers);
+    expected_commit.final_window = w.final_window;
+    expected_commit.cut_parity = w.expect_cut;
+    check(attempt_commits == 1, $sformatf("%s: %0d commit records, expected 1", w.name(), attempt_commits));
+    if (attempt_commits > 0) begin
+      check(attempt_commit_record === expected_commit,
+            $sformatf("%s: commit record tile %0d round %0h layers %0d final %0d cut %b, expected tile %0d round %0h layers %0d final %0d cut %b",
+                      w.name(), attempt_commit_record.tile, attempt_commit_record.first_round,
+                      attempt_commit_record.commit_layers, attempt_commit_record.final_window,
+                      attempt_commit_record.cut_parity, expected_commit.tile, expected_commit.first_round,
+                      expected_commit.commit_layers, expected_commit.final_window,
+                      expected_commit.cut_parity));
+    end
+
+    // Carry row for the next window
+    for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+      expected_carry[g] = w.expect_carry[g];
+    end
+    check(dec_carry === expected_carry,
+          $sformatf("%s: carry row z %h x %h, expected z %h x %h", w.name(), dec_carry[0], dec_carry[1],
+                    expected_carry[0], expected_carry[1]));
+
+    // Correction sets
+    missing = 0;
+    extra = 0;
+    foreach (w.expect_corr[key]) begin
+      if (!attempt_traces.exists(key)) begin
+        $display("  missing correction %s", correction_text(key));
+        missing++;
+      end
+    end
+    foreach (attempt_traces[key]) begin
+      if (!w.expect_corr.exists(key)) begin
+        $display("  extra correction %s", correction_text(key));
+        extra++;
+      end
+    end
+    check(missing == 0 && extra == 0,
+          $sformatf("%s: %0d corrections missing, %0d extra, of %0d expected", w.name(), missing, extra,
+                    w.expect_corr.size()));
+  endtask
+
+  // Pick count distinct windows for a plan among the eligible ones
+  function automatic void plan_windows(input plan_e plan, input int unsigned count);
+    int unsigned candidates[$];
+    int unsigned pick;
+    node_addr_t list[$];
+    node_addr_t other[$];
+    for (int unsigned k = 0; k < windows.size(); k++) begin
+      if (plans[k] != PLAN_NONE) begin
+        continue;
+      end
+      if (plan == PLAN_TABLE) begin
+        windows[k].defects(0, list);
+        windows[k].defects(1, other);
+        if (list.size() + other.size() == 0) begin
+          continue;
+        end
+      end
+      candidates.push_back(k);
+    end
+    if (candidates.size() < count) begin
+      $display("NOTE: only %0d windows can take plan %s, %0d asked", candidates.size(), plan.name(), count);
+      count = candidates.size();
+    end
+    for (int unsigned n = 0; n < count; n++) begin
+      pick = $urandom_range(candidates.size() - 1);
+      plans[candidates[pick]] = plan;
+      candidates.delete(pick);
+    end
+  endfunction
+
+  // Check that every required cover name exists
+  function automatic void check_cover_names();
+    string name;
+    bit known;
+    int unsigned start;
+    start = 0;
+    for (int unsigned c = 0; c <= require_cover.len(); c++) begin
+      if (c == require_cover.len() || require_cover[c] == ",") begin
+        if (c > start) begin
+          name = require_cover.substr(start, c - 1);
+          known = 1'b0;
+          foreach (COVER_NAMES[n]) begin
+            known |= (COVER_NAMES[n] == name);
+          end
+          check(known, $sformatf("unknown cover point %s in +require_cover", name));
+        end
+        start = c + 1;
+      end
+    end
+  endfunction
+
+  function automatic bit cover_wanted(input string name);
+    string list;
+    list = {",", require_cover, ","};
+    for (int unsigned k = 0; k + name.len() + 2 <= list.len(); k++) begin
+      if (list.substr(k, k + name.len() + 1) == {",", name, ","}) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_cover(input string name, input int unsigned count);
+    $display("cover %s: %0d windows", name, count);
+    if (cover_wanted(name)) begin
+      check(count > 0, $sformatf("cover point %s was required and not reached", name));
+    end
+  endfunction
+
+  // First window at or after k whose carry_in is zero, in any file
+  function automatic int unsigned zero_carry_from(input int unsigned k);
+    while (k < windows.size() && !windows[k].carry_in_zero()) begin
+      k++;
+    end
+    return k;
+  endfunction
+
+  // Decode one window with its planned fault, check it and choose the next window
+  task automatic run_window(input int unsigned k, output int unsigned next);
+    int unsigned start;
+    int unsigned attempt;
+    int unsigned window_errors;
+    int unsigned waited;
+    int unsigned delay;
+    bit taken;
+    bit finished;
+    bit window_ok;
+    bit resync;
+    bit interrupted;
+    bit landed;
+    plan_e plan;
+    window_c w;
+    node_addr_t list_z[$];
+    node_addr_t list_x[$];
+    node_addr_t target;
+    int unsigned bit_first;
+    int unsigned bit_second;
+    int unsigned seen_bound;
+
+    w = windows[k];
+    current_window = w;
+    window_errors = errors;
+    window_ok = 1'b0;
+    interrupted = 1'b0;
+    resync = 1'b0;
+    next = k + 1;
+
+    // Start each further file from reset
+    if (k > 0 && file_of[k] != file_of[k-1]) begin
+      $display("file %s: reset before its first window", file_names[file_of[k]]);
+      apply_reset(3);
+    end
+
+    // Fill the store with the rows of the window
+    for (int unsigned l = 0; l < w.num_layers; l++) begin
+      u_store.write_row(w.slot(l), w.rows[l]);
+    end
+    u_store.open_window(w.first_round, w.num_layers);
+    check(dec_carry === {w.carry_in[1], w.carry_in[0]},
+          $sformatf("%s: carry row before dispatch z %h x %h, carry_in z %h x %h", w.name(), dec_carry[0],
+                    dec_carry[1], w.carry_in[0], w.carry_in[1]));
+
+    attempt = 0;
+    finished = 1'b0;
+    while (!finished) begin
+      attempt++;
+      plan = (attempt == 1) ? plans[k] : PLAN_NONE;
+      done_hold = (plan == PLAN_RESET);
+      landed = 1'b0;
+      psc_tb_decode_pkg::inject_done = 1'b0;
+
+      // Arm the fault of the window
+      if (plan == PLAN_TABLE) begin
+        w.defects(0, list_z);
+        w.defects(1, list_x);
+        list_z = {list_z, list_x};
+        target = list_z[$urandom_range(list_z.size() - 1)];
+        bit_first = $urandom_range(CODE_W - 1);
+        bit_second = (bit_first + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+        psc_tb_decode_pkg::inject_address = target;
+        psc_tb_decode_pkg::inject_first_bit = bit_first;
+        psc_tb_decode_pkg::inject_second_bit = bit_second;
+      end
+      if (plan == PLAN_ROW) begin
+        u_store.corrupt_read($urandom_range(1 + 2 * w.num_layers, 1));
+      end
+
+      dispatch(w, taken);
+      if (!taken) begin
+        fail($sformatf("%s: decoder not ready within %0d cycles", w.name(), ReadyWatchdogCycles));
+        resync = 1'b1;
+        break;
+      end
+      psc_tb_decode_pkg::inject_armed = (plan == PLAN_TABLE);
+      $display("%0t: %s attempt %0d dispatched: d %0d, %0d layers, commit %0d, final %0d, %0d corrections expected%s",
+               $time, w.name(), attempt, w.distance, w.num_layers, w.commit_layers, w.final_window,
+               w.expect_corr.size(), (plan == PLAN_NONE) ? "" : {", fault ", plan.name()});
+
+      // Interrupt the decode for reset and abort plans
+      if (plan == PLAN_RESET || plan == PLAN_ABORT) begin
+        delay = $urandom_range(last_attempt_cycles, 1);
+        waited = 0;
+        while (waited < delay && !attempt_done) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      if (plan == PLAN_RESET) begin
+        next = zero_carry_from(k);
+        $display("%0t: reset %0d cycles after dispatch; decoding resumes at window index %0d", $time, delay,
+                 next);
+        resets_mid++;
+        interrupted = 1'b1;
+        if (next < windows.size()) begin
+          sched_dec_job <= windows[next].job();
+          sched_dec_job_valid <= 1'b1;
+        end
+        apply_reset($urandom_range(5, 1));
+        done_hold = 1'b0;
+        break;
+      end
+      if (plan == PLAN_ABORT && !attempt_done) begin
+        @(posedge clk);
+        sched_dec_abort <= 1'b1;
+        aborts_issued++;
+        @(posedge clk);
+        sched_dec_abort <= 1'b0;
+      end
+
+      // Wait for the done record, then let its edge settle
+      waited = 0;
+      while (!attempt_done && waited < watchdog_cycles) begin
+        @(posedge clk);
+        waited++;
+      end
+      psc_tb_decode_pkg::inject_armed = 1'b0;
+      if (!attempt_done) begin
+        fail($sformatf("%s: no done record within %0d cycles of dispatch", w.name(), watchdog_cycles));
+        resync = 1'b1;
+        break;
+      end
+      @(negedge clk);
+      last_attempt_cycles = int'(cycle - attempt_start);
+      landed = psc_tb_decode_pkg::inject_done || u_store.corrupt_done;
+      if (psc_tb_decode_pkg::inject_done) begin
+        table_landed++;
+        $display("%0t: flipped bits %0d and %0d of node %03h in %s (word was %h)", $time, bit_first, bit_second,
+                 psc_tb_decode_pkg::inject_address, psc_tb_decode_pkg::inject_path,
+                 psc_tb_decode_pkg::inject_word);
+      end
+      if (u_store.corrupt_done) begin
+        row_landed++;
+      end
+      u_store.corrupt_read(0);
+      $display("%0t: %s attempt %0d done: %s, cycles z %0d x %0d", $time, w.name(), attempt,
+               attempt_done_record.status.name(), attempt_done_record.cycles_z, attempt_done_record.cycles_x);
+
+      // Check the engine cycle counts against the bench's own count
+      seen_bound = int'(attempt_done_seen) + 2;
+      check(32'(attempt_done_record.cycles_z) <= seen_bound && 32'(attempt_done_record.cycles_x) <= seen_bound,
+            $sformatf("%s: engine cycles z %0d x %0d exceed the %0d cycles from dispatch to done", w.name(),
+                      attempt_done_record.cycles_z, attempt_done_record.cycles_x, attempt_done_seen));
+
+      // Judge the status
+      case (attempt_done_record.status)
+        DEC_OK: begin
+          compare_window(w);
+          check(attempt_done_record.cycles_z != 0 && attempt_done_record.cycles_x != 0,
+                $sformatf("%s: engine cycles z %0d x %0d, expected nonzero", w.name(), attempt_done_record.cycles_z,
+                          attempt_done_record.cycles_x));
+          if (perf_mode) begin
+            perf_z.push_back(32'(attempt_done_record.cycles_z));
+            perf_x.push_back(32'(attempt_done_record.cycles_x));
+            perf_seen.push_back(int'(attempt_done_seen));
+          end
+          check(!(plan == PLAN_ROW && landed),
+                $sformatf("%s: uncorrectable row word answered with DEC_OK", w.name()));
+          window_ok = 1'b1;
+          finished = 1'b1;
+        end
+        DEC_TABLE_UNCORRECTABLE, DEC_ROW_UNCORRECTABLE: begin
+          check(plan == ((attempt_done_record.status == DEC_TABLE_UNCORRECTABLE) ? PLAN_TABLE : PLAN_ROW) &&
+                landed, $sformatf("%s: status %s without such a fault", w.name(),
+                                  attempt_done_record.status.name()));
+          check(attempt_commits == 0, $sformatf("%s: commit record released with status %s", w.name(),
+                                                attempt_done_record.status.name()));
+          check(!attempt_carry_changed && dec_carry === attempt_carry_start,
+                $sformatf("%s: carry row changed during a decode that ended %s", w.name(),
+                          attempt_done_record.status.name()));
+          if (attempt_done_record.status == DEC_TABLE_UNCORRECTABLE) begin
+            table_uncorrectable++;
+          end
+          retries++;
+          scan_pending = 1'b1;
+          if (attempt >= MaxAttempts) begin
+            fail($sformatf("%s: no DEC_OK after %0d attempts", w.name(), attempt));
+            finished = 1'b1;
+          end
+        end
+        DEC_ABORTED: begin
+          check(plan == PLAN_ABORT, $sformatf("%s: DEC_ABORTED without an abort", w.name()));
+          check(attempt_commits == 0, $sformatf("%s: commit record released by an aborted decode", w.name()));
+          check(!attempt_carry_nonzero_change && dec_carry === '0,
+                $sformatf("%s: carry row after an abort is z %h x %h, expected zero", w.name(), dec_carry[0],
+                          dec_carry[1]));
+          aborts_taken++;
+          interrupted = 1'b1;
+          scan_pending = 1'b1;
+          next = zero_carry_from(k);
+          $display("%0t: aborted; decoding resumes at window index %0d", $time, next);
+          finished = 1'b1;
+        end
+        default: begin
+          fail($sformatf("%s: unknown status %b", w.name(), attempt_done_record.status));
+          finished = 1'b1;
+        end
+      endcase
+      idle_carry = dec_carry;
+      attempt_done = 1'b0;
+    end
+
+    // Count the window: an interrupted one is decoded again or skipped
+    if (errors != window_errors || resync) begin
+      failed++;
+      file_failed[file_of[k]]++;
+      $display("%s: FAILED", w.name());
+      if (next <= k) begin
+        next = k + 1;
+      end
+    end else if (interrupted) begin
+      plans[k] = PLAN_NONE;
+      for (int unsigned j = k; j < next; j++) begin
+        skipped++;
+        file_skipped[file_of[j]]++;
+      end
+    end else begin
+      passed++;
+      file_passed[file_of[k]]++;
+    end
+
+    // Recover from a hang or a broken carry chain at the next zero carry window
+    if (errors != window_errors && next < windows.size() && (resync ||
+        dec_carry !== {windows[next].carry_in[1], windows[next].carry_in[0]})) begin
+      resync = 1'b1;
+      start = next;
+      next = zero_carry_from(next);
+      for (int unsigned j = start; j < next; j++) begin
+        skipped++;
+        file_skipped[file_of[j]]++;
+      end
+      $display("resynchronizing: reset, then window index %0d", next);
+      apply_reset(3);
+    end
+  endtask
+
+  initial begin
+    string name;
+    int unsigned start;
+    int unsigned read_errors;
+    int unsigned k;
+    int unsigned next;
+    int unsigned stall_store;
+    logic [NUM_COVER-1:0] cover_bits;
+
+    // Drop the reset before the first clock edge, so the asynchronous reset acts at once
+    rst_ni = 1'b1;
+    sched_dec_job_valid = 1'b0;
+    sched_dec_job = '0;
+    sched_dec_abort = 1'b0;
+    cycle = 0;
+    attempt_active = 1'b0;
+    attempt_done = 1'b0;
+    done_hold = 1'b0;
+    checks = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    skipped = 0;
+    psc_tb_decode_pkg::inject_armed = 1'b0;
+    psc_tb_decode_pkg::inject_done = 1'b0;
+
+    // Read the options
+    if (!$value$plusargs("vectors=%s", vector_list)) begin
+      vector_list = "";
+    end
+    if (!$value$plusargs("inject_table=%d", inject_table_windows)) begin
+      inject_table_windows = 0;
+    end
+    if (!$value$plusargs("inject_row=%d", inject_row_windows)) begin
+      inject_row_windows = 0;
+    end
+    if (!$value$plusargs("reset_mid=%d", reset_mid_windows)) begin
+      reset_mid_windows = 0;
+    end
+    if (!$value$plusargs("abort_mid=%d", abort_mid_windows)) begin
+      abort_mid_windows = 0;
+    end
+    perf_mode = $test$plusargs("perf");
+    scan_every = !$test$plusargs("no_table_scan");
+    if (!$value$plusargs("perf_min_windows=%d", perf_min_windows)) begin
+      perf_min_windows = 1000;
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
+      watchdog_cycles = 100000;
+    end
+    if (!$value$plusargs("stall=%d", stall_percent)) begin
+      stall_percent = perf_mode ? 0 : 25;
+    end
+    stall_store = stall_percent;
+    if (!$value$plusargs("table_match=%s", psc_tb_decode_pkg::table_match)) begin
+      psc_tb_decode_pkg::table_match = "u_engine";
+    end
+    if (!$value$plusargs("require_cover=%s", require_cover)) begin
+      require_cover = "";
+    end
+    u_store.stall_percent = stall_store;
+    #(ClockPeriod / 4);
+    rst_ni = 1'b0;
+    $display("options: vectors %s, inject_table %0d, inject_row %0d, reset_mid %0d, abort_mid %0d, perf %0d, table scan %0d, stall %0d %%, watchdog %0d cycles",
+             vector_list, inject_table_windows, inject_row_windows, reset_mid_windows, abort_mid_windows,
+             perf_mode, scan_every, stall_percent, watchdog_cycles);
+
+    // Read every vector file of the comma-separated list
+    read_errors = 0;
+    start = 0;
+    for (int unsigned c = 0; c <= vector_list.len(); c++) begin
+      if (c == vector_list.len() || vector_list[c] == ",") begin
+        if (c > start) begin
+          name = vector_list.substr(start, c - 1);
+          next = windows.size();
+          read_errors += read_vectors(name, windows);
+          $display("read %0d windows from %s", windows.size() - next, name);
+          file_names.push_back(name);
+          file_passed.push_back(0);
+          file_failed.push_back(0);
+          file_skipped.push_back(0);
+          for (int unsigned j = next; j < windows.size(); j++) begin
+            file_of.push_back(file_names.size() - 1);
+            plans.push_back(PLAN_NONE);
+
+            // Check the carry chain of the file
+            check(windows[j].carry_in[0] === ((j == next) ? '0 : windows[j-1].expect_carry[0]) &&
+                  windows[j].carry_in[1] === ((j == next) ? '0 : windows[j-1].expect_carry[1]),
+                  $sformatf("%s: carry_in differs from the expect_carry of the window before", windows[j].name()));
+          end
+        end
+        start = c + 1;
+      end
+    end
+    check(read_errors == 0, $sformatf("%0d errors in the vector files", read_errors));
+    check(windows.size() > 0, "no window to decode (give +vectors=FILE[,FILE])");
+
+    // Choose the windows that take faults
+    plan_windows(PLAN_TABLE, inject_table_windows);
+    plan_windows(PLAN_ROW, inject_row_windows);
+    plan_windows(PLAN_RESET, reset_mid_windows);
+    plan_windows(PLAN_ABORT, abort_mid_windows);
+    foreach (cover_count[c]) begin
+      cover_count[c] = 0;
+    end
+    foreach (windows[j]) begin
+      cover_bits = windows[j].cover_points();
+      foreach (cover_count[c]) begin
+        cover_count[c] += 32'(cover_bits[c]);
+      end
+    end
+
+    // Leave the first reset and run every window in order
+    apply_reset(5);
+    check(psc_tb_decode_pkg::tap_count == NUM_GRAPHS,
+          $sformatf("%0d node table RAMs found, expected %0d", psc_tb_decode_pkg::tap_count, NUM_GRAPHS));
+    foreach (psc_tb_decode_pkg::tap_paths[t]) begin
+      $display("node table RAM %s", psc_tb_decode_pkg::tap_paths[t]);
+    end
+    k = 0;
+    last_attempt_cycles = 200;
+    while (k < windows.size() && read_errors == 0) begin
+      run_window(k, next);
+      k = next;
+    end
+    // Close the run
+    repeat (10) @(posedge clk);
+    check(!attempt_active, "a decode was still running at the end");
+
+    $display("---- results");
+    foreach (file_names[f]) begin
+      $display("file %s: %0d passed, %0d failed, %0d skipped", file_names[f], file_passed[f], file_failed[f],
+               file_skipped[f]);
+    end
+    $display("store: %0d reads, %0d of empty words, at most %0d outstanding", u_store.reads, u_store.empty_reads,
+             u_store.max_outstanding_seen);
+    errors += u_store.errors;
+    check_cover_names();
+    foreach (cover_count[c]) begin
+      check_cover(COVER_NAMES[c], cover_count[c]);
+    end
+    if (inject_table_windows > 0) begin
+      $display("table faults: %0d planned, %0d landed, %0d DEC_TABLE_UNCORRECTABLE", inject_table_windows,
+               table_landed, table_uncorrectable);
+      check(table_uncorrectable > 0, "no table fault ended in DEC_TABLE_UNCORRECTABLE");
+    end
+    $display("decodes repeated after an uncorrectable word: %0d", retries);
+    if (inject_row_windows > 0) begin
+      $display("row faults: %0d planned, %0d landed", inject_row_windows, row_landed);
+      check(row_landed > 0, "no row fault landed");
+    end
+    if (reset_mid_windows > 0) begin
+      $display("resets during a decode: %0d", resets_mid);
+      check(resets_mid > 0, "no reset during a decode");
+    end
+    if (abort_mid_windows > 0) begin
+      $display("aborts: %0d issued, %0d ended DEC_ABORTED", aborts_issued, aborts_taken);
+      check(aborts_issued > 0, "no abort issued");
+    end
+    if (perf_mode) begin
+      $display("engine cycles per graph, %0d windows: z mean %0.1f p99 %0d max %0d; x mean %0.1f p99 %0d max %0d",
+               perf_z.size(), mean(perf_z), percentile(perf_z, 99), maximum(perf_z), mean(perf_x),
+               percentile(perf_x, 99), maximum(perf_x));
+      $display("engine cycles per graph, both graphs: mean %0.1f p99 %0d max %0d (limit: p99 below %0d)",
+               mean({perf_z, perf_x}), percentile({perf_z, perf_x}, 99), maximum({perf_z, perf_x}),
+               PerfLimitCycles);
+      $display("dispatch to done seen by the bench: mean %0.1f p99 %0d max %0d", mean(perf_seen),
+               percentile(perf_seen, 99), maximum(perf_seen));
+      check(perf_z.size() >= perf_min_windows, $sformatf("perf: %0d windows measured, at least %0d needed",
+                                                         perf_z.size(), perf_min_windows));
+      check(percentile({perf_z, perf_x}, 99) < PerfLimitCycles && percentile(perf_z, 99) < PerfLimitCycles &&
+            percentile(perf_x, 99) < PerfLimitCycles,
+            $sformatf("perf: p99 engine cycles reach the limit of %0d", PerfLimitCycles));
+    end
+    check(passed > 0, "no window compared");
+    $display("skipped %0d windows (reset or abort restarts at a zero carry window)", skipped);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (errors == 0 && failed == 0 && passed > 0) begin
+      $display("PASS: %0d checks", checks);
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors in %0d checks", errors, checks);
+      $fatal(1, "tile decoder test failed");
+    end
+  end
+
+endmodule
