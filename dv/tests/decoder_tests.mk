@@ -84,3 +84,6 @@ perf-decoder: test-decoder_perf
 	@grep -h "engine cycles\|dispatch to done" $(BUILD)/test/*/decoder_perf/s1.log
 
 vectors-decoder: $(foreach t,decoder_windows decoder_faults,$($(t)_VECTORS))
+
+# Every kind of window with every fault, one seed: the test that mutants of the decode core run
+$(eval $(call decoder_test,decoder_mutant,$(DECODER_RANDOM_SETS) erasure_d5 erased_d5 readout_d3 readout_d7 faults_d5 faults_d9,+inject_table=8 +inject_row=4 +reset_mid=4 +abort_mid=12,1))
