@@ -310,6 +310,7 @@ def main():
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants" / "draw")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--unit", help="unit name of every file given (default: each file's own name)")
     args = parser.parse_args()
 
     tests = dict(entry.split("=", 1) for entry in args.test)
@@ -330,7 +331,7 @@ def main():
 
     # Check that every test builds unchanged
     args.work.mkdir(parents=True, exist_ok=True)
-    units = {Path(p).stem.removeprefix("psc_") for p in map(str, args.files)}
+    units = {args.unit or Path(p).stem.removeprefix("psc_") for p in map(str, args.files)}
     for unit in sorted(units):
         test = tests.get(unit, unit)
         if run_make(make_copy(args.work / "baseline"), f"mutant-check-{test}", args.timeout) != 0:
@@ -347,7 +348,7 @@ def main():
             file, number = entry.rsplit(":", 1)
             number = int(number)
             line = (ROOT / file).read_text().split("\n")[number - 1]
-            unit = Path(file).stem.removeprefix("psc_")
+            unit = args.unit or Path(file).stem.removeprefix("psc_")
             # Pick an operator from the seed; inverting the whole value is the last resort
             options = faults(ROOT / file, number, line)
             primary = [option for option in options if option[0] != "invert_value"]
