@@ -29,7 +29,7 @@ define ci_done
 	@mkdir -p $(BUILD)/ci && touch $(BUILD)/ci/$(1).ok
 endef
 
-.PHONY: lint test elab mutants model ci clean help
+.PHONY: lint test elab mutants model ler ci clean help
 
 lint: $(LINT_STAMPS)
 	$(call ci_done,$@,$^)
@@ -62,6 +62,10 @@ mutants:
 
 ci: lint test elab mutants
 
+# Logical failure rate of the windowed and whole-history decoders (outside CI)
+ler:
+	python3 dv/model/ler.py
+
 # Check the replay protocol models with rumur
 model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
@@ -75,6 +79,8 @@ help:
 	@echo "make elab       synthesis read of each top of ELAB_TOPS, as A and B"
 	@echo "make mutants    enabled rows of dv/mutants/mutants.tsv against their tests"
 	@echo "make model      Murphi models of dv/protocol (outside CI)"
+	@echo "make ler        logical failure rates of the reference decoders (outside CI)"
+	@echo "make perf-decoder  engine time at d = 13, p = 0.1 % over 1,000 windows (outside CI)"
 	@echo "make ci         lint, test, elab and mutants"
 	@echo "make tools      tool versions"
 	@echo "make clean      remove $(BUILD)/"
