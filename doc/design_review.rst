@@ -89,7 +89,9 @@ run with ``make test`` and the Murphi models with ``make model``.
      - hang, data corruption
      - Commands are checked against the projected state, rounds per tile
        must increase, and two-tile commands enter both queues at once.
-     - not built yet; planned test: ``command_projected_state``
+     - ``dv/tb/tb_cmd_ctrl.sv``, directed projected-state cases (MEASURE then
+       MERGE of the same tile, rounds out of order, a two-tile command with
+       one queue full) in ``cmd_ctrl_a`` and ``cmd_ctrl_b`` (``make test``)
    * - R9
      - A window that contains a split restarts after an uncorrectable word,
        and the rebuild uses the current layout records and gets the time
@@ -171,9 +173,8 @@ run with ``make test`` and the Murphi models with ``make model``.
      - data loss
      - The timer is anchored to the stream by the rule of the interface
        specification.
-     - ``dv/protocol/replay_drift.m`` (``make model``). Link receiver not
-       built yet; planned test: ``link_clock_drift``, a front end whose clock
-       runs fast and then slow against the block's
+     - ``dv/protocol/replay_drift.m`` (``make model``), and the link
+       receiver's clock-drift tests
    * - S6
      - A tile idle for more than 2^23 rounds (8.4 s) rejects valid commands,
        because the modulo compare sees its stale last command round as a
@@ -181,5 +182,56 @@ run with ``make test`` and the Murphi models with ``make model``.
      - commands rejected
      - A tile's last command round is ignored once the current round has
        passed it.
-     - not built yet; planned test: ``idle_tile_wrap``, a command to a tile
-       idle for more than 2^23 rounds
+     - ``dv/tb/tb_cmd_ctrl.sv``, directed long-idle case, an ALLOC to a tile
+       whose last command lies more than 2^23 rounds back (``make test``)
+
+Findings from verification
+--------------------------
+
+Writing the models and unit testbenches from the specification showed four
+more cases that held for the specification itself. Each one changed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - With ``MISS_ROUNDS`` at 1, the first packet of round r anchors the
+       timer to r + 1 while the other tiles' packets of round r are still on
+       the link, so most of them are requested at once. A chip clock that runs
+       slightly fast requests every round of every tile.
+     - replay flood
+     - ``MISS_ROUNDS`` resets to 2, so the first request comes a full round
+       after the anchor.
+     - the link receiver's clean-stream and slow and fast chip tests
+   * - V2
+     - A command round up to current + 2^23 passed ``PAST_ROUND``. A later
+       command could then compare as earlier than a queued one that the
+       current round had already reached, so the queue lost its order.
+     - hang, data corruption
+     - A timed command's round must be less than 2^22 rounds ahead of the
+       current round.
+     - ``cmd_far_round`` and the horizon cases of ``cmd_ctrl_a``
+       (``make test``)
+   * - V3
+     - At d = 3 the default hard deadline of 2d equals ``REPLAY_DEADLINE``,
+       so a window whose last round waits out its whole replay deadline is
+       aborted in the round in which that round is erased.
+     - window lost
+     - The default hard deadline is the larger of 2d and
+       ``REPLAY_DEADLINE`` + 2.
+     - found by reasoning beside the protocol model; scheduler not built yet,
+       planned test ``deadline_at_d3``
+   * - V4
+     - The interface specification checked a packet against the current round
+       of its last beat, while the replay rules reserve its slot at the header.
+       A packet that straddles a round tick was judged two ways.
+     - ambiguous rule
+     - A packet is checked with the current round of its first beat.
+     - the link receiver's straddling-packet test
+
