@@ -26,3 +26,4 @@ adj_gen_FILES := rtl/psc_common.f rtl/psc_adj_gen.sv dv/tb/tb_adj_gen.sv
 adj_gen_SEEDS := 1 2
 include dv/tests/cmd_tests.mk
 include dv/tests/csr_tests.mk
+include dv/tests/store_tests.mk
