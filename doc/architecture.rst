@@ -124,17 +124,19 @@ the frame unit read.
 Build status
 ------------
 
-In this release the shared package, the RAM, SECDED and reset wrappers and
-the decode core (``psc_adj_gen``, ``psc_uf_engine``, ``psc_peel`` and
-``psc_tile_decoder``) are built or being built. The decode core decodes tile
-windows. Seam crossings are specified below but not yet produced, because no
-merge can happen without the units that are missing.
+In this release these units are built and tested at unit level: the shared
+package and the RAM, SECDED and reset wrappers, the decode core
+(``psc_adj_gen``, ``psc_uf_engine``, ``psc_peel`` and ``psc_tile_decoder``),
+which decodes tile windows, the link receiver, the window store without its
+seam store, the command and layout controller, and the health and CSR unit.
+None of them is connected to another yet.
 
-The link receiver, the window store, the detector builder, the window
-scheduler, the frame and outcome unit, the command and layout controller, the
-health and CSR unit and the top level are specified here but not built yet.
-Their sections describe the design that they will implement. Every budget
-below that no test has measured is marked as an estimate.
+The detector builder, the window scheduler, the frame and outcome unit, the
+seam decoders, the seam store and the top level are specified here but not
+built. Their sections describe the design that they will implement. Seam
+crossings, outcome cuts and per-segment cut parities are not produced by the
+decode core yet, because no merge can happen without the missing units. Every
+budget below that no test has measured is marked as an estimate.
 
 Window store
 ------------
@@ -280,7 +282,11 @@ priority:
    store);
 #. seam traffic (seam decoder reads of tile rows, and the reads and writes of
    seam crossings at the seam store);
-#. scrubber.
+#. scrubber write-backs, then scrubber reads.
+
+The initialization sweep after reset owns the bank until it ends, and a scrub
+read starts only when no write-back is queued, so a write-back is never
+overtaken by the next scrub read.
 
 The link comes first because its packets arrive at a rate that the chip does
 not control. The builder comes next because every window waits on its rows.
