@@ -1,0 +1,102 @@
+// Current-round timer
+
+module psc_round_timer
+  import psc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        init_done_i,
+    input logic        csr_timer_start_i,
+    input logic [15:0] csr_timer_period_i,
+
+    // Anchor request of a checked packet, with r + 1
+    input logic   link_timer_anchor_i,
+    input round_t link_timer_anchor_round_i,
+
+    output round_t timer_link_round_o,
+    output logic   timer_link_tick_o,
+    output logic   timer_link_running_o
+);
+
+  localparam int unsigned PeriodW = 16;
+  localparam logic [PeriodW-1:0] MinPeriod = PeriodW'(2);
+
+  logic running_q;
+  logic [PeriodW-1:0] phase_q;
+  logic [PeriodW-1:0] phase_d;
+  round_t round_q;
+  round_t round_d;
+  logic anchored_q;
+  logic anchored_d;
+  logic tick_q;
+
+  logic [PeriodW-1:0] period_last;
+  logic period_end;
+  round_t anchor_distance;
+  logic anchor_newer;
+  logic anchor_equal;
+  logic anchor_jump;
+  logic anchor_restart;
+
+  // Run once started and swept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= init_done_i && csr_timer_start_i;
+    end
+  end
+
+  // Treat a period below two as two
+  assign period_last = (csr_timer_period_i < MinPeriod) ? (MinPeriod - PeriodW'(1)) :
+      (csr_timer_period_i - PeriodW'(1));
+  assign period_end = running_q && (phase_q >= period_last);
+
+  // Compare r + 1 with the current round, modulo 2^24
+  assign anchor_distance = link_timer_anchor_round_i - round_q;
+  assign anchor_newer = (anchor_distance != '0) && !anchor_distance[ROUND_W-1];
+  assign anchor_equal = (anchor_distance == '0);
+  assign anchor_jump = running_q && link_timer_anchor_i && anchor_newer;
+  assign anchor_restart = running_q && link_timer_anchor_i && anchor_equal && !anchored_q;
+
+  // An anchor wins over a period end in the same cycle
+  always_comb begin
+    round_d = round_q;
+    phase_d = phase_q;
+    anchored_d = anchored_q;
+    if (anchor_jump) begin
+      round_d = link_timer_anchor_round_i;
+      phase_d = '0;
+      anchored_d = 1'b1;
+    end else if (anchor_restart) begin
+      phase_d = '0;
+      anchored_d = 1'b1;
+    end else if (period_end) begin
+      round_d = round_q + ROUND_W'(1);
+      phase_d = '0;
+      anchored_d = 1'b0;
+    end else if (running_q) begin
+      phase_d = phase_q + PeriodW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '0;
+      phase_q <= '0;
+      anchored_q <= 1'b0;
+      tick_q <= 1'b0;
+    end else begin
+      round_q <= round_d;
+      phase_q <= phase_d;
+      anchored_q <= anchored_d;
+      tick_q <= (round_d != round_q);
+    end
+  end
+
+  assign timer_link_round_o = round_q;
+  assign timer_link_tick_o = tick_q;
+  assign timer_link_running_o = running_q;
+
+endmodule
