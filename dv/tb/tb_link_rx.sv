@@ -101,6 +101,7 @@ module tb_link_rx;
   bit watchdog_fired;
   int passed;
   int failed;
+  int stop_after_failed;
   int total_checks;
   replay_req_t replay_words[$];
   longint replay_word_cycles[$];
@@ -1483,6 +1484,7 @@ module tb_link_rx;
     init_done = 1'b0;
     passed = 0;
     failed = 0;
+    stop_after_failed = 0;
     total_checks = 0;
     watchdog_cycle = 0;
     watchdog_fired = 1'b0;
@@ -1525,8 +1527,17 @@ module tb_link_rx;
       names.push_back(word);
     end
 
+    if (!$value$plusargs("stop_after_failed=%d", stop_after_failed)) begin
+      stop_after_failed = 0;
+    end
+
+    // Stop at the given number of failed cases, so a broken design ends early
     foreach (names[i]) begin
       run_named(names[i]);
+      if (stop_after_failed != 0 && failed >= stop_after_failed) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "FAIL: stopped after %0d failed test cases", failed);
+      end
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0 && total_checks > 0) begin

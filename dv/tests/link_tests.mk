@@ -22,13 +22,13 @@ LINK_RANDOM := corrupt lost replay_deadline duplicate reorder stray queue_full d
 TESTS += link_directed
 link_directed_TOP := tb_link_rx
 link_directed_FILES := $(LINK_TB_FILES)
-link_directed_ARGS := +test=$(call link_list,$(LINK_DIRECTED))
+link_directed_ARGS := +test=$(call link_list,$(LINK_DIRECTED)) +stop_after_failed=1
 link_directed_SEEDS := 1
 
 TESTS += link_random
 link_random_TOP := tb_link_rx
 link_random_FILES := $(LINK_TB_FILES)
-link_random_ARGS := +test=$(call link_list,$(LINK_RANDOM))
+link_random_ARGS := +test=$(call link_list,$(LINK_RANDOM)) +stop_after_failed=1
 link_random_SEEDS := 1 2
 
 .PHONY: test-link
