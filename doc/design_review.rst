@@ -132,8 +132,10 @@ run with ``make test`` and the Murphi models with ``make model``.
      - minor
      - Rows have a stride of 16 words. Detector rows use all 16.
      - ``dv/tb/tb_tile_decoder.sv`` reads 16-word detector rows
-       (``make test``). Window store not built yet; planned test:
-       ``store_row_map``, every field of both row kinds at slots 0 and 63
+       (``make test``). The window store stores words without reading their
+       fields, so the row map is checked when the builder is built; planned
+       test: ``store_row_map``, every field of both row kinds at slots 0 and
+       63
    * - S1
      - A tile allocated in X is ZZ-merged on its west column and then on its
        east column. One frame bit per type cannot serve both, because the
