@@ -42,13 +42,8 @@ regs_CMD := python3 dv/tests/check_regs.py
 SCRIPT_STAMPS := $(foreach t,$(SCRIPT_TESTS),$(BUILD)/script/$(t).ok)
 
 $(BUILD)/script/%.ok: $(RTL_FILES) $(DV_FILES) sw/psc_regs.h doc/interface.rst
-	@mkdir -p $(dir $@)
-	@echo "script test $*: running"
-	@if timeout -k 10 $(TEST_TIMEOUT) $($*_CMD) > $(BUILD)/script/$*.log 2>&1; then \
-	  echo "script test $*: pass"; touch $@; \
-	else \
-	  tail -n 30 $(BUILD)/script/$*.log; echo "script test $*: fail (log $(BUILD)/script/$*.log)"; exit 1; \
-	fi
+	$(call logged,script test $*,$(BUILD)/script/$*.log,$($*_CMD))
+	@touch $@
 
 test: $(SCRIPT_STAMPS) $(TEST_STAMPS)
 	$(call ci_done,$@,$^)
