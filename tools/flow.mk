@@ -105,7 +105,7 @@ define test_rules
 $(1)_SEEDS ?= 1
 $(1)_sources = $$(call src_args,$$($(1)_FILES))
 $(1)_gen = $$(addprefix -G,$$($(1)_PARAMS))
-$(1)_sim = $(POPPY) sim $(POPPY_FLAGS) --top $$($(1)_TOP) $$($(1)_gen) $$($(1)_sources)
+$(1)_sim = $(POPPY) sim $(POPPY_FLAGS) $$($(1)_SIM_FLAGS) --top $$($(1)_TOP) $$($(1)_gen) $$($(1)_sources)
 $(1)_vdir = $(BUILD)/test/verilator/$(1)
 
 $(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
