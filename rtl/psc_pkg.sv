@@ -349,6 +349,53 @@ package psc_pkg;
     edge_idx_e edge_idx;
   } correction_t;
 
+  // Built round, from the builder to the scheduler, one per round of a live tile
+  typedef struct packed {
+    round_t round;
+    layer_tag_t tag;
+    logic patch_start;
+    distance_t distance;
+  } built_round_t;
+
+  // Raw parity events, from the builder to the frame unit
+  typedef enum logic [1:0] {
+    RAW_ALLOC      = 2'd0,
+    RAW_READOUT    = 2'd1,
+    RAW_SEAM_START = 2'd2,
+    RAW_SEAM_SPLIT = 2'd3
+  } raw_event_e;
+
+  typedef struct packed {
+    tile_t tile;
+    round_t round;
+    raw_event_e kind;
+    basis_e basis;
+    logic erased;
+    logic [NUM_GRAPHS-1:0] parity;
+  } raw_event_t;
+
+  // Window that ended without a commit record, from the scheduler to the frame unit
+  typedef struct packed {
+    tile_t  tile;
+    round_t first_round;
+    round_t last_round;
+    logic   final_window;
+  } window_end_t;
+
+  // Fault sources of the health unit
+  localparam int unsigned FAULT_SOURCE_SCHED = 0;
+  localparam int unsigned FAULT_SOURCE_BUILD = 1;
+  localparam int unsigned FAULT_SOURCE_FRAME = 2;
+  localparam int unsigned FAULT_SOURCE_SEAM = 3;
+  localparam int unsigned NUM_FAULT_SOURCES = 4;
+
+  // Late flags of the health unit, tile windows then seam windows
+  localparam int unsigned NUM_LATE_SOURCES = 16;
+
+  // Result FIFO
+  localparam int unsigned RESULT_SLOTS = 32;
+  localparam int unsigned RESULT_INDEX_W = 5;
+
   // Node table word of the union-find engine
   localparam int unsigned GROWTH_W = 2;
   localparam logic [GROWTH_W-1:0] GROWTH_FULL = 2'd2;
