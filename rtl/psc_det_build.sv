@@ -1,0 +1,185 @@
+// Detector builder
+
+module psc_det_build
+  import psc_pkg::*;
+#(
+    parameter bit SURGERY_EN = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Raw slot states of the link receiver, and the builder's release point
+    input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_valid_i,
+    input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_erased_i,
+    output round_t [NUM_TILES-1:0]                 build_link_released_round_o,
+
+    // Promote handshake of the layout table
+    output logic   [NUM_TILES-1:0] build_cmd_promote_o,
+    output round_t [NUM_TILES-1:0] build_cmd_promote_round_o,
+    input  logic   [NUM_TILES-1:0] cmd_build_promote_done_i,
+    input  logic   [NUM_TILES-1:0] cmd_build_promoted_i,
+
+    // Shadow records (the first queued timed command of each tile)
+    input logic      [NUM_TILES-1:0] cmd_build_shadow_valid_i,
+    input opcode_e   [NUM_TILES-1:0] cmd_build_shadow_op_i,
+    input round_t    [NUM_TILES-1:0] cmd_build_shadow_round_i,
+    input basis_e    [NUM_TILES-1:0] cmd_build_shadow_basis_i,
+    input distance_t [NUM_TILES-1:0] cmd_build_shadow_distance_i,
+    input tile_t     [NUM_TILES-1:0] cmd_build_shadow_partner_i,
+    input round_t    [NUM_TILES-1:0] cmd_build_shadow_end_i,
+
+    // Active records
+    input logic      [NUM_TILES-1:0]      cmd_build_live_i,
+    input distance_t [NUM_TILES-1:0]      cmd_build_distance_i,
+    input basis_e    [NUM_TILES-1:0]      cmd_build_basis_i,
+    input round_t    [NUM_TILES-1:0]      cmd_build_first_round_i,
+    input logic      [NUM_TILES-1:0]      cmd_build_merge_valid_i,
+    input logic      [NUM_TILES-1:0]      cmd_build_split_valid_i,
+    input tile_t     [NUM_TILES-1:0]      cmd_build_partner_i,
+    input side_e     [NUM_TILES-1:0]      cmd_build_merged_side_i,
+    input logic      [NUM_TILES-1:0]      cmd_build_seam_owner_i,
+    input logic      [NUM_TILES-1:0][1:0] cmd_build_seam_slot_i,
+    input basis_e    [NUM_TILES-1:0]      cmd_build_merge_basis_i,
+    input round_t    [NUM_TILES-1:0]      cmd_build_merge_start_i,
+    input round_t    [NUM_TILES-1:0]      cmd_build_merge_end_i,
+    input basis_e    [NUM_TILES-1:0]      cmd_build_split_basis_i,
+    input logic      [NUM_TILES-1:0]      cmd_build_readout_valid_i,
+    input basis_e    [NUM_TILES-1:0]      cmd_build_readout_basis_i,
+    input round_t    [NUM_TILES-1:0]      cmd_build_readout_round_i,
+
+    // Window store builder port, one per tile bank
+    output logic [NUM_TILES-1:0]                  build_store_req_valid_o,
+    input  logic [NUM_TILES-1:0]                  store_build_req_ready_i,
+    output logic [NUM_TILES-1:0]                  build_store_req_write_o,
+    output logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] build_store_req_addr_o,
+    output logic [NUM_TILES-1:0][     WORD_W-1:0] build_store_req_wdata_o,
+    input  logic [NUM_TILES-1:0]                  store_build_rsp_valid_i,
+    input  logic [NUM_TILES-1:0][     WORD_W-1:0] store_build_rsp_data_i,
+    input  logic [NUM_TILES-1:0]                  store_build_rsp_corrected_i,
+    input  logic [NUM_TILES-1:0]                  store_build_rsp_uncorrectable_i,
+
+    // Built rounds to the scheduler, one pulse per built round
+    output logic         [NUM_TILES-1:0] build_sched_built_valid_o,
+    output built_round_t [NUM_TILES-1:0] build_sched_built_o,
+
+    // Raw parity events to the frame unit
+    output logic       build_frame_event_valid_o,
+    input  logic       frame_build_event_ready_i,
+    output raw_event_t build_frame_event_o,
+
+    // Health
+    output logic          [NUM_TILES-1:0] build_health_alloc_o,
+    output logic                          build_health_round_erased_o,
+    output logic                          build_health_fault_valid_o,
+    input  logic                          health_build_fault_ready_i,
+    output fault_record_t                 build_health_fault_o
+);
+
+  logic [NUM_TILES-1:0] lane_share_event_valid;
+  logic [NUM_TILES-1:0] share_lane_event_taken;
+  raw_event_t [NUM_TILES-1:0] lane_share_event;
+  logic [NUM_TILES-1:0] lane_share_fault_valid;
+  logic [NUM_TILES-1:0] share_lane_fault_taken;
+  fault_record_t [NUM_TILES-1:0] lane_share_fault;
+
+  // Tile lanes
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_lane
+    psc_det_lane #(
+        .TILE(t)
+    ) u_lane (
+        .clk_i                          (clk_i),
+        .rst_ni                         (rst_ni),
+        .init_done_i                    (init_done_i),
+        .link_build_valid_i             (link_build_valid_i[t]),
+        .link_build_erased_i            (link_build_erased_i[t]),
+        .build_link_released_round_o    (build_link_released_round_o[t]),
+        .build_cmd_promote_o            (build_cmd_promote_o[t]),
+        .build_cmd_promote_round_o      (build_cmd_promote_round_o[t]),
+        .cmd_build_promote_done_i       (cmd_build_promote_done_i[t]),
+        .cmd_build_shadow_valid_i       (cmd_build_shadow_valid_i[t]),
+        .cmd_build_shadow_op_i          (cmd_build_shadow_op_i[t]),
+        .cmd_build_shadow_round_i       (cmd_build_shadow_round_i[t]),
+        .cmd_build_shadow_basis_i       (cmd_build_shadow_basis_i[t]),
+        .cmd_build_distance_i           (cmd_build_distance_i[t]),
+        .cmd_build_basis_i              (cmd_build_basis_i[t]),
+        .cmd_build_readout_valid_i      (cmd_build_readout_valid_i[t]),
+        .cmd_build_readout_basis_i      (cmd_build_readout_basis_i[t]),
+        .cmd_build_readout_round_i      (cmd_build_readout_round_i[t]),
+        .build_store_req_valid_o        (build_store_req_valid_o[t]),
+        .store_build_req_ready_i        (store_build_req_ready_i[t]),
+        .build_store_req_write_o        (build_store_req_write_o[t]),
+        .build_store_req_addr_o         (build_store_req_addr_o[t]),
+        .build_store_req_wdata_o        (build_store_req_wdata_o[t]),
+        .store_build_rsp_valid_i        (store_build_rsp_valid_i[t]),
+        .store_build_rsp_data_i         (store_build_rsp_data_i[t]),
+        .store_build_rsp_uncorrectable_i(store_build_rsp_uncorrectable_i[t]),
+        .build_sched_built_valid_o      (build_sched_built_valid_o[t]),
+        .build_sched_built_o            (build_sched_built_o[t]),
+        .lane_share_event_valid_o       (lane_share_event_valid[t]),
+        .share_lane_event_taken_i       (share_lane_event_taken[t]),
+        .lane_share_event_o             (lane_share_event[t]),
+        .lane_share_fault_valid_o       (lane_share_fault_valid[t]),
+        .share_lane_fault_taken_i       (share_lane_fault_taken[t]),
+        .lane_share_fault_o             (lane_share_fault[t]),
+        .build_health_alloc_o           (build_health_alloc_o[t])
+    );
+  end
+
+  // Raw parity events of the lanes
+  psc_det_share #(
+      .NUM_LANES(NUM_TILES),
+      .DATA_W   ($bits(raw_event_t))
+  ) u_event_share (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lane_share_valid_i(lane_share_event_valid),
+      .lane_share_data_i (lane_share_event),
+      .share_lane_taken_o(share_lane_event_taken),
+      .share_out_valid_o (build_frame_event_valid_o),
+      .share_out_ready_i (frame_build_event_ready_i),
+      .share_out_data_o  (build_frame_event_o)
+  );
+
+  // Fault records of the lanes
+  psc_det_share #(
+      .NUM_LANES(NUM_TILES),
+      .DATA_W   ($bits(fault_record_t))
+  ) u_fault_share (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lane_share_valid_i(lane_share_fault_valid),
+      .lane_share_data_i (lane_share_fault),
+      .share_lane_taken_o(share_lane_fault_taken),
+      .share_out_valid_o (build_health_fault_valid_o),
+      .share_out_ready_i (health_build_fault_ready_i),
+      .share_out_data_o  (build_health_fault_o)
+  );
+
+  // Count each logged uncorrectable round once, when its record is taken
+  assign build_health_round_erased_o = build_health_fault_valid_o && health_build_fault_ready_i;
+
+  // Merge and split fields wait for the surgery path
+  logic unused_record;
+  assign unused_record = ^{
+      SURGERY_EN,
+      cmd_build_promoted_i,
+      cmd_build_shadow_distance_i,
+      cmd_build_shadow_partner_i,
+      cmd_build_shadow_end_i,
+      cmd_build_live_i,
+      cmd_build_first_round_i,
+      cmd_build_merge_valid_i,
+      cmd_build_split_valid_i,
+      cmd_build_partner_i,
+      cmd_build_merged_side_i,
+      cmd_build_seam_owner_i,
+      cmd_build_seam_slot_i,
+      cmd_build_merge_basis_i,
+      cmd_build_merge_start_i,
+      cmd_build_merge_end_i,
+      cmd_build_split_basis_i,
+      store_build_rsp_corrected_i
+  };
+
+endmodule

@@ -1,0 +1,208 @@
+// Detector builder checker
+
+module psc_det_build_checker
+  import psc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input round_t [NUM_TILES-1:0] build_link_released_round_o,
+
+    // Promote handshake
+    input logic   [NUM_TILES-1:0] build_cmd_promote_o,
+    input round_t [NUM_TILES-1:0] build_cmd_promote_round_o,
+    input logic   [NUM_TILES-1:0] cmd_build_promote_done_i,
+
+    // Bank ports
+    input logic [NUM_TILES-1:0]                  build_store_req_valid_o,
+    input logic [NUM_TILES-1:0]                  store_build_req_ready_i,
+    input logic [NUM_TILES-1:0]                  build_store_req_write_o,
+    input logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] build_store_req_addr_o,
+    input logic [NUM_TILES-1:0][     WORD_W-1:0] build_store_req_wdata_o,
+
+    // Built rounds
+    input logic         [NUM_TILES-1:0] build_sched_built_valid_o,
+    input built_round_t [NUM_TILES-1:0] build_sched_built_o,
+
+    // Shared ports
+    input logic          build_frame_event_valid_o,
+    input logic          frame_build_event_ready_i,
+    input raw_event_t    build_frame_event_o,
+    input logic          build_health_round_erased_o,
+    input logic          build_health_fault_valid_o,
+    input logic          health_build_fault_ready_i,
+    input fault_record_t build_health_fault_o
+);
+
+  // Assertions are off while reset is asserted and until the first edge after it
+  logic checks_on;
+  logic checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  assign checks_off = !checks_on || !rst_ni;
+
+  // Shared ports hold their word until it is taken
+  a_event_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    build_frame_event_valid_o && !frame_build_event_ready_i |=> build_frame_event_valid_o &&
+        $stable(
+      build_frame_event_o
+  ));
+
+  a_fault_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    build_health_fault_valid_o && !health_build_fault_ready_i |=> build_health_fault_valid_o &&
+        $stable(
+      build_health_fault_o
+  ));
+
+  a_fault_kind :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    build_health_fault_valid_o |-> (build_health_fault_o.kind == FAULT_LOG_UNCORRECTABLE));
+
+  a_erased_with_fault :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    build_health_round_erased_o |-> build_health_fault_valid_o);
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    logic [ROW_WORDS-1:1] written_nonzero_q;
+    logic [ROW_WORD_W:0] written_count_q;
+    logic header_written_q;
+    logic [SLOT_W-1:0] header_slot_q;
+    logic built_seen_q;
+    round_t built_round_q;
+    logic store_take;
+    logic det_write;
+    logic [ROW_WORD_W-1:0] write_word;
+    row_header_t header;
+
+    assign store_take = build_store_req_valid_o[t] && store_build_req_ready_i[t];
+    assign det_write = store_take && build_store_req_write_o[t]
+        && (build_store_req_addr_o[t][BANK_ADDR_W-1] == RING_DET);
+    assign write_word = build_store_req_addr_o[t][ROW_WORD_W-1:0];
+    assign header = row_header_t'(build_store_req_wdata_o[t]);
+
+    // Bank requests hold until taken
+    a_store_stable :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_store_req_valid_o[t] && !store_build_req_ready_i[t] |=> build_store_req_valid_o[t]
+          && $stable(
+        build_store_req_write_o[t]
+    ) && $stable(
+        build_store_req_addr_o[t]
+    ) && $stable(
+        build_store_req_wdata_o[t]
+    ));
+
+    // One promote in flight, answered two cycles later
+    a_promote_single :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_cmd_promote_o[t] |=> !build_cmd_promote_o[t] ##1 !build_cmd_promote_o[t]);
+
+    a_promote_answer :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      build_cmd_promote_o[t] |-> ##2 cmd_build_promote_done_i[t]);
+
+    // Track the detector words of the row being written
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_nonzero_q <= '0;
+        written_count_q <= '0;
+        header_written_q <= 1'b0;
+        header_slot_q <= '0;
+      end else begin
+        if (det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER))) begin
+          written_nonzero_q <= '0;
+          written_count_q <= '0;
+          header_written_q <= 1'b1;
+          header_slot_q <= build_store_req_addr_o[t][ROW_WORD_W+:SLOT_W];
+        end else if (det_write) begin
+          written_nonzero_q[write_word] <= (build_store_req_wdata_o[t] != '0);
+          written_count_q <= written_count_q + (ROW_WORD_W + 1)'(1);
+        end
+        if (build_sched_built_valid_o[t]) begin
+          header_written_q <= 1'b0;
+        end
+      end
+    end
+
+    // The header follows every other word of its row and sums them up
+    a_header_summary :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER)) |->
+          (header.summary == {written_nonzero_q, 1'b0}) &&
+          (written_count_q == (ROW_WORD_W + 1)'(ROW_WORDS - 1)));
+
+    a_header_tag_reserved :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER)) |->
+          !header.tag.reserved && (header.tag.seam_phase == SEAM_NONE));
+
+    // A built round has its row written
+    a_built_after_row :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_o[t] |-> header_written_q &&
+          (header_slot_q == build_sched_built_o[t].round[SLOT_W-1:0]));
+
+    // Rounds of a patch are built in order
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        built_seen_q  <= 1'b0;
+        built_round_q <= '0;
+      end else begin
+        if (build_sched_built_valid_o[t]) begin
+          built_seen_q  <= 1'b1;
+          built_round_q <= build_sched_built_o[t].round;
+        end
+      end
+    end
+
+    // The release point follows the built rounds
+    a_release_built :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_o[t] |-> (build_link_released_round_o[t] ==
+          build_sched_built_o[t].round));
+
+    a_built_in_order :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_o[t] && !build_sched_built_o[t].patch_start |->
+          built_seen_q && (build_sched_built_o[t].round == built_round_q + round_t'(1)));
+
+    a_promote_after_release :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_cmd_promote_o[t] |-> (build_cmd_promote_round_o[t] - build_link_released_round_o[t]
+          == round_t'(1)));
+  end
+
+endmodule
+
+// Binding into every detector builder
+bind psc_det_build psc_det_build_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .build_link_released_round_o(build_link_released_round_o),
+    .build_cmd_promote_o(build_cmd_promote_o),
+    .build_cmd_promote_round_o(build_cmd_promote_round_o),
+    .cmd_build_promote_done_i(cmd_build_promote_done_i),
+    .build_store_req_valid_o(build_store_req_valid_o),
+    .store_build_req_ready_i(store_build_req_ready_i),
+    .build_store_req_write_o(build_store_req_write_o),
+    .build_store_req_addr_o(build_store_req_addr_o),
+    .build_store_req_wdata_o(build_store_req_wdata_o),
+    .build_sched_built_valid_o(build_sched_built_valid_o),
+    .build_sched_built_o(build_sched_built_o),
+    .build_frame_event_valid_o(build_frame_event_valid_o),
+    .frame_build_event_ready_i(frame_build_event_ready_i),
+    .build_frame_event_o(build_frame_event_o),
+    .build_health_round_erased_o(build_health_round_erased_o),
+    .build_health_fault_valid_o(build_health_fault_valid_o),
+    .health_build_fault_ready_i(health_build_fault_ready_i),
+    .build_health_fault_o(build_health_fault_o)
+);
