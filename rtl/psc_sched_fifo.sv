@@ -1,0 +1,59 @@
+// Window scheduler register FIFO
+
+module psc_sched_fifo #(
+    parameter  int unsigned DATA_W = 8,
+    parameter  int unsigned DEPTH  = 4,
+    localparam int unsigned PtrW   = $clog2(DEPTH),
+    localparam int unsigned CountW = $clog2(DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Write side, with room checked by the writer
+    input logic              push_i,
+    input logic [DATA_W-1:0] data_i,
+
+    // Read side
+    output logic              valid_o,
+    input  logic              ready_i,
+    output logic [DATA_W-1:0] data_o,
+    output logic [CountW-1:0] count_o
+);
+
+  logic [DEPTH-1:0][DATA_W-1:0] slots_q;
+  logic [PtrW-1:0] read_ptr_q;
+  logic [PtrW-1:0] write_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic pop;
+
+  assign pop = valid_o && ready_i;
+
+  // Move the pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q <= '0;
+      write_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push_i) begin
+        write_ptr_q <= (write_ptr_q == PtrW'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= (read_ptr_q == PtrW'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+      end
+      count_q <= count_q + CountW'(push_i) - CountW'(pop);
+    end
+  end
+
+  // Store a pushed word
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      slots_q[write_ptr_q] <= data_i;
+    end
+  end
+
+  assign valid_o = (count_q != '0);
+  assign data_o  = slots_q[read_ptr_q];
+  assign count_o = count_q;
+
+endmodule

@@ -1,0 +1,523 @@
+// Window scheduler tile
+
+module psc_sched_tile
+  import psc_pkg::*;
+#(
+    parameter tile_t TILE = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Current round and the thresholds of the last round boundary
+    input round_t       link_sched_round_i,
+    input logic   [7:0] sched_soft_field_i,
+    input logic   [7:0] sched_hard_field_i,
+    input logic   [8:0] sched_hard_floor_i,
+
+    // Built rounds, release point and readout round
+    input logic         build_sched_built_valid_i,
+    input built_round_t build_sched_built_i,
+    input round_t       build_sched_released_round_i,
+    input logic         layout_sched_measure_valid_i,
+    input round_t       layout_sched_measure_round_i,
+
+    // Tile decoder
+    output logic     sched_dec_job_valid_o,
+    input  logic     sched_dec_job_ready_i,
+    output dec_job_t sched_dec_job_o,
+    output logic     sched_dec_abort_o,
+
+    // Done taken by the scheduler, and the oldest window that it belongs to
+    input  logic                            sched_tile_done_accept_i,
+    input  dec_status_e                     sched_tile_done_status_i,
+    output round_t                          tile_sched_head_first_round_o,
+    output logic        [LAYER_COUNT_W-1:0] tile_sched_head_commit_layers_o,
+    output logic                            tile_sched_head_final_o,
+
+    // Link receiver
+    output round_t sched_link_released_round_o,
+    input  logic   link_sched_abort_i,
+    input  round_t link_sched_abort_round_i,
+
+    // Late windows
+    output logic       tile_sched_late_o,
+    output logic [2:0] tile_sched_late_events_o
+);
+
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned CountW = $clog2(Slots + 1);
+
+  typedef logic [LAYER_COUNT_W-1:0] layers_t;
+
+  typedef struct packed {
+    round_t first_round;
+    round_t last_round;
+    layers_t num_layers;
+    layers_t commit_layers;
+    distance_t distance;
+    logic final_window;
+  } window_t;
+
+  // Test whether round a has been reached by round b
+  function automatic logic reached(round_t a, round_t b);
+    round_t distance;
+    distance = b - a;
+    return !distance[ROUND_W-1];
+  endfunction
+
+  // Rounds between a first round and the last round of a full window
+  function automatic round_t span_rounds(distance_t distance);
+    return round_t'({distance, 1'b0}) - round_t'(1);
+  endfunction
+
+  // Window queue
+  window_t [Slots-1:0] slot_q;
+  logic [Slots-1:0] slot_valid_q;
+  logic [Slots-1:0] slot_abort_q;
+  logic [Slots-1:0] slot_late;
+  logic [Slots-1:0] slot_late_rise;
+  logic [Slots-1:0] slot_hard;
+  logic [Slots-1:0] slot_late_next;
+  logic [Slots-1:0] slot_hard_next;
+  logic [Slots-1:0] slot_aborted;
+  logic [SlotW-1:0] head_q;
+  logic [SlotW-1:0] tail;
+  logic [CountW-1:0] count_q;
+  logic in_flight_q;
+  logic queue_empty;
+  logic queue_full;
+  logic push;
+  logic pop;
+  window_t push_window;
+
+  // Built progress and link requests
+  round_t built_last_q;
+  logic link_abort_q;
+  round_t link_limit_q;
+
+  // Plan of the open patch: the next window not yet queued
+  logic plan_valid_q;
+  round_t plan_first_q;
+  round_t plan_end_q;
+  distance_t plan_distance_q;
+  round_t plan_alloc_q;
+  logic plan_readout_known_q;
+  round_t plan_readout_q;
+
+  // Patch that started while the plan was still open
+  logic next_valid_q;
+  round_t next_alloc_q;
+  distance_t next_distance_q;
+  logic next_readout_known_q;
+  round_t next_readout_q;
+
+  // Plan stages
+  logic plan_check_valid_q;
+  logic plan_final_q;
+  logic plan_past_q;
+  round_t plan_last_q;
+  layers_t plan_layers_q;
+  logic plan_ready_q;
+  logic plan_late;
+  logic plan_late_rise;
+  logic plan_hard;
+  logic plan_late_next;
+  logic plan_hard_next;
+
+  // Plan updates
+  logic plan_link_abort;
+  logic plan_due;
+  logic plan_close;
+  logic plan_advance;
+  logic plan_update;
+  logic plan_new;
+  logic open_from_next;
+  logic open_from_built;
+  logic next_load;
+  logic patch_start;
+
+  // Readout round of the newest patch
+  logic newest_valid;
+  logic newest_known;
+  round_t newest_alloc;
+  logic learn;
+  round_t learn_round;
+  logic learn_to_plan;
+  logic learn_to_next;
+
+  // ---------------------------------------------------------------------------
+  // Inputs
+  // ---------------------------------------------------------------------------
+
+  // Track the last built round
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_last_q <= '0;
+    end else if (build_sched_built_valid_i) begin
+      built_last_q <= build_sched_built_i.round;
+    end
+  end
+
+  // Register the link request, its round moved to a first round
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_abort_q <= 1'b0;
+      link_limit_q <= '0;
+    end else begin
+      link_abort_q <= link_sched_abort_i;
+      link_limit_q <= link_sched_abort_round_i + round_t'(2);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Plan
+  // ---------------------------------------------------------------------------
+
+  // Readout round, from the READOUT tag or early from the layout
+  assign newest_valid = next_valid_q || plan_valid_q;
+  assign newest_known = next_valid_q ? next_readout_known_q : plan_readout_known_q;
+  assign newest_alloc = next_valid_q ? next_alloc_q : plan_alloc_q;
+
+  always_comb begin
+    learn = 1'b0;
+    learn_round = build_sched_built_i.round;
+    if (build_sched_built_valid_i && build_sched_built_i.tag.readout) begin
+      learn = newest_valid;
+    end else if (layout_sched_measure_valid_i && !newest_known && reached(
+            newest_alloc, layout_sched_measure_round_i
+        )) begin
+      learn = newest_valid;
+      learn_round = layout_sched_measure_round_i;
+    end
+  end
+
+  assign learn_to_next = learn && next_valid_q;
+  assign learn_to_plan = learn && !next_valid_q;
+
+  // Plan stage 1: final window test, last layer and layer count
+  round_t readout_ahead;
+  round_t readout_before_end;
+  logic   plan_final_d;
+
+  assign readout_ahead = plan_readout_q - plan_first_q;
+  assign readout_before_end = plan_end_q - plan_readout_q;
+  assign plan_final_d = plan_readout_known_q && !readout_ahead[ROUND_W-1] &&
+      !readout_before_end[ROUND_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_check_valid_q <= 1'b0;
+      plan_final_q <= 1'b0;
+      plan_past_q <= 1'b0;
+      plan_last_q <= '0;
+      plan_layers_q <= '0;
+    end else begin
+      plan_check_valid_q <= plan_valid_q && !plan_update;
+      plan_final_q <= plan_final_d;
+      plan_past_q <= plan_readout_known_q && readout_ahead[ROUND_W-1];
+      plan_last_q <= plan_final_d ? plan_readout_q : plan_end_q;
+      plan_layers_q <= plan_final_d ? layers_t'(readout_ahead) + layers_t'(1) :
+          layers_t'({plan_distance_q, 1'b0});
+    end
+  end
+
+  // Plan stage 2: the last layer has been built
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_ready_q <= 1'b0;
+    end else begin
+      plan_ready_q <= plan_check_valid_q && !plan_update && reached(plan_last_q, built_last_q);
+    end
+  end
+
+  // Queue the planned window once it is ready or due for an abort
+  assign plan_link_abort = link_abort_q && queue_empty && !reached(link_limit_q, plan_first_q);
+  assign plan_due = plan_check_valid_q && !plan_past_q &&
+      (plan_ready_q || plan_hard_next || plan_link_abort);
+  assign push = plan_due && !queue_full;
+
+  assign push_window = '{
+          first_round: plan_first_q,
+          last_round: plan_last_q,
+          num_layers: plan_layers_q,
+          commit_layers: plan_final_q ? plan_layers_q : layers_t'(plan_distance_q),
+          distance: plan_distance_q,
+          final_window: plan_final_q
+      };
+
+  // Step to the next window, or close the patch after its final window
+  assign plan_close = plan_check_valid_q && (plan_past_q || (push && plan_final_q));
+  assign plan_advance = push && !plan_final_q;
+
+  assign patch_start = build_sched_built_valid_i && build_sched_built_i.patch_start;
+  assign open_from_next = plan_close && next_valid_q;
+  assign open_from_built = patch_start && !next_valid_q && (!plan_valid_q || plan_close);
+  assign next_load = patch_start && !open_from_built;
+
+  assign plan_new = open_from_next || open_from_built || plan_advance;
+  assign plan_update = plan_new || plan_close || learn_to_plan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_valid_q <= 1'b0;
+      plan_first_q <= '0;
+      plan_end_q <= '0;
+      plan_distance_q <= '0;
+      plan_alloc_q <= '0;
+      plan_readout_known_q <= 1'b0;
+      plan_readout_q <= '0;
+    end else if (open_from_next) begin
+      plan_valid_q <= 1'b1;
+      plan_first_q <= next_alloc_q;
+      plan_end_q <= next_alloc_q + span_rounds(next_distance_q);
+      plan_distance_q <= next_distance_q;
+      plan_alloc_q <= next_alloc_q;
+      plan_readout_known_q <= next_readout_known_q || learn_to_next;
+      plan_readout_q <= learn_to_next ? learn_round : next_readout_q;
+    end else if (open_from_built) begin
+      plan_valid_q <= 1'b1;
+      plan_first_q <= build_sched_built_i.round;
+      plan_end_q <= build_sched_built_i.round + span_rounds(build_sched_built_i.distance);
+      plan_distance_q <= build_sched_built_i.distance;
+      plan_alloc_q <= build_sched_built_i.round;
+      plan_readout_known_q <= 1'b0;
+    end else if (plan_close) begin
+      plan_valid_q <= 1'b0;
+    end else begin
+      if (plan_advance) begin
+        plan_first_q <= plan_first_q + round_t'(plan_distance_q);
+        plan_end_q   <= plan_end_q + round_t'(plan_distance_q);
+      end
+      if (learn_to_plan) begin
+        plan_readout_known_q <= 1'b1;
+        plan_readout_q <= learn_round;
+      end
+    end
+  end
+
+  // Hold one patch start behind the open plan
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_alloc_q <= '0;
+      next_distance_q <= '0;
+      next_readout_known_q <= 1'b0;
+      next_readout_q <= '0;
+    end else if (next_load) begin
+      next_valid_q <= 1'b1;
+      next_alloc_q <= build_sched_built_i.round;
+      next_distance_q <= build_sched_built_i.distance;
+      next_readout_known_q <= 1'b0;
+    end else if (open_from_next) begin
+      next_valid_q <= 1'b0;
+    end else if (learn_to_next) begin
+      next_readout_known_q <= 1'b1;
+      next_readout_q <= learn_round;
+    end
+  end
+
+  // Deadlines of the planned window
+  psc_sched_deadline u_plan_deadline (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .link_sched_round_i         (link_sched_round_i),
+      .sched_soft_field_i         (sched_soft_field_i),
+      .sched_hard_field_i         (sched_hard_field_i),
+      .sched_hard_floor_i         (sched_hard_floor_i),
+      .tile_deadline_valid_i      (plan_valid_q),
+      .tile_deadline_stable_i     (plan_check_valid_q && !plan_update),
+      .tile_deadline_load_i       (plan_new || push),
+      .tile_deadline_late_preset_i(1'b0),
+      .tile_deadline_aborted_i    (1'b0),
+      .tile_deadline_last_round_i (plan_last_q),
+      .tile_deadline_distance_i   (plan_distance_q),
+      .deadline_tile_late_o       (plan_late),
+      .deadline_tile_late_rise_o  (plan_late_rise),
+      .deadline_tile_hard_o       (plan_hard),
+      .deadline_tile_late_next_o  (plan_late_next),
+      .deadline_tile_hard_next_o  (plan_hard_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window queue
+  // ---------------------------------------------------------------------------
+
+  assign queue_empty = (count_q == '0);
+  assign queue_full = (count_q == CountW'(Slots));
+  assign tail = head_q + SlotW'(count_q);
+
+  // Retire the oldest window once it has committed or aborted
+  assign pop = sched_tile_done_accept_i &&
+      ((sched_tile_done_status_i == DEC_OK) || (sched_tile_done_status_i == DEC_ABORTED));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (pop) begin
+        head_q <= head_q + SlotW'(1);
+      end
+      count_q <= count_q + CountW'(push) - CountW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      slot_q[tail] <= push_window;
+    end
+  end
+
+  // Abort the oldest window while the link needs a slot that it holds
+  logic head_link_abort;
+
+  assign head_link_abort = link_abort_q && !queue_empty && !reached(
+      link_limit_q, slot_q[head_q].first_round
+  );
+
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    logic slot_push;
+    logic slot_pop;
+
+    assign slot_push = push && (tail == SlotW'(i));
+    assign slot_pop = pop && (head_q == SlotW'(i));
+    assign slot_aborted[i] = slot_abort_q[i] || slot_hard[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[i] <= 1'b0;
+        slot_abort_q[i] <= 1'b0;
+      end else if (slot_push) begin
+        slot_valid_q[i] <= 1'b1;
+        slot_abort_q[i] <= plan_hard_next || plan_link_abort;
+      end else if (slot_pop) begin
+        slot_valid_q[i] <= 1'b0;
+        slot_abort_q[i] <= 1'b0;
+      end else if (head_link_abort && (head_q == SlotW'(i))) begin
+        slot_abort_q[i] <= 1'b1;
+      end
+    end
+
+    psc_sched_deadline u_deadline (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_ni),
+        .link_sched_round_i         (link_sched_round_i),
+        .sched_soft_field_i         (sched_soft_field_i),
+        .sched_hard_field_i         (sched_hard_field_i),
+        .sched_hard_floor_i         (sched_hard_floor_i),
+        .tile_deadline_valid_i      (slot_valid_q[i]),
+        .tile_deadline_stable_i     (slot_valid_q[i]),
+        .tile_deadline_load_i       (slot_push),
+        .tile_deadline_late_preset_i(plan_late_next),
+        .tile_deadline_aborted_i    (slot_aborted[i]),
+        .tile_deadline_last_round_i (slot_q[i].last_round),
+        .tile_deadline_distance_i   (slot_q[i].distance),
+        .deadline_tile_late_o       (slot_late[i]),
+        .deadline_tile_late_rise_o  (slot_late_rise[i]),
+        .deadline_tile_hard_o       (slot_hard[i]),
+        .deadline_tile_late_next_o  (slot_late_next[i]),
+        .deadline_tile_hard_next_o  (slot_hard_next[i])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  // Send the oldest window, again after a restart; one window in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= 1'b0;
+    end else if (sched_tile_done_accept_i) begin
+      in_flight_q <= 1'b0;
+    end else if (sched_dec_job_valid_o && sched_dec_job_ready_i) begin
+      in_flight_q <= 1'b1;
+    end
+  end
+
+  assign sched_dec_job_valid_o = !queue_empty && !in_flight_q;
+  assign sched_dec_job_o = '{
+          tile: TILE,
+          first_round: slot_q[head_q].first_round,
+          num_layers: slot_q[head_q].num_layers,
+          commit_layers: slot_q[head_q].commit_layers,
+          distance: slot_q[head_q].distance,
+          final_window: slot_q[head_q].final_window
+      };
+  assign sched_dec_abort_o = in_flight_q && slot_aborted[head_q];
+
+  assign tile_sched_head_first_round_o = slot_q[head_q].first_round;
+  assign tile_sched_head_commit_layers_o = slot_q[head_q].commit_layers;
+  assign tile_sched_head_final_o = slot_q[head_q].final_window;
+
+  // ---------------------------------------------------------------------------
+  // Release point
+  // ---------------------------------------------------------------------------
+
+  // Hold the oldest first round minus 2, else pass the builder's point
+  round_t release_candidate_q;
+  round_t released_q;
+  round_t release_back;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_candidate_q <= '1;
+    end else if (!queue_empty) begin
+      release_candidate_q <= slot_q[head_q].first_round - round_t'(2);
+    end else if (plan_valid_q) begin
+      release_candidate_q <= plan_first_q - round_t'(2);
+    end else if (next_valid_q) begin
+      release_candidate_q <= next_alloc_q - round_t'(2);
+    end else if (patch_start) begin
+      release_candidate_q <= build_sched_built_i.round - round_t'(2);
+    end else begin
+      release_candidate_q <= build_sched_released_round_i;
+    end
+  end
+
+  // Keep the point from stepping back when a patch opens behind the builder's point
+  assign release_back = released_q - release_candidate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '1;
+    end else if ((release_back == '0) || (release_back > round_t'(RING_SLOTS))) begin
+      released_q <= release_candidate_q;
+    end
+  end
+
+  assign sched_link_released_round_o = released_q;
+
+  // ---------------------------------------------------------------------------
+  // Late windows
+  // ---------------------------------------------------------------------------
+
+  // Count the windows that became late this cycle
+  logic [2:0] late_events;
+  logic [2:0] late_events_q;
+
+  // A rise of the planned window counts unless the window vanished past the readout round
+  always_comb begin
+    late_events = 3'(plan_late_rise && (push || !plan_new));
+    for (int i = 0; i < Slots; i++) begin
+      late_events = late_events + 3'(slot_late_rise[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_events_q <= '0;
+    end else begin
+      late_events_q <= late_events;
+    end
+  end
+
+  assign tile_sched_late_o = (plan_valid_q && plan_late && !plan_hard) ||
+      |(slot_valid_q & slot_late & ~slot_aborted);
+  assign tile_sched_late_events_o = late_events_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{build_sched_built_i.tag, slot_late_next, slot_hard_next};
+
+endmodule

@@ -1,0 +1,249 @@
+// Window scheduler checker
+
+module psc_win_sched_checker
+  import psc_pkg::*;
+#(
+    parameter int unsigned FAULT_DEPTH = 4,
+    parameter int unsigned END_DEPTH   = 4,
+    parameter int unsigned PENDING_W   = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Built rounds
+    input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
+    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
+
+    // Decoder handshakes
+    input logic      [NUM_TILES-1:0] sched_dec_job_valid_o,
+    input logic      [NUM_TILES-1:0] sched_dec_job_ready_i,
+    input dec_job_t  [NUM_TILES-1:0] sched_dec_job_o,
+    input logic      [NUM_TILES-1:0] sched_dec_abort_o,
+    input logic      [NUM_TILES-1:0] dec_sched_done_valid_i,
+    input logic      [NUM_TILES-1:0] sched_dec_done_ready_o,
+    input dec_done_t [NUM_TILES-1:0] dec_sched_done_i,
+
+    // Release points
+    input round_t [NUM_TILES-1:0] sched_link_released_round_o,
+
+    // Record streams and their queues
+    input logic                                      sched_frame_end_valid_o,
+    input logic                                      frame_sched_end_ready_i,
+    input window_end_t                               sched_frame_end_o,
+    input logic                                      sched_health_fault_valid_o,
+    input logic                                      health_sched_fault_ready_i,
+    input fault_record_t                             sched_health_fault_o,
+    input logic                                      record_valid_q,
+    input logic                                      record_abort,
+    input logic          [$clog2(FAULT_DEPTH+1)-1:0] fault_count,
+    input logic          [  $clog2(END_DEPTH+1)-1:0] end_count,
+    input logic          [            PENDING_W-1:0] done_pending,
+    input logic          [            PENDING_W-1:0] late_pending,
+
+    // Health
+    input logic [NUM_LATE_SOURCES-NUM_TILES-1:0] seam_late,
+
+    // Patch held behind an open plan, per tile
+    input logic [NUM_TILES-1:0] next_valid_q,
+    input logic [NUM_TILES-1:0] open_from_next
+);
+
+  // Assertions are off while reset is asserted and until the first edge after it
+  logic checks_on;
+  logic checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  assign checks_off = !checks_on || !rst_ni;
+
+  // Windows in flight, from the handshakes
+  logic [NUM_TILES-1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t]) begin
+          in_flight_q[t] <= 1'b0;
+        end else if (sched_dec_job_valid_o[t] && sched_dec_job_ready_i[t]) begin
+          in_flight_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Release points of the cycle before
+  round_t [NUM_TILES-1:0] released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '1;
+    end else begin
+      released_q <= sched_link_released_round_o;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    round_t release_back;
+
+    assign release_back = released_q[t] - sched_link_released_round_o[t];
+
+    // Jobs: held until taken, one in flight, shaped by the window rules
+    a_job_stable :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] && !sched_dec_job_ready_i[t] |=> sched_dec_job_valid_o[t] &&
+          $stable(
+        sched_dec_job_o[t]
+    ));
+
+    a_job_one_in_flight :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] |-> !in_flight_q[t]);
+
+    a_job_tile :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] |-> (sched_dec_job_o[t].tile == tile_t'(t)));
+
+    a_job_distance :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] |-> sched_dec_job_o[t].distance[0] &&
+          (sched_dec_job_o[t].distance >= distance_t'(MIN_DISTANCE)) &&
+          (sched_dec_job_o[t].distance <= distance_t'(MAX_DISTANCE)));
+
+    a_job_final_layers :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] && sched_dec_job_o[t].final_window |->
+          (sched_dec_job_o[t].commit_layers == sched_dec_job_o[t].num_layers) &&
+          (sched_dec_job_o[t].num_layers != '0) &&
+          (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(2 * sched_dec_job_o[t].distance)));
+
+    a_job_full_layers :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] && !sched_dec_job_o[t].final_window |->
+          (sched_dec_job_o[t].num_layers == LAYER_COUNT_W'(2 * sched_dec_job_o[t].distance)) &&
+          (sched_dec_job_o[t].commit_layers == LAYER_COUNT_W'(sched_dec_job_o[t].distance)));
+
+    // Aborts only for the window in flight, held until its done
+    a_abort_in_flight :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_abort_o[t] |-> in_flight_q[t]);
+
+    a_abort_held :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_abort_o[t] && !(dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t]) |=>
+          sched_dec_abort_o[t]);
+
+    // Decoder rules, checked so that a bench fault shows at once
+    a_done_in_flight :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      dec_sched_done_valid_i[t] |-> in_flight_q[t]);
+
+    a_done_stable :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      dec_sched_done_valid_i[t] && !sched_dec_done_ready_o[t] |=> dec_sched_done_valid_i[t] &&
+          $stable(
+        dec_sched_done_i[t].status
+    ));
+
+    // The release point never steps back
+    a_release_forward :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      (release_back == '0) || (release_back > round_t'(RING_SLOTS)));
+
+    // A third overlapping patch has no place to wait
+    a_patch_held :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_i[t] && build_sched_built_i[t].patch_start && next_valid_q[t] |->
+          open_from_next[t]);
+  end
+
+  // Record streams hold their word until taken, and their queues never overflow
+  a_end_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    sched_frame_end_valid_o && !frame_sched_end_ready_i |=> sched_frame_end_valid_o && $stable(
+      sched_frame_end_o
+  ));
+
+  a_fault_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    sched_health_fault_valid_o && !health_sched_fault_ready_i |=> sched_health_fault_valid_o &&
+        $stable(
+      sched_health_fault_o
+  ));
+
+  a_fault_room :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    record_valid_q |-> (fault_count < ($clog2(
+      FAULT_DEPTH + 1
+  ))'(FAULT_DEPTH)));
+
+  a_end_room :
+  assert property (@(posedge clk_i) disable iff (checks_off) record_abort |-> (end_count < ($clog2(
+      END_DEPTH + 1
+  ))'(END_DEPTH)));
+
+  // Queued pulses stay far from the counter's limit
+  a_pending_room :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (done_pending < PENDING_W'(200)) && (late_pending < PENDING_W'(200)));
+
+  a_seam_late_low :
+  assert property (@(posedge clk_i) disable iff (checks_off) seam_late == '0);
+
+endmodule
+
+// Binding into every window scheduler
+bind psc_win_sched psc_win_sched_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .build_sched_built_valid_i(build_sched_built_valid_i),
+    .build_sched_built_i(build_sched_built_i),
+    .sched_dec_job_valid_o(sched_dec_job_valid_o),
+    .sched_dec_job_ready_i(sched_dec_job_ready_i),
+    .sched_dec_job_o(sched_dec_job_o),
+    .sched_dec_abort_o(sched_dec_abort_o),
+    .dec_sched_done_valid_i(dec_sched_done_valid_i),
+    .sched_dec_done_ready_o(sched_dec_done_ready_o),
+    .dec_sched_done_i(dec_sched_done_i),
+    .sched_link_released_round_o(sched_link_released_round_o),
+    .sched_frame_end_valid_o(sched_frame_end_valid_o),
+    .frame_sched_end_ready_i(frame_sched_end_ready_i),
+    .sched_frame_end_o(sched_frame_end_o),
+    .sched_health_fault_valid_o(sched_health_fault_valid_o),
+    .health_sched_fault_ready_i(health_sched_fault_ready_i),
+    .sched_health_fault_o(sched_health_fault_o),
+    .record_valid_q(record_valid_q),
+    .record_abort(record_abort),
+    .fault_count(fault_count),
+    .end_count(end_count),
+    .done_pending(done_pending),
+    .late_pending(late_pending),
+    .seam_late(sched_health_late_o[NUM_LATE_SOURCES-1:NUM_TILES]),
+    .next_valid_q({
+      g_tile[7].u_tile.next_valid_q,
+      g_tile[6].u_tile.next_valid_q,
+      g_tile[5].u_tile.next_valid_q,
+      g_tile[4].u_tile.next_valid_q,
+      g_tile[3].u_tile.next_valid_q,
+      g_tile[2].u_tile.next_valid_q,
+      g_tile[1].u_tile.next_valid_q,
+      g_tile[0].u_tile.next_valid_q
+    }),
+    .open_from_next({
+      g_tile[7].u_tile.open_from_next,
+      g_tile[6].u_tile.open_from_next,
+      g_tile[5].u_tile.open_from_next,
+      g_tile[4].u_tile.open_from_next,
+      g_tile[3].u_tile.open_from_next,
+      g_tile[2].u_tile.open_from_next,
+      g_tile[1].u_tile.open_from_next,
+      g_tile[0].u_tile.open_from_next
+    })
+);
