@@ -1,0 +1,5 @@
+// Frame and outcome unit
+-F psc_common.f
+psc_result_queue.sv
+psc_frame_out.sv
+psc_frame_out_checker.sv
