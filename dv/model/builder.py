@@ -94,20 +94,21 @@ def build(noise):
         det.append(rows)
 
     # Close the measured type with the data readouts
+    measured = basis_graph(noise.measure_basis)
+    unmeasured = GRAPH_X if measured == GRAPH_Z else GRAPH_Z
     if noise.readout_round is not None:
         flat = noise.readout.reshape(-1).astype(np.int32)
-        closing = (lattice.support[deterministic].astype(np.int32) @ flat) & 1
+        closing = (lattice.support[measured].astype(np.int32) @ flat) & 1
         closing = closing.astype(np.uint8).reshape(lattice.rows, lattice.hcols)
-        det[deterministic][rounds] = closing ^ padded_row(noise.raw[deterministic],
-                                                          previous[rounds])
+        det[measured][rounds] = closing ^ padded_row(noise.raw[measured], previous[rounds])
 
     # Set the layer tags
     tags = np.zeros(total, dtype=np.uint32)
     tags[0] |= tag_absent(other)
     tags[1] |= tag_bottom(other)
     if noise.readout_round is not None:
-        tags[rounds - 1] |= tag_top(other)
-        tags[rounds] |= tag_absent(other) | TAG_READOUT
+        tags[rounds - 1] |= tag_top(unmeasured)
+        tags[rounds] |= tag_absent(unmeasured) | TAG_READOUT
     tags[:rounds][noise.erased] |= TAG_ERASED
 
     # Copy the erasure flags of the packets that arrived
@@ -174,3 +175,54 @@ def unpack_row(lattice, words):
     tag = int(words[WORD_HEADER]) & 0xFFFF
     summary = int(words[WORD_HEADER]) >> 16
     return det, erasure, tag, summary
+
+
+# Packet payload in the raw row
+
+RAW_PAYLOAD_WORDS = 12
+PAY_STAB_STRIDE = 6
+PAY_STAB_X = 84
+PAY_ERASURE = 168
+PAY_READOUT_ERASURE = 169
+QUBIT_STRIDE = 13
+
+
+def raw_payload_words(payload):
+    """Payload bits 383:0 as the 12 words that follow the header word of a raw row."""
+    return [(payload >> (32 * k)) & 0xFFFFFFFF for k in range(RAW_PAYLOAD_WORDS)]
+
+
+def _payload_value(words):
+    value = 0
+    for k, word in enumerate(words):
+        value |= int(word) << (32 * k)
+    return value
+
+
+def _qubit_flags(lattice, value, base):
+    d = lattice.distance
+    flags = np.zeros((d, d), dtype=bool)
+    for i in range(d):
+        for j in range(d):
+            flags[i, j] = (value >> (base + QUBIT_STRIDE * i + j)) & 1
+    return flags
+
+
+def unpack_syndrome(lattice, words):
+    """Raw stabilizers of both graphs and the erasure flags of a SYNDROME raw row."""
+    value = _payload_value(words)
+    raw = []
+    for base in (0, PAY_STAB_X):
+        rows = np.zeros((lattice.rows, lattice.hcols), dtype=np.uint8)
+        for row in range(lattice.rows):
+            for hcol in range(lattice.hcols):
+                rows[row, hcol] = (value >> (base + PAY_STAB_STRIDE * row + hcol)) & 1
+        raw.append(rows)
+    return raw, _qubit_flags(lattice, value, PAY_ERASURE)
+
+
+def unpack_readout(lattice, words):
+    """Data readouts and their erasure flags of a READOUT raw row."""
+    value = _payload_value(words)
+    readout = _qubit_flags(lattice, value, 0).astype(np.uint8)
+    return readout, _qubit_flags(lattice, value, PAY_READOUT_ERASURE)

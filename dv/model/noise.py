@@ -20,16 +20,20 @@ class NoiseSample:
     Round first_round + t is index t. Syndrome rounds are indices 0 .. rounds - 1, and the
     readout round, when there is one, is index rounds. raw[g] holds the stabilizer values of
     graph g in graph coordinates (round, row, h) as the front end measured them, including
-    erased rounds, whose packets the decoder never sees.
+    erased rounds, whose packets the decoder never sees. initial holds the random values at
+    allocation of the graph that the allocation basis leaves random.
     """
 
-    def __init__(self, lattice, first_round, alloc_basis, rounds, readout_round):
+    def __init__(self, lattice, first_round, alloc_basis, rounds, readout_round,
+                 measure_basis=None):
         self.lattice = lattice
         self.first_round = first_round
         self.alloc_basis = alloc_basis
+        self.measure_basis = alloc_basis if measure_basis is None else measure_basis
         self.rounds = rounds
         self.readout_round = readout_round
         self.raw = [None] * NUM_GRAPHS
+        self.initial = None
         self.erased = None
         self.erasure = None
         self.readout = None
@@ -48,7 +52,7 @@ class NoiseSample:
     def readout_parity(self):
         """Raw parity of the measured logical over the data readouts."""
         lattice = self.lattice
-        support = lattice.logical_z() if self.alloc_basis == "Z" else lattice.logical_x()
+        support = lattice.logical_z() if self.measure_basis == "Z" else lattice.logical_x()
         return int(np.bitwise_xor.reduce([int(self.readout[i, j]) for i, j in support]))
 
     def truth(self):
@@ -57,8 +61,10 @@ class NoiseSample:
 
 
 def sample(lattice, rng, p, rounds, q=None, erasure=0.0, erased_rounds=0.0, alloc_basis="Z",
-           readout=True, first_round=0):
+           readout=True, first_round=0, measure_basis=None):
     """Draw one history: ALLOC at first_round, rounds syndrome rounds, then MEASURE if readout.
+
+    The MEASURE reads every data qubit in measure_basis, by default the allocation basis.
 
     Each round, before its measurement, every data qubit gets an X and a Z error with
     probability p each, and an erasure with probability erasure, which applies a uniformly
@@ -72,7 +78,7 @@ def sample(lattice, rng, p, rounds, q=None, erasure=0.0, erased_rounds=0.0, allo
     n = lattice.num_qubits
     total = rounds + (1 if readout else 0)
     result = NoiseSample(lattice, first_round, alloc_basis, rounds,
-                         first_round + rounds if readout else None)
+                         first_round + rounds if readout else None, measure_basis)
     deterministic = basis_graph(alloc_basis)
 
     # Draw data errors and erasures
@@ -101,7 +107,9 @@ def sample(lattice, rng, p, rounds, q=None, erasure=0.0, erased_rounds=0.0, allo
         values = (errors[:rounds] @ support.T.astype(np.int32)) & 1
         values = values.astype(np.uint8)
         if g != deterministic:
-            values ^= (rng.random(support.shape[0]) < 0.5).astype(np.uint8)
+            initial = (rng.random(support.shape[0]) < 0.5).astype(np.uint8)
+            result.initial = initial
+            values ^= initial
         values ^= (rng.random(values.shape) < q).astype(np.uint8)
         result.raw[g] = values.reshape(rounds, lattice.rows, lattice.hcols)
 
@@ -110,11 +118,61 @@ def sample(lattice, rng, p, rounds, q=None, erasure=0.0, erased_rounds=0.0, allo
     erased[0] = False
     result.erased = erased
 
-    # Read out every data qubit in the allocation basis
+    # Read out every data qubit in the measure basis
     if readout:
-        other = GRAPH_X if deterministic == GRAPH_Z else GRAPH_Z
+        measured = basis_graph(result.measure_basis)
+        other = GRAPH_X if measured == GRAPH_Z else GRAPH_Z
         gauge_bits = (rng.random(lattice.support[other].shape[0]) < 0.5).astype(np.int32)
         gauge = (gauge_bits @ lattice.support[other].astype(np.int32)) & 1
-        errors = accumulated[0] if deterministic == GRAPH_Z else accumulated[1]
-        result.readout = (errors[rounds] ^ gauge).astype(np.uint8).reshape(d, d)
+        errors = accumulated[0] if measured == GRAPH_Z else accumulated[1]
+        state = errors[rounds] ^ gauge
+        if measured != deterministic:
+            state ^= random_basis_readout(lattice, rng, measured, result.initial)
+        result.readout = state.astype(np.uint8).reshape(d, d)
     return result
+
+
+# Readout in the basis that the allocation left random
+
+def solve_gf2(matrix, rhs):
+    """One solution x of matrix x = rhs over GF(2); the rows of matrix are independent."""
+    rows, columns = matrix.shape
+    augmented = np.concatenate((matrix.astype(np.uint8) & 1,
+                                (rhs.astype(np.uint8) & 1).reshape(-1, 1)), axis=1)
+    pivots = []
+    row = 0
+    for column in range(columns):
+        if row == rows:
+            break
+        candidates = np.flatnonzero(augmented[row:, column])
+        if candidates.size == 0:
+            continue
+        pivot = row + int(candidates[0])
+        augmented[[row, pivot]] = augmented[[pivot, row]]
+        others = np.flatnonzero(augmented[:, column])
+        others = others[others != row]
+        augmented[others] ^= augmented[row]
+        pivots.append(column)
+        row += 1
+    if augmented[row:, -1].any():
+        raise ValueError("stabilizer values are inconsistent")
+    solution = np.zeros(columns, dtype=np.uint8)
+    for index, column in enumerate(pivots):
+        solution[column] = augmented[index, -1]
+    return solution
+
+
+def random_basis_readout(lattice, rng, measured, initial):
+    """Readout pattern for the stabilizer values drawn at allocation and a random logical.
+
+    A readout in the other basis must reproduce the random stabilizer values of the
+    measured graph; the logical operator of the prepared basis flips its logical outcome
+    with probability one half.
+    """
+    particular = solve_gf2(lattice.support[measured], initial)
+    prepared = lattice.logical_z() if measured == GRAPH_X else lattice.logical_x()
+    flip = np.zeros(lattice.num_qubits, dtype=np.uint8)
+    if rng.random() < 0.5:
+        for i, j in prepared:
+            flip[i * lattice.distance + j] = 1
+    return particular ^ flip

@@ -1,0 +1,352 @@
+#!/usr/bin/env python3
+# Top-level scenario writer
+
+import argparse
+import os
+import sys
+import time
+
+from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BASIS,
+                       ERR_BAD_OPCODE, ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED,
+                       ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY,
+                       ERR_UNSUPPORTED, ERROR_NAMES, NUM_TILES, OP_ALLOC, OP_FENCE, OP_FRAME,
+                       OP_MEASURE, OP_MERGE, OP_SPLIT, ROUND_HORIZON, SURGERY_OPCODES, Command,
+                       TopModel, packet_beats)
+
+# Rounds between a command's send round and the round it names
+SEND_LEAD = 9
+MEASURE_NOTICE = 30
+DRAIN_ROUNDS = 4
+FAR_ROUND = 1_000_000
+MAX_COMMANDS = 256
+
+REACHABLE = {
+    "A": {ERR_BAD_OPCODE, ERR_BAD_FIELD, ERR_BAD_DISTANCE, ERR_NOT_ADJACENT, ERR_BAD_BASIS,
+          ERR_NOT_ALLOCATED, ERR_TILE_BUSY, ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL},
+    "B": {ERR_BAD_OPCODE, ERR_UNSUPPORTED, ERR_BAD_FIELD, ERR_BAD_DISTANCE, ERR_NOT_ALLOCATED,
+          ERR_TILE_BUSY, ERR_PAST_ROUND, ERR_QUEUE_FULL},
+}
+
+
+class Scenario:
+    """Commands, patches and expected verdicts of one scenario before the model runs."""
+
+    def __init__(self, name, variant, seed):
+        self.name = name
+        self.variant = variant
+        self.seed = seed
+        self.commands = []
+        self.noise = {}
+        self.expected = {}
+        self.next_id = 1
+        self.last_round = 0
+        self.notes = []
+
+    def command(self, send_round, opcode, expect=ERR_NONE, **fields):
+        command = Command(opcode, id=self.next_id & 0xFF, **fields)
+        self.next_id += 1
+        if opcode in SURGERY_OPCODES and self.variant == "B" and expect != ERR_BAD_OPCODE:
+            expect = ERR_UNSUPPORTED
+        self.commands.append((send_round, command))
+        self.expected[command.id] = expect
+        return command
+
+    def patch(self, tile, alloc_round, distance, basis, measure_round, p, alloc_send=None,
+              measure_send=None):
+        alloc_send = alloc_round - SEND_LEAD if alloc_send is None else alloc_send
+        measure_send = measure_round - MEASURE_NOTICE if measure_send is None else measure_send
+        seed = self.seed * 1000 + tile * 100 + len(self.noise)
+        self.noise[(tile, alloc_round)] = (p, seed)
+        self.command(alloc_send, OP_ALLOC, tile_a=tile, basis=BASIS_VALUES[basis],
+                     distance=distance, round=alloc_round)
+        self.command(measure_send, OP_MEASURE, tile_a=tile, basis=BASIS_VALUES[basis],
+                     round=measure_round)
+        self.last_round = max(self.last_round, measure_round)
+
+    def frames_and_fences(self, first, last, step, frame_tiles, fence_tiles):
+        for count, send_round in enumerate(range(first, last, step)):
+            self.command(send_round, OP_FRAME, tile_a=frame_tiles[count % len(frame_tiles)],
+                         round=send_round)
+            tile_a = fence_tiles[count % len(fence_tiles)]
+            tile_b = tile_a if count % 2 == 0 else fence_tiles[(count + 3) % len(fence_tiles)]
+            self.command(send_round, OP_FENCE, tile_a=tile_a, tile_b=tile_b,
+                         round=0xF00000 | send_round)
+
+    def ordered(self):
+        return sorted(self.commands, key=lambda item: item[0])
+
+
+# Scenarios
+
+def static_scenario(name, variant, seed):
+    scenario = Scenario(name, variant, seed)
+    distances = (3, 5, 7, 9, 11, 13)
+    for tile, distance in enumerate(distances):
+        alloc_round = 10 + tile
+        scenario.patch(tile, alloc_round, distance, "ZX"[tile % 2], 212 + 2 * tile, 0.003)
+
+    # Reuse tile 0 after its readout
+    scenario.patch(0, 232, 5, "X", 272, 0.003, alloc_send=202, measure_send=252)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    scenario.frames_and_fences(15, run_rounds - 10, 20, list(range(NUM_TILES)),
+                               list(range(NUM_TILES - 1)))
+    error_commands(scenario, 100)
+    queue_full_commands(scenario, 150, 7)
+
+    # Reject an ALLOC on a freed tile before its readout round
+    measure_round = 212 + 2 * 3
+    scenario.command(measure_round - 23, OP_ALLOC, ERR_PAST_ROUND, tile_a=3, distance=3,
+                     round=measure_round - 5)
+    return scenario, run_rounds
+
+
+def error_commands(scenario, start):
+    """One or more commands for every error code while tiles 0 to 5 are live and 6, 7 free."""
+    s = start
+    command = scenario.command
+
+    # Bad opcodes
+    command(s, 0, ERR_BAD_OPCODE, round=s)
+    command(s, 7, ERR_BAD_OPCODE, tile_a=1, round=s)
+    command(s, 15, ERR_BAD_OPCODE, reserved=0x3C, tile_a=9, basis=3, round=s)
+
+    # Bad fields
+    s += 2
+    command(s, OP_ALLOC, ERR_BAD_FIELD, tile_a=9, distance=3, round=s + 20)
+    command(s, OP_FRAME, ERR_BAD_FIELD, tile_a=1, reserved=0x5A, round=s)
+    command(s, OP_ALLOC, ERR_BAD_FIELD, tile_a=6, distance=3, length=5, round=s + 20)
+    command(s, OP_MEASURE, ERR_BAD_FIELD, tile_a=2, distance=7, round=s + 20)
+    command(s, OP_FRAME, ERR_BAD_FIELD, tile_a=1, basis=1, round=s)
+    command(s, OP_FENCE, ERR_BAD_FIELD, tile_a=2, tile_b=8, round=s)
+    command(s, OP_ALLOC, ERR_BAD_FIELD, tile_a=6, basis=2, distance=3, round=s + 20)
+    command(s, OP_MEASURE, ERR_BAD_FIELD, tile_a=3, tile_b=1, basis=1, round=s + 20)
+    command(s, OP_ALLOC, ERR_BAD_FIELD, tile_a=6, distance=4, reserved=1, round=s + 20)
+    command(s, OP_MERGE, ERR_BAD_FIELD, tile_a=1, tile_b=1, length=5, round=s + 20)
+    command(s, OP_MERGE, ERR_BAD_FIELD, tile_a=5, tile_b=6, length=10, round=s + 20)
+    command(s, OP_MERGE, ERR_BAD_FIELD, tile_a=6, tile_b=7, length=2, round=s + 20)
+
+    # Bad distances
+    s += 2
+    for distance in (4, 15, 1, 0):
+        command(s, OP_ALLOC, ERR_BAD_DISTANCE, tile_a=6, distance=distance, round=s + 20)
+    command(s, OP_MERGE, ERR_BAD_DISTANCE, tile_a=0, tile_b=1, length=5, round=s + 20)
+
+    # Seams that cannot exist
+    s += 2
+    command(s, OP_SPLIT, ERR_NOT_ADJACENT, tile_a=0, tile_b=2, basis=1, round=s + 20)
+    command(s, OP_MERGE, ERR_NOT_ADJACENT, tile_a=5, tile_b=7, length=13, round=s + 20)
+    command(s, OP_MERGE, ERR_BAD_BASIS, tile_a=6, tile_b=7, basis=1, length=5, round=s + 20)
+    command(s, OP_SPLIT, ERR_BAD_BASIS, tile_a=2, tile_b=6, basis=1, round=s + 20)
+    command(s, OP_MERGE, ERR_BAD_BASIS, tile_a=2, tile_b=6, length=7, round=s + 20)
+
+    # Tile states
+    s += 2
+    command(s, OP_MEASURE, ERR_NOT_ALLOCATED, tile_a=6, round=s + 20)
+    command(s, OP_MERGE, ERR_NOT_ALLOCATED, tile_a=6, tile_b=7, length=5, round=s + 20)
+    command(s, OP_SPLIT, ERR_NOT_ALLOCATED, tile_a=7, tile_b=6, basis=1, round=s + 20)
+    command(s, OP_MERGE, ERR_NOT_ALLOCATED, tile_a=5, tile_b=6, length=13, round=s + 20)
+    command(s, OP_ALLOC, ERR_TILE_BUSY, tile_a=3, distance=3, round=s + 20)
+    command(s, OP_ALLOC, ERR_TILE_BUSY, tile_a=4, distance=11, basis=0, round=s + 20)
+    command(s, OP_SPLIT, ERR_NOT_MERGED, tile_a=0, tile_b=1, basis=1, round=s + 20)
+    command(s, OP_SPLIT, ERR_NOT_MERGED, tile_a=5, tile_b=4, basis=1, round=s + 20)
+
+    # Past and far rounds
+    s += 2
+    command(s, OP_ALLOC, ERR_PAST_ROUND, tile_a=6, distance=3, round=s)
+    command(s, OP_MEASURE, ERR_PAST_ROUND, tile_a=2, round=s - 10)
+    command(s, OP_ALLOC, ERR_PAST_ROUND, tile_a=6, distance=3, round=s + ROUND_HORIZON + 10)
+    command(s, OP_MEASURE, ERR_PAST_ROUND, tile_a=1, basis=1, round=5)
+
+
+def queue_full_commands(scenario, send_round, tile):
+    """Fill the queue of a free tile with rounds far beyond the run."""
+    command = scenario.command
+    far = FAR_ROUND
+    command(send_round, OP_ALLOC, tile_a=tile, distance=3, round=far)
+    command(send_round, OP_MEASURE, tile_a=tile, round=far + 10)
+    command(send_round, OP_ALLOC, tile_a=tile, distance=5, basis=1, round=far + 20)
+    command(send_round, OP_MEASURE, tile_a=tile, basis=1, round=far + 30)
+    command(send_round, OP_ALLOC, ERR_PAST_ROUND, tile_a=tile, distance=3, round=send_round)
+    command(send_round, OP_ALLOC, ERR_QUEUE_FULL, tile_a=tile, distance=3, round=far + 40)
+    command(send_round + 1, OP_ALLOC, ERR_QUEUE_FULL, tile_a=tile, distance=13, basis=1,
+            round=far + 50)
+    scenario.notes.append(f"tile {tile} holds four commands at rounds {far} to {far + 30}; "
+                          f"their two MEASURE outcomes lie beyond the run and are not expected")
+
+
+def eight_d13_scenario(name, seed):
+    scenario = Scenario(name, "A", seed)
+    for tile in range(NUM_TILES):
+        scenario.patch(tile, 10 + tile, 13, "ZX"[tile % 2], 210 + tile, 0.001)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 4, 20, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+def short_scenario(name, variant, seed, tiles, rounds, p, fence_round, frame_round):
+    scenario = Scenario(name, variant, seed)
+    for tile, (distance, basis) in enumerate(tiles):
+        alloc_round = 10 + tile
+        scenario.patch(tile, alloc_round, distance, basis, alloc_round + rounds, p,
+                       measure_send=alloc_round + rounds - 20)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.command(frame_round, OP_FRAME, tile_a=0, round=frame_round)
+    scenario.command(fence_round, OP_FENCE, tile_a=0, tile_b=len(tiles) - 1, round=fence_round)
+    return scenario, run_rounds
+
+
+def mixed_short_scenario(name, seed):
+    """Every distance, every error code, FRAME and FENCE, in about 70 rounds."""
+    scenario = Scenario(name, "A", seed)
+    for tile, distance in enumerate((3, 5, 7, 9, 11, 13)):
+        alloc_round = 10 + tile
+        scenario.patch(tile, alloc_round, distance, "ZX"[tile % 2], 64 + 2 * tile, 0.005,
+                       measure_send=44)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(12, run_rounds - 6, 7, list(range(NUM_TILES)),
+                               list(range(NUM_TILES - 1)))
+    error_commands(scenario, 20)
+    queue_full_commands(scenario, 34, 7)
+    return scenario, run_rounds
+
+
+def reset_part1(name, seed):
+    scenario, run_rounds = short_scenario(name, "A", seed, ((3, "Z"), (5, "X")), 60, 0.003,
+                                          fence_round=55, frame_round=35)
+    scenario.command(run_rounds - 2, OP_FRAME, tile_a=1, round=run_rounds - 2)
+
+    # Leave commands queued so that the reset must clear the projected state
+    for tile in (0, 1):
+        scenario.command(run_rounds - 2, OP_ALLOC, tile_a=tile, distance=7, round=FAR_ROUND)
+    scenario.notes.append(f"tiles 0 and 1 hold an ALLOC at round {FAR_ROUND} when the run "
+                          f"ends; after a reset part 2 allocates them again from round 10")
+    return scenario, run_rounds
+
+
+SCENARIOS = {
+    "static_mixed": lambda seed: static_scenario("static_mixed", "A", seed),
+    "static_b": lambda seed: static_scenario("static_b", "B", seed),
+    "eight_d13": lambda seed: eight_d13_scenario("eight_d13", seed),
+    "short_d3": lambda seed: short_scenario("short_d3", "A", seed, ((3, "Z"), (5, "X")), 40,
+                                            0.005, fence_round=45, frame_round=30),
+    "mixed_short": lambda seed: mixed_short_scenario("mixed_short", seed),
+    "reset_part1": lambda seed: reset_part1("reset_part1", seed),
+    "reset_part2": lambda seed: short_scenario("reset_part2", "A", seed, ((5, "X"), (3, "Z")),
+                                               40, 0.003, fence_round=44, frame_round=25),
+}
+DEFAULT_SEEDS = {"static_mixed": 11, "static_b": 12, "eight_d13": 13, "short_d3": 14,
+                 "reset_part1": 15, "reset_part2": 16, "mixed_short": 17}
+
+
+# Checks and output
+
+def check_verdicts(scenario, model):
+    problems = []
+    for sent in model.sent:
+        expect = scenario.expected[sent.command.id]
+        if sent.verdict != expect:
+            problems.append(f"{sent.command.text()} sent at {sent.send_round}: model gives "
+                            f"{ERROR_NAMES[sent.verdict]}, scenario expects {ERROR_NAMES[expect]}")
+    if len(model.sent) > MAX_COMMANDS:
+        problems.append(f"{len(model.sent)} commands, more than {MAX_COMMANDS} distinct ids")
+    words = model.result_words()
+    if len(set(words)) != len(words):
+        problems.append("two expected result words are equal")
+    return problems
+
+
+def write_scenario(path, scenario, model, run_rounds):
+    lines = [f"# Top-level scenario {scenario.name}, seed {scenario.seed}, written by "
+             f"gen_top_vectors.py from the reference model",
+             f"variant {scenario.variant}",
+             f"rounds {run_rounds}"]
+    lines += [f"# {note}" for note in scenario.notes]
+    for result in model.patch_results:
+        patch = result.patch
+        lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "
+                     f"at {patch.alloc_round} measure {patch.measure_basis} at "
+                     f"{patch.measure_round} p {patch.p} seed {patch.seed}: raw parity "
+                     f"{result.raw_parity} outcome {result.value}")
+
+    # Windows, commits and frame states per tile
+    for tile in range(NUM_TILES):
+        commits = model.commits(tile)
+        for commit in commits:
+            lines.append(f"window {tile} {commit.first_round} {commit.layers} "
+                         f"{commit.commit_layers} {int(commit.final)}")
+        for commit in commits:
+            lines.append(f"commit {tile} {commit.first_round} {commit.commit_layers} "
+                         f"{int(commit.final)} {commit.cut_z} {commit.cut_x}")
+        for state in model.frame_states(tile):
+            lines.append(f"frame {tile} {state.through} {state.live} {state.untrusted} "
+                         f"{state.z} {state.x}")
+
+    # Commands and the words they must produce
+    for sent in model.sent:
+        verdict = ERROR_NAMES[sent.verdict] if sent.verdict else "accepted"
+        lines.append(f"# {sent.command.text()}: {verdict}")
+        lines.append(f"cmd {sent.send_round} {sent.command.word:016x}")
+        if sent.waits_for:
+            waits = " ".join(f"{word:016x}" for word in sent.waits_for)
+            lines.append(f"# fence {sent.command.id} follows {waits}")
+    for word in model.result_words():
+        lines.append(f"result {word:016x}")
+
+    # Packets by round and tile
+    for tile, round_number, packet in model.packets():
+        beats = " ".join(f"{beat:032x}" for beat in packet_beats(packet))
+        lines.append(f"pkt {tile} {round_number} {beats}")
+    with open(path, "w") as out:
+        out.write("\n".join(lines) + "\n")
+    return len(lines)
+
+
+def generate(name, folder, seed=None):
+    began = time.time()
+    seed = DEFAULT_SEEDS[name] if seed is None else seed
+    scenario, run_rounds = SCENARIOS[name](seed)
+    model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise)
+    problems = check_verdicts(scenario, model)
+    codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
+    if name.startswith("static"):
+        missing = REACHABLE[scenario.variant] - codes
+        problems += [f"no command gives {ERROR_NAMES[code]}" for code in sorted(missing)]
+    if problems:
+        for problem in problems:
+            print(f"gen_top_vectors: {name}: {problem}", file=sys.stderr)
+        return None
+    path = os.path.join(folder, f"{name}.txt")
+    count = write_scenario(path, scenario, model, run_rounds)
+    windows = sum(len(result.commits) for result in model.patch_results)
+    print(f"gen_top_vectors: {name}: variant {scenario.variant}, {len(model.patch_results)} "
+          f"patches, {windows} windows, {len(model.sent)} commands, "
+          f"{len(model.result_words())} results, {len(model.packets())} packets, "
+          f"{count} lines, {os.path.getsize(path)} bytes in {time.time() - began:.2f} s",
+          flush=True)
+    return path
+
+
+def parse_arguments(argv):
+    parser = argparse.ArgumentParser(description="Write top-level scenario files.")
+    parser.add_argument("--scenario", action="append", choices=sorted(SCENARIOS) + ["all"],
+                        required=True, help="scenario name, repeatable, or all")
+    parser.add_argument("--seed", type=int, default=None, help="seed instead of the default")
+    parser.add_argument("--out", required=True, help="folder for NAME.txt")
+    return parser.parse_args(argv)
+
+
+def main(argv=None):
+    arguments = parse_arguments(argv)
+    names = sorted(SCENARIOS) if "all" in arguments.scenario else arguments.scenario
+    os.makedirs(arguments.out, exist_ok=True)
+    failed = 0
+    for name in names:
+        if generate(name, arguments.out, arguments.seed) is None:
+            failed += 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

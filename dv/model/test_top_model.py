@@ -1,0 +1,577 @@
+#!/usr/bin/env python3
+# Top-level model tests
+
+import os
+import subprocess
+import sys
+import tempfile
+import unittest
+
+import numpy as np
+
+from builder import build, raw_payload_words, unpack_readout, unpack_syndrome
+from decoder import decode_tile
+from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
+from noise import NoiseSample, sample
+from top_model import (ERR_BAD_BASIS, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_OPCODE,
+                       ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED, ERR_NOT_MERGED,
+                       ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY, ERR_UNSUPPORTED,
+                       OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT,
+                       PKT_READOUT, PKT_SYNDROME, ROUND_HORIZON, ROUND_MASK, Command,
+                       CommandChecker, FrameState, Patch, PatchResult, TopModel,
+                       decode_result, error_word, fence_word, make_packet, packet_beats,
+                       packet_crc, parse_packet, readout_payload, round_after,
+                       syndrome_payload)
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+Z = 0
+X = 1
+
+
+class PacketTest(unittest.TestCase):
+
+    def test_crc_example(self):
+        # SYNDROME of tile 2, round 0x0123, Z-graph node (1, 0) only, from section CRC-32
+        lattice = Lattice(13)
+        raw_z = np.zeros((lattice.rows, lattice.hcols), dtype=np.uint8)
+        raw_x = np.zeros_like(raw_z)
+        raw_z[1, 0] = 1
+        payload = syndrome_payload(raw_z, raw_x, np.zeros((13, 13), dtype=bool))
+        packet = make_packet(2, 0x0123, PKT_SYNDROME, payload)
+        self.assertEqual(packet_crc(packet), 0xD1422785)
+        beats = [f"{beat:032x}" for beat in packet_beats(packet)]
+        self.assertEqual(beats, ["00000000000000400000000001230012",
+                                 "00000000000000000000000000000000",
+                                 "00000000000000000000000000000000",
+                                 "d1422785000000000000000000000000"])
+
+    def test_crc_covers_header_and_payload(self):
+        packet = make_packet(5, 0x12345, PKT_READOUT, 1 << 300)
+        fields = parse_packet(packet)
+        self.assertTrue(fields["crc_ok"])
+        self.assertEqual((fields["tile"], fields["kind"], fields["round"], fields["replay"]),
+                         (5, PKT_READOUT, 0x2345, 0))
+        self.assertEqual(fields["payload"], 1 << 300)
+        for bit in (0, 63, 64, 479):
+            self.assertFalse(parse_packet(packet ^ (1 << bit))["crc_ok"], bit)
+
+    def test_field_positions(self):
+        lattice = Lattice(13)
+        raw_z = np.zeros((lattice.rows, lattice.hcols), dtype=np.uint8)
+        raw_x = np.zeros_like(raw_z)
+        erasure = np.zeros((13, 13), dtype=bool)
+        raw_x[13, 5] = 1
+        erasure[12, 12] = True
+        payload = syndrome_payload(raw_z, raw_x, erasure)
+        self.assertEqual(payload, (1 << (84 + 6 * 13 + 5)) | (1 << (168 + 13 * 12 + 12)))
+        readout = np.zeros((13, 13), dtype=np.uint8)
+        readout[0, 1] = 1
+        flags = np.zeros((13, 13), dtype=bool)
+        flags[1, 0] = True
+        self.assertEqual(readout_payload(readout, flags), (1 << 1) | (1 << (169 + 13)))
+
+    def test_round_trip_through_builder(self):
+        # Packets of a noisy tile, unpacked as the builder reads its raw rows, give equal rows
+        for distance, alloc, measure in ((3, "Z", "Z"), (7, "X", "X"), (13, "Z", "X")):
+            lattice = Lattice(distance)
+            noise = sample(lattice, np.random.default_rng(distance), 0.05, 9, erasure=0.05,
+                           alloc_basis=alloc, measure_basis=measure, first_round=70000)
+            copy = NoiseSample(lattice, noise.first_round, alloc, noise.rounds,
+                               noise.readout_round, measure)
+            copy.raw = [np.zeros_like(noise.raw[g]) for g in range(NUM_GRAPHS)]
+            copy.erasure = np.zeros_like(noise.erasure)
+            copy.erased = noise.erased.copy()
+            for index in range(noise.total_rounds):
+                round_number = noise.first_round + index
+                kind = PKT_READOUT if index == noise.rounds else PKT_SYNDROME
+                if kind == PKT_SYNDROME:
+                    payload = syndrome_payload(noise.raw[GRAPH_Z][index],
+                                               noise.raw[GRAPH_X][index], noise.erasure[index])
+                    self.assertEqual(payload >> 364, 0)
+                else:
+                    payload = readout_payload(noise.readout, noise.erasure[index])
+                    self.assertEqual(payload >> 338, 0)
+                fields = parse_packet(make_packet(3, round_number, kind, payload))
+                self.assertTrue(fields["crc_ok"])
+                self.assertEqual(fields["round"], round_number & 0xFFFF)
+                words = raw_payload_words(fields["payload"])
+                if kind == PKT_SYNDROME:
+                    raw, copy.erasure[index] = unpack_syndrome(lattice, words)
+                    for g in range(NUM_GRAPHS):
+                        copy.raw[g][index] = raw[g]
+                else:
+                    copy.readout, copy.erasure[index] = unpack_readout(lattice, words)
+            expected = build(noise)
+            rows = build(copy)
+            with self.subTest(distance=distance):
+                self.assertTrue(np.array_equal(rows.words, expected.words))
+                self.assertTrue(noise.erasure.any())
+
+
+def checker_with(surgery_en=True, live=(), merges=(), last=None):
+    """Checker whose projected state has live tiles {tile: distance} and open merges."""
+    checker = CommandChecker(surgery_en)
+    for tile, distance in dict(live).items():
+        checker.tiles[tile].live = True
+        checker.tiles[tile].distance = distance
+        checker.tiles[tile].last_round = last
+    for tile_a, tile_b, start, length in merges:
+        checker.accept(Command(OP_MERGE, tile_a=tile_a, tile_b=tile_b,
+                               basis=Z if abs(tile_a - tile_b) == 1 else X, length=length,
+                               round=start))
+    for state in checker.tiles:
+        state.queue = []
+    return checker
+
+
+class CommandCheckTest(unittest.TestCase):
+    """Grid 2 x 4: tiles 0-1 and 1-2 are horizontal neighbours, 1-5 vertical ones."""
+
+    NOW = 100
+
+    def verdict(self, checker, opcode, **fields):
+        fields.setdefault("round", self.NOW + 20)
+        return checker.check(Command(opcode, **fields), self.NOW)
+
+    def test_accepts_valid_commands(self):
+        checker = checker_with(live={1: 5, 5: 5, 2: 7})
+        self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=0, distance=3), ERR_NONE)
+        self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=2, basis=X), ERR_NONE)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=5, tile_b=1, basis=X, length=5),
+                         ERR_NONE)
+        self.assertEqual(self.verdict(checker, OP_FRAME, tile_a=7, round=0xFFFFFF), ERR_NONE)
+        self.assertEqual(self.verdict(checker, OP_FENCE, tile_a=6, tile_b=6, round=3), ERR_NONE)
+
+    def test_bad_opcode(self):
+        checker = checker_with()
+        for opcode in (0, 7, 8, 15):
+            self.assertEqual(self.verdict(checker, opcode, tile_a=1), ERR_BAD_OPCODE)
+
+    def test_unsupported(self):
+        checker = checker_with(surgery_en=False, live={0: 3, 1: 3})
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=0, tile_b=1, length=3),
+                         ERR_UNSUPPORTED)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=0, tile_b=1, basis=X),
+                         ERR_UNSUPPORTED)
+        self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=2, distance=3), ERR_NONE)
+
+    def test_bad_field(self):
+        checker = checker_with(live={0: 5, 1: 5})
+        cases = [
+            (OP_ALLOC, dict(tile_a=8, distance=3)),
+            (OP_FENCE, dict(tile_a=1, tile_b=12)),
+            (OP_MERGE, dict(tile_a=0, tile_b=9, length=5)),
+            (OP_FRAME, dict(tile_a=1, reserved=0x80)),
+            (OP_ALLOC, dict(tile_a=2, distance=3, length=1)),
+            (OP_ALLOC, dict(tile_a=2, distance=3, tile_b=1)),
+            (OP_MEASURE, dict(tile_a=1, distance=5)),
+            (OP_SPLIT, dict(tile_a=0, tile_b=1, basis=X, length=5)),
+            (OP_MERGE, dict(tile_a=0, tile_b=1, length=5, distance=5)),
+            (OP_FRAME, dict(tile_a=1, basis=1)),
+            (OP_FENCE, dict(tile_a=1, tile_b=2, length=1)),
+            (OP_ALLOC, dict(tile_a=2, distance=3, basis=2)),
+            (OP_MEASURE, dict(tile_a=1, basis=3)),
+            (OP_MERGE, dict(tile_a=1, tile_b=1, length=5)),
+            (OP_SPLIT, dict(tile_a=0, tile_b=0, basis=X)),
+        ]
+        for opcode, fields in cases:
+            with self.subTest(opcode=opcode, fields=fields):
+                self.assertEqual(self.verdict(checker, opcode, **fields), ERR_BAD_FIELD)
+
+    def test_merge_length(self):
+        checker = checker_with(live={1: 7, 2: 7, 5: 5})
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, length=6),
+                         ERR_BAD_FIELD)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, length=7), ERR_NONE)
+
+        # A free TILE_A needs 3, whatever TILE_B holds
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=6, tile_b=5, length=2),
+                         ERR_BAD_FIELD)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=6, tile_b=5, length=3),
+                         ERR_NOT_ALLOCATED)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=5, tile_b=6, length=4),
+                         ERR_BAD_FIELD)
+
+    def test_bad_distance(self):
+        checker = checker_with(live={0: 3, 1: 5})
+        for distance in (0, 1, 2, 4, 12, 14, 15):
+            self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=2, distance=distance),
+                             ERR_BAD_DISTANCE, distance)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=0, tile_b=1, length=9),
+                         ERR_BAD_DISTANCE)
+
+    def test_not_adjacent(self):
+        checker = checker_with()
+        for tile_a, tile_b in ((0, 2), (0, 5), (3, 4), (2, 7)):
+            self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=tile_a, tile_b=tile_b,
+                                          basis=X), ERR_NOT_ADJACENT)
+            self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=tile_a, tile_b=tile_b,
+                                          length=3), ERR_NOT_ADJACENT)
+
+    def test_bad_basis(self):
+        checker = checker_with()
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=5, basis=Z, length=3),
+                         ERR_BAD_BASIS)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, basis=X, length=3),
+                         ERR_BAD_BASIS)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=1, tile_b=2, basis=Z),
+                         ERR_BAD_BASIS)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=5, tile_b=1, basis=X),
+                         ERR_BAD_BASIS)
+
+        # The correct bases pass on to the tile state check
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=5, basis=X, length=3),
+                         ERR_NOT_ALLOCATED)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=5, tile_b=1, basis=Z),
+                         ERR_NOT_ALLOCATED)
+
+    def test_not_allocated(self):
+        checker = checker_with(live={1: 3})
+        self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0), ERR_NOT_ALLOCATED)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, length=3),
+                         ERR_NOT_ALLOCATED)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=0, tile_b=1, basis=X),
+                         ERR_NOT_ALLOCATED)
+
+    def test_tile_busy(self):
+        checker = checker_with(live={0: 3, 1: 3, 2: 3, 5: 3}, merges=[(0, 1, 50, 3)])
+        self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=2, distance=3), ERR_TILE_BUSY)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=2, tile_b=1, length=3),
+                         ERR_TILE_BUSY)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=5, basis=X, length=3),
+                         ERR_TILE_BUSY)
+        self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0), ERR_TILE_BUSY)
+
+    def test_not_merged(self):
+        checker = checker_with(live={0: 3, 1: 3, 2: 3, 3: 3, 6: 3},
+                               merges=[(0, 1, 110, 3), (2, 6, 110, 4)])
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=1, tile_b=2, basis=X),
+                         ERR_NOT_MERGED)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=2, tile_b=3, basis=X),
+                         ERR_NOT_MERGED)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=0, tile_b=1, basis=X,
+                                      round=114), ERR_NOT_MERGED)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=1, tile_b=0, basis=X,
+                                      round=113), ERR_NONE)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=6, tile_b=2, basis=Z,
+                                      round=114), ERR_NONE)
+
+    def test_past_round(self):
+        checker = checker_with(live={0: 3})
+        for round_number in (self.NOW - 1, self.NOW, self.NOW + 4,
+                             self.NOW + ROUND_HORIZON, self.NOW + ROUND_HORIZON + 1):
+            self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0, round=round_number),
+                             ERR_PAST_ROUND, round_number)
+        for round_number in (self.NOW + 5, self.NOW + ROUND_HORIZON - 1):
+            self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0, round=round_number),
+                             ERR_NONE, round_number)
+
+        # The lead compares modulo 2^24
+        command = Command(OP_ALLOC, tile_a=1, distance=3, round=3)
+        self.assertEqual(checker.check(command, ROUND_MASK - 1), ERR_NONE)
+        self.assertEqual(checker.check(Command(OP_ALLOC, tile_a=1, distance=3, round=2),
+                                       ROUND_MASK - 1), ERR_PAST_ROUND)
+
+    def test_last_command_round(self):
+        checker = checker_with()
+        checker.accept(Command(OP_ALLOC, tile_a=2, distance=3, round=130))
+        checker.accept(Command(OP_MEASURE, tile_a=2, round=160))
+        for round_number in (120, 160):
+            self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=2, distance=3,
+                                          round=round_number), ERR_PAST_ROUND)
+        self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=2, distance=3, round=161),
+                         ERR_NONE)
+
+        command = Command(OP_ALLOC, tile_a=2, distance=3, round=170)
+        self.assertEqual(checker.check(command, 159), ERR_NONE)
+
+        # A last round more than 2^23 behind looks like a future one; only the flag set by
+        # advance tells that it has been reached
+        current = (160 + (1 << 23) + 5) & ROUND_MASK
+        command = Command(OP_ALLOC, tile_a=2, distance=3, round=current + 10)
+        self.assertFalse(round_after(command.round, 160))
+        self.assertEqual(checker.check(command, current), ERR_PAST_ROUND)
+        checker.advance(160)
+        self.assertEqual(checker.check(command, current), ERR_NONE)
+        checker.accept(command)
+        self.assertFalse(checker.tiles[2].last_reached)
+
+    def test_last_round_of_both_merge_tiles(self):
+        checker = checker_with(live={0: 3, 1: 3})
+        checker.accept(Command(OP_MEASURE, tile_a=1, round=140))
+        checker.tiles[1].live = True
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=0, tile_b=1, length=3,
+                                      round=130), ERR_PAST_ROUND)
+
+    def test_queue_full(self):
+        checker = checker_with()
+        rounds = (200, 210, 220, 230)
+        for index, round_number in enumerate(rounds):
+            opcode = OP_ALLOC if index % 2 == 0 else OP_MEASURE
+            command = Command(opcode, tile_a=3, distance=3 if opcode == OP_ALLOC else 0,
+                              round=round_number)
+            self.assertEqual(checker.check(command, self.NOW), ERR_NONE)
+            checker.accept(command)
+        self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=3, distance=3, round=240),
+                         ERR_QUEUE_FULL)
+        self.assertEqual(self.verdict(checker, OP_FRAME, tile_a=3), ERR_NONE)
+        self.assertEqual(self.verdict(checker, OP_FENCE, tile_a=3, tile_b=3), ERR_NONE)
+
+        # The builder starting round 200 frees one place
+        def started(tile, round_number):
+            return round_number <= 200
+        self.assertEqual(checker.check(Command(OP_ALLOC, tile_a=3, distance=3, round=240),
+                                       self.NOW, started), ERR_NONE)
+        self.assertEqual(checker.pending(3, started), 3)
+        self.assertEqual(checker.pending(3), 4)
+
+    def test_queue_full_on_second_merge_tile(self):
+        checker = checker_with(live={1: 3})
+        for round_number in (150, 160, 170, 180):
+            opcode = OP_ALLOC if round_number % 20 == 10 else OP_MEASURE
+            checker.accept(Command(opcode, tile_a=2, distance=3, round=round_number))
+        checker.tiles[2].live = True
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, length=3,
+                                      round=190), ERR_QUEUE_FULL)
+
+    def test_precedence(self):
+        live = checker_with(live={0: 3, 1: 5, 2: 5, 4: 5}, merges=[(1, 2, 300, 5)])
+        b = checker_with(surgery_en=False, live={0: 3})
+        cases = [
+            ("opcode over field", live, 0, dict(tile_a=9, reserved=1), ERR_BAD_OPCODE),
+            ("unsupported over field", b, OP_MERGE, dict(tile_a=9, tile_b=9, reserved=1),
+             ERR_UNSUPPORTED),
+            ("field over distance", live, OP_ALLOC, dict(tile_a=9, distance=4),
+             ERR_BAD_FIELD),
+            ("distance over length", live, OP_MERGE, dict(tile_a=0, tile_b=1, length=1),
+             ERR_BAD_DISTANCE),
+            ("length over adjacency", live, OP_MERGE, dict(tile_a=6, tile_b=0, length=2),
+             ERR_BAD_FIELD),
+            ("adjacency over basis", live, OP_MERGE, dict(tile_a=0, tile_b=5, basis=X,
+                                                          length=3), ERR_NOT_ADJACENT),
+            ("basis over allocation", live, OP_SPLIT, dict(tile_a=6, tile_b=7, basis=Z),
+             ERR_BAD_BASIS),
+            ("allocation over busy", live, OP_MERGE, dict(tile_a=2, tile_b=3, length=5),
+             ERR_NOT_ALLOCATED),
+            ("busy over past round", live, OP_ALLOC, dict(tile_a=0, distance=3, round=5),
+             ERR_TILE_BUSY),
+            ("busy over past round in a MEASURE", live, OP_MEASURE, dict(tile_a=2, round=5),
+             ERR_TILE_BUSY),
+            ("not merged over past round", live, OP_SPLIT, dict(tile_a=1, tile_b=2, basis=X,
+                                                                round=5), ERR_NOT_MERGED),
+            ("allocation over past round", live, OP_MEASURE, dict(tile_a=6, round=5),
+             ERR_NOT_ALLOCATED),
+        ]
+        for name, checker, opcode, fields, code in cases:
+            with self.subTest(name):
+                self.assertEqual(self.verdict(checker, opcode, **fields), code)
+
+        # A full queue loses to a past round
+        checker = checker_with()
+        for round_number in (200, 210, 220, 230):
+            opcode = OP_ALLOC if round_number % 20 == 0 else OP_MEASURE
+            checker.accept(Command(opcode, tile_a=4, distance=3, round=round_number))
+        self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=4, distance=3, round=self.NOW),
+                         ERR_PAST_ROUND)
+
+    def test_error_and_fence_words(self):
+        command = Command(OP_FENCE, id=0xA5, tile_a=9, tile_b=12, round=0x123456)
+        word = error_word(command, ERR_BAD_FIELD)
+        self.assertEqual(word, 0x4A59C20000123456)
+        fields = decode_result(fence_word(Command(OP_FENCE, id=3, tile_a=2, tile_b=6,
+                                                  round=77)))
+        self.assertEqual(fields, {"kind": 3, "id": 3, "tile_a": 2, "tile_b": 6, "info": 0,
+                                  "round": 77})
+        self.assertEqual(Command.from_word(command.word), command)
+
+
+class PatchTest(unittest.TestCase):
+
+    def test_noiseless_patch(self):
+        # No errors: no defects, no corrections, outcome = raw parity of the prepared state
+        for distance, basis in ((3, "Z"), (5, "X"), (9, "Z")):
+            result = PatchResult(Patch(1, 40, distance, basis, 40 + 4 * distance + 1, basis,
+                                       0.0, distance))
+            with self.subTest(distance=distance, basis=basis):
+                self.assertTrue(all(c.corrections == 0 and c.cut_z == 0 and c.cut_x == 0
+                                    for c in result.commits))
+                self.assertEqual(result.raw_parity, 0)
+                self.assertEqual(result.value, 0)
+                for g in range(NUM_GRAPHS):
+                    self.assertFalse(result.rows.det[g].any())
+
+    def test_noiseless_readout_in_other_basis(self):
+        # The logical of the other basis is random; without errors it is read out raw
+        values = set()
+        for seed in range(12):
+            result = PatchResult(Patch(2, 5, 5, "Z", 17, "X", 0.0, seed))
+            self.assertTrue(all(c.corrections == 0 for c in result.commits))
+            self.assertEqual(result.value, result.raw_parity)
+            for g in range(NUM_GRAPHS):
+                self.assertFalse(result.rows.det[g].any())
+            values.add(result.value)
+        self.assertEqual(values, {0, 1})
+
+    def test_other_basis_readout_matches_stabilizers(self):
+        lattice = Lattice(7)
+        for seed in range(5):
+            noise = sample(lattice, np.random.default_rng(seed), 0.0, 4, alloc_basis="X",
+                           measure_basis="Z")
+            flat = noise.readout.reshape(-1).astype(np.int32)
+            parity = (lattice.support[GRAPH_Z].astype(np.int32) @ flat) & 1
+            self.assertTrue(np.array_equal(parity, noise.raw[GRAPH_Z][-1].reshape(-1)))
+            rows = build(noise)
+            self.assertEqual(int(rows.tags[-1]) & 0xFF, 0x80 | 0x04)
+
+    def test_matches_tile_decoder(self):
+        # The chained windows give the commits and frame of the one-tile decoder
+        patch = Patch(3, 1000, 7, "Z", 1090, "Z", 0.01, 8)
+        result = PatchResult(patch)
+        windows, frame = decode_tile(result.rows, patch.measure_round)
+        self.assertEqual([(c.cut_z, c.cut_x, c.corrections) for c in result.commits],
+                         [(w.cut[GRAPH_Z], w.cut[GRAPH_X], len(w.corrections)) for w in windows])
+        self.assertEqual((result.frames[-1].z, result.frames[-1].x), (frame.z, frame.x))
+        self.assertEqual(result.value, result.raw_parity ^ frame.x)
+        self.assertEqual(result.value, result.noise.truth())
+
+    def test_frame_states_follow_commits(self):
+        patch = Patch(4, 100, 5, "X", 160, "X", 0.02, 21)
+        result = PatchResult(patch)
+        self.assertEqual(result.frames[0], FrameState(99, 1, 0, 0, 0))
+        z = x = 0
+        for commit, state in zip(result.commits, result.frames[1:]):
+            z ^= commit.cut_x
+            x ^= commit.cut_z
+            self.assertEqual(state, FrameState(commit.first_round + commit.commit_layers - 1,
+                                               1, 0, z, x))
+        self.assertEqual(result.frames[-1], FrameState(160, 0, 0, z, x))
+        self.assertEqual(result.value, result.raw_parity ^ z)
+        self.assertTrue(any(commit.corrections for commit in result.commits))
+        self.assertEqual(len(result.packets), 61)
+        self.assertEqual(parse_packet(result.packets[-1][1])["kind"], PKT_READOUT)
+
+
+class TopModelTest(unittest.TestCase):
+
+    def run_model(self, commands, noise, variant="A", rounds=80):
+        return TopModel(variant, rounds, [(s, Command(op, id=i + 1, **f))
+                                          for i, (s, op, f) in enumerate(commands)], noise)
+
+    def test_outcome_and_fence(self):
+        commands = [
+            (0, OP_ALLOC, dict(tile_a=3, distance=3, round=10)),
+            (1, OP_FENCE, dict(tile_a=3, tile_b=3, round=1)),
+            (20, OP_MEASURE, dict(tile_a=3, round=40)),
+            (21, OP_FENCE, dict(tile_a=2, tile_b=3, round=2)),
+            (22, OP_FRAME, dict(tile_a=3, round=9)),
+            (23, OP_ALLOC, dict(tile_a=3, distance=3, round=30)),
+        ]
+        model = self.run_model(commands, {(3, 10): (0.01, 5)})
+        words = model.result_words()
+        self.assertEqual(len(words), 4)
+        result = model.patch_results[0]
+        outcome = decode_result(model.sent[2].results[0])
+        self.assertEqual(outcome, {"kind": 1, "id": 3, "tile_a": 3, "tile_b": 0,
+                                   "info": result.value << 19 | 1 << 17, "round": 40})
+        self.assertEqual(model.sent[1].waits_for, [])
+        self.assertEqual(model.sent[3].waits_for, model.sent[2].results)
+        self.assertEqual(model.sent[5].verdict, ERR_PAST_ROUND)
+        states = model.frame_states(3)
+        self.assertEqual(states[0], FrameState(0, 0, 0, 0, 0))
+        self.assertEqual(states[1], FrameState(9, 1, 0, 0, 0))
+        self.assertEqual(states[-1].live, 0)
+        self.assertEqual(len(model.packets()), 31)
+
+    def test_timing_dependent_verdict_is_refused(self):
+        commands = [(10, OP_ALLOC, dict(tile_a=0, distance=3, round=15))]
+        with self.assertRaises(ValueError):
+            self.run_model(commands, {(0, 15): (0.0, 1)})
+
+    def test_variant_b_rejects_surgery(self):
+        commands = [(0, OP_ALLOC, dict(tile_a=0, distance=3, round=10)),
+                    (0, OP_ALLOC, dict(tile_a=1, distance=3, round=10)),
+                    (2, OP_MERGE, dict(tile_a=0, tile_b=1, length=3, round=20)),
+                    (3, OP_MEASURE, dict(tile_a=0, round=30)),
+                    (3, OP_MEASURE, dict(tile_a=1, round=30))]
+        noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
+        model = self.run_model(commands, noise, variant="B")
+        self.assertEqual(model.sent[2].verdict, ERR_UNSUPPORTED)
+        self.assertEqual(decode_result(model.sent[2].results[0])["info"], ERR_UNSUPPORTED << 16)
+        with self.assertRaises(NotImplementedError):
+            self.run_model(commands, noise, variant="A")
+
+
+class GeneratorTest(unittest.TestCase):
+
+    def test_every_scenario(self):
+        with tempfile.TemporaryDirectory() as folder:
+            run = subprocess.run([sys.executable, os.path.join(HERE, "gen_top_vectors.py"),
+                                  "--scenario", "all", "--out", folder],
+                                 capture_output=True, text=True)
+            self.assertEqual(run.returncode, 0, run.stdout + run.stderr)
+            names = sorted(os.listdir(folder))
+            self.assertEqual(names, sorted(f"{name}.txt" for name in (
+                "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
+                "reset_part2")))
+            for name in names:
+                with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
+                    self.check_file(handle.read().splitlines())
+
+    def check_file(self, lines):
+        counts = {}
+        ids = []
+        windows = {}
+        commits = {}
+        frames = {}
+        last_send = 0
+        for line in lines:
+            if line.startswith("#"):
+                continue
+            fields = line.split(" ")
+            kind = fields[0]
+            counts[kind] = counts.get(kind, 0) + 1
+            if kind == "variant":
+                self.assertIn(fields[1], ("A", "B"))
+            elif kind == "rounds":
+                self.assertGreater(int(fields[1]), 0)
+            elif kind == "cmd":
+                self.assertEqual(len(fields[2]), 16)
+                send = int(fields[1])
+                self.assertGreaterEqual(send, last_send)
+                last_send = send
+                ids.append(int(fields[2], 16) >> 52 & 0xFF)
+            elif kind == "result":
+                self.assertEqual(len(fields[1]), 16)
+                self.assertIn(int(fields[1], 16) >> 60, (1, 3, 4))
+            elif kind == "pkt":
+                self.assertEqual(len(fields), 7)
+                self.assertTrue(all(len(beat) == 32 for beat in fields[3:]))
+                packet = sum(int(beat, 16) << (128 * b) for b, beat in enumerate(fields[3:]))
+                header = parse_packet(packet)
+                self.assertTrue(header["crc_ok"])
+                self.assertEqual((header["tile"], header["round"]),
+                                 (int(fields[1]), int(fields[2]) & 0xFFFF))
+            elif kind == "window":
+                windows.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
+            elif kind == "commit":
+                commits.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
+            elif kind == "frame":
+                frames.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
+            else:
+                self.fail(f"unknown record {line}")
+        self.assertEqual(counts["variant"], 1)
+        self.assertEqual(counts["rounds"], 1)
+        self.assertEqual(len(ids), len(set(ids)))
+        self.assertGreater(counts["result"], 0)
+        self.assertGreater(counts["pkt"], 0)
+        for tile, plan in windows.items():
+            self.assertEqual([w[0] for w in plan], [c[0] for c in commits[tile]])
+            self.assertEqual(sum(w[3] for w in plan), sum(c[2] for c in commits[tile]))
+        for tile, states in frames.items():
+            self.assertEqual(states[0], [0, 0, 0, 0, 0])
+            rounds = [state[0] for state in states]
+            self.assertEqual(rounds[1:], sorted(rounds[1:]))
+
+
+if __name__ == "__main__":
+    unittest.main(verbosity=2)

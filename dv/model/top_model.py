@@ -1,0 +1,640 @@
+# Top-level model of the static-patch path
+
+import zlib
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from builder import build
+from decoder import Window, decode_window, plan_windows
+from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
+from noise import sample
+
+# Grid and rounds
+NUM_TILES = 8
+GRID_ROWS = 2
+GRID_COLS = 4
+ROUND_BITS = 24
+ROUND_MASK = (1 << ROUND_BITS) - 1
+ROUND_HALF = 1 << (ROUND_BITS - 1)
+ROUND_HORIZON = 1 << 22
+CMD_LEAD = 4
+QUEUE_DEPTH = 4
+MIN_DISTANCE = 3
+MAX_DISTANCE = 13
+
+# Packet layout
+PKT_SYNDROME = 1
+PKT_READOUT = 2
+PKT_BEATS = 4
+BEAT_BITS = 128
+PKT_PAYLOAD_LSB = 64
+PKT_CRC_LSB = 480
+PKT_CRC_BYTES = 60
+PAY_STAB_STRIDE = 6
+PAY_STAB_X = 84
+PAY_ERASURE = 168
+PAY_READOUT_ERASURE = 169
+QUBIT_STRIDE = 13
+
+# Opcodes
+OP_ALLOC = 1
+OP_MERGE = 2
+OP_SPLIT = 3
+OP_MEASURE = 4
+OP_FRAME = 5
+OP_FENCE = 6
+OPCODE_NAMES = {OP_ALLOC: "ALLOC", OP_MERGE: "MERGE", OP_SPLIT: "SPLIT",
+                OP_MEASURE: "MEASURE", OP_FRAME: "FRAME", OP_FENCE: "FENCE"}
+TIMED_OPCODES = (OP_ALLOC, OP_MERGE, OP_SPLIT, OP_MEASURE)
+SURGERY_OPCODES = (OP_MERGE, OP_SPLIT)
+BASIS_VALUES = {"Z": 0, "X": 1}
+BASIS_NAMES = ("Z", "X")
+
+# Fields each opcode uses besides ROUND and ID
+USED_FIELDS = {
+    OP_ALLOC: ("tile_a", "basis", "distance"),
+    OP_MERGE: ("tile_a", "tile_b", "basis", "length"),
+    OP_SPLIT: ("tile_a", "tile_b", "basis"),
+    OP_MEASURE: ("tile_a", "basis"),
+    OP_FRAME: ("tile_a",),
+    OP_FENCE: ("tile_a", "tile_b"),
+}
+OPTIONAL_FIELDS = ("length", "distance", "basis", "tile_b")
+
+# Error codes
+ERR_NONE = 0
+ERR_BAD_OPCODE = 1
+ERR_BAD_FIELD = 2
+ERR_BAD_DISTANCE = 3
+ERR_NOT_ADJACENT = 4
+ERR_BAD_BASIS = 5
+ERR_TILE_BUSY = 6
+ERR_NOT_ALLOCATED = 7
+ERR_NOT_MERGED = 8
+ERR_PAST_ROUND = 9
+ERR_QUEUE_FULL = 10
+ERR_UNSUPPORTED = 11
+ERROR_NAMES = {ERR_NONE: "NONE", ERR_BAD_OPCODE: "BAD_OPCODE", ERR_BAD_FIELD: "BAD_FIELD",
+               ERR_BAD_DISTANCE: "BAD_DISTANCE", ERR_NOT_ADJACENT: "NOT_ADJACENT",
+               ERR_BAD_BASIS: "BAD_BASIS", ERR_TILE_BUSY: "TILE_BUSY",
+               ERR_NOT_ALLOCATED: "NOT_ALLOCATED", ERR_NOT_MERGED: "NOT_MERGED",
+               ERR_PAST_ROUND: "PAST_ROUND", ERR_QUEUE_FULL: "QUEUE_FULL",
+               ERR_UNSUPPORTED: "UNSUPPORTED"}
+
+# Result kinds
+RES_OUTCOME = 1
+RES_FRAME = 2
+RES_FENCE = 3
+RES_ERROR = 4
+
+
+# Round arithmetic
+
+def round_after(r, x):
+    """Round r is after round x."""
+    return 1 <= ((r - x) & ROUND_MASK) <= ROUND_HALF - 1
+
+
+def round_reached(r, x):
+    """Round r has been reached by round x."""
+    return (r & ROUND_MASK) == (x & ROUND_MASK) or round_after(x, r)
+
+
+# Packets
+
+def packet_crc(packet):
+    """zlib crc32 over packet bytes 0 to 59."""
+    data = (packet & ((1 << (8 * PKT_CRC_BYTES)) - 1)).to_bytes(PKT_CRC_BYTES, "little")
+    return zlib.crc32(data)
+
+
+def make_packet(tile, round_number, kind, payload, replay=0):
+    header = (tile & 0xF) | (kind & 0xF) << 4 | (replay & 1) << 8 | (round_number & 0xFFFF) << 16
+    packet = header | payload << PKT_PAYLOAD_LSB
+    return packet | packet_crc(packet) << PKT_CRC_LSB
+
+
+def packet_beats(packet):
+    mask = (1 << BEAT_BITS) - 1
+    return [(packet >> (BEAT_BITS * b)) & mask for b in range(PKT_BEATS)]
+
+
+def parse_packet(packet):
+    header = packet & ((1 << PKT_PAYLOAD_LSB) - 1)
+    return {
+        "tile": header & 0xF,
+        "kind": (header >> 4) & 0xF,
+        "replay": (header >> 8) & 1,
+        "reserved_low": (header >> 9) & 0x7F,
+        "round": (header >> 16) & 0xFFFF,
+        "reserved_high": header >> 32,
+        "payload": (packet >> PKT_PAYLOAD_LSB) & ((1 << 416) - 1),
+        "crc": packet >> PKT_CRC_LSB,
+        "crc_ok": (packet >> PKT_CRC_LSB) == packet_crc(packet),
+    }
+
+
+def syndrome_payload(raw_z, raw_x, erasure):
+    """SYNDROME payload from raw stabilizers in graph coordinates and data erasure flags."""
+    payload = 0
+    for base, raw in ((0, raw_z), (PAY_STAB_X, raw_x)):
+        for row, hcol in zip(*np.nonzero(raw)):
+            payload |= 1 << (base + PAY_STAB_STRIDE * int(row) + int(hcol))
+    for i, j in zip(*np.nonzero(erasure)):
+        payload |= 1 << (PAY_ERASURE + QUBIT_STRIDE * int(i) + int(j))
+    return payload
+
+
+def readout_payload(readout, erasure):
+    payload = 0
+    for i, j in zip(*np.nonzero(readout)):
+        payload |= 1 << (QUBIT_STRIDE * int(i) + int(j))
+    for i, j in zip(*np.nonzero(erasure)):
+        payload |= 1 << (PAY_READOUT_ERASURE + QUBIT_STRIDE * int(i) + int(j))
+    return payload
+
+
+# Command and result words
+
+@dataclass(frozen=True)
+class Command:
+    opcode: int
+    id: int = 0
+    tile_a: int = 0
+    tile_b: int = 0
+    basis: int = 0
+    distance: int = 0
+    length: int = 0
+    reserved: int = 0
+    round: int = 0
+
+    @property
+    def word(self):
+        return ((self.opcode & 0xF) << 60 | (self.id & 0xFF) << 52 | (self.tile_a & 0xF) << 48
+                | (self.tile_b & 0xF) << 44 | (self.basis & 0x3) << 42
+                | (self.distance & 0xF) << 38 | (self.length & 0x3F) << 32
+                | (self.reserved & 0xFF) << 24 | (self.round & ROUND_MASK))
+
+    @classmethod
+    def from_word(cls, word):
+        return cls(opcode=(word >> 60) & 0xF, id=(word >> 52) & 0xFF, tile_a=(word >> 48) & 0xF,
+                   tile_b=(word >> 44) & 0xF, basis=(word >> 42) & 0x3,
+                   distance=(word >> 38) & 0xF, length=(word >> 32) & 0x3F,
+                   reserved=(word >> 24) & 0xFF, round=word & ROUND_MASK)
+
+    def tiles(self):
+        if self.opcode in (OP_MERGE, OP_SPLIT, OP_FENCE):
+            return sorted({self.tile_a, self.tile_b})
+        return [self.tile_a]
+
+    def text(self):
+        name = OPCODE_NAMES.get(self.opcode, f"OP{self.opcode}")
+        return (f"{name} id={self.id} a={self.tile_a} b={self.tile_b} basis={self.basis} "
+                f"d={self.distance} len={self.length} res={self.reserved} round={self.round}")
+
+
+def result_word(kind, command_id, tile_a, tile_b, info, round_number):
+    return ((kind & 0xF) << 60 | (command_id & 0xFF) << 52 | (tile_a & 0xF) << 48
+            | (tile_b & 0xF) << 44 | (info & 0xFFFFF) << 24 | (round_number & ROUND_MASK))
+
+
+def error_word(command, code):
+    return result_word(RES_ERROR, command.id, command.tile_a, command.tile_b, code << 16,
+                       command.round)
+
+
+def fence_word(command):
+    return result_word(RES_FENCE, command.id, command.tile_a, command.tile_b, 0, command.round)
+
+
+def outcome_word(command_id, tile, round_number, basis, value, readout=1, untrusted=0,
+                 tile_b=0):
+    info = (value & 1) << 19 | (untrusted & 1) << 18 | (readout & 1) << 17 | (basis & 3) << 15
+    return result_word(RES_OUTCOME, command_id, tile, tile_b, info, round_number)
+
+
+def decode_result(word):
+    return {"kind": (word >> 60) & 0xF, "id": (word >> 52) & 0xFF, "tile_a": (word >> 48) & 0xF,
+            "tile_b": (word >> 44) & 0xF, "info": (word >> 24) & 0xFFFFF,
+            "round": word & ROUND_MASK}
+
+
+# Command checks
+
+def grid_position(tile):
+    return tile // GRID_COLS, tile % GRID_COLS
+
+
+def neighbour_kind(a, b):
+    """'h' for horizontal neighbours, 'v' for vertical ones, None otherwise."""
+    row_a, column_a = grid_position(a)
+    row_b, column_b = grid_position(b)
+    if row_a == row_b and abs(column_a - column_b) == 1:
+        return "h"
+    if column_a == column_b and abs(row_a - row_b) == 1:
+        return "v"
+    return None
+
+
+@dataclass
+class Merge:
+    partner: int
+    start: int
+    length: int
+
+
+@dataclass
+class ProjectedTile:
+    live: bool = False
+    distance: int = 0
+    merge: Merge = None
+    last_round: int = None
+    last_reached: bool = False
+    queue: list = field(default_factory=list)
+
+
+class CommandChecker:
+    """Projected state and the rejection rules of the command controller."""
+
+    def __init__(self, surgery_en=True, cmd_lead=CMD_LEAD):
+        self.surgery_en = surgery_en
+        self.cmd_lead = cmd_lead
+        self.tiles = [ProjectedTile() for _ in range(NUM_TILES)]
+
+    def pending(self, tile, started=None):
+        """Timed commands of a tile whose rounds the builder has not started."""
+        queue = self.tiles[tile].queue
+        if started is None:
+            return len(queue)
+        return sum(1 for round_number in queue if not started(tile, round_number))
+
+    def advance(self, current):
+        """Note the last command rounds that the current round has reached.
+
+        The controller keeps this as a flag, so a round more than 2^23 behind never looks
+        like a future one again; call it at least once every 2^23 rounds.
+        """
+        for state in self.tiles:
+            if state.last_round is not None and round_reached(state.last_round, current):
+                state.last_reached = True
+
+    def check(self, command, current, started=None):
+        """Error code of a command taken at round current, ERR_NONE when accepted.
+
+        started(tile, round) tells whether the builder has started a queued round; without
+        it every queued command counts.
+        """
+        op = command.opcode
+        if op not in OPCODE_NAMES:
+            return ERR_BAD_OPCODE
+        if op in SURGERY_OPCODES and not self.surgery_en:
+            return ERR_UNSUPPORTED
+
+        # Check the fields
+        used = USED_FIELDS[op]
+        if command.tile_a >= NUM_TILES:
+            return ERR_BAD_FIELD
+        if "tile_b" in used and command.tile_b >= NUM_TILES:
+            return ERR_BAD_FIELD
+        if command.reserved:
+            return ERR_BAD_FIELD
+        for name in OPTIONAL_FIELDS:
+            if name not in used and getattr(command, name):
+                return ERR_BAD_FIELD
+        if "basis" in used and command.basis > 1:
+            return ERR_BAD_FIELD
+        if op in SURGERY_OPCODES and command.tile_a == command.tile_b:
+            return ERR_BAD_FIELD
+        if op not in TIMED_OPCODES:
+            return ERR_NONE
+
+        a = self.tiles[command.tile_a]
+        b = self.tiles[command.tile_b] if op in SURGERY_OPCODES else None
+
+        # Check distances and the merge length
+        if op == OP_ALLOC and (command.distance % 2 == 0
+                               or not MIN_DISTANCE <= command.distance <= MAX_DISTANCE):
+            return ERR_BAD_DISTANCE
+        if op == OP_MERGE and a.live and b.live and a.distance != b.distance:
+            return ERR_BAD_DISTANCE
+        if op == OP_MERGE and command.length < (a.distance if a.live else MIN_DISTANCE):
+            return ERR_BAD_FIELD
+
+        # Check the seam geometry
+        if op in SURGERY_OPCODES:
+            kind = neighbour_kind(command.tile_a, command.tile_b)
+            if kind is None:
+                return ERR_NOT_ADJACENT
+            horizontal_basis = BASIS_VALUES["Z"] if op == OP_MERGE else BASIS_VALUES["X"]
+            if (kind == "h") != (command.basis == horizontal_basis):
+                return ERR_BAD_BASIS
+
+        # Check the tile states
+        if op != OP_ALLOC and (not a.live or (b is not None and not b.live)):
+            return ERR_NOT_ALLOCATED
+        if op == OP_ALLOC and a.live:
+            return ERR_TILE_BUSY
+        if op == OP_MERGE and (a.merge is not None or b.merge is not None):
+            return ERR_TILE_BUSY
+        if op == OP_MEASURE and a.merge is not None:
+            return ERR_TILE_BUSY
+        if op == OP_SPLIT:
+            if (a.merge is None or b.merge is None or a.merge.partner != command.tile_b
+                    or b.merge.partner != command.tile_a):
+                return ERR_NOT_MERGED
+            if command.round != (a.merge.start + a.merge.length) & ROUND_MASK:
+                return ERR_NOT_MERGED
+
+        # Check the round
+        ahead = (command.round - current) & ROUND_MASK
+        if not self.cmd_lead < ahead < ROUND_HORIZON:
+            return ERR_PAST_ROUND
+        for tile in command.tiles():
+            state = self.tiles[tile]
+            last = state.last_round
+            if (last is not None and not state.last_reached and not round_reached(last, current)
+                    and not round_after(command.round, last)):
+                return ERR_PAST_ROUND
+
+        # Check the queues
+        for tile in command.tiles():
+            if self.pending(tile, started) >= QUEUE_DEPTH:
+                return ERR_QUEUE_FULL
+        return ERR_NONE
+
+    def accept(self, command):
+        """Apply an accepted command to the projected state."""
+        op = command.opcode
+        if op not in TIMED_OPCODES:
+            return
+        a = self.tiles[command.tile_a]
+        if op == OP_ALLOC:
+            a.live = True
+            a.distance = command.distance
+        elif op == OP_MERGE:
+            b = self.tiles[command.tile_b]
+            a.merge = Merge(command.tile_b, command.round, command.length)
+            b.merge = Merge(command.tile_a, command.round, command.length)
+        elif op == OP_SPLIT:
+            a.merge = None
+            self.tiles[command.tile_b].merge = None
+        elif op == OP_MEASURE:
+            a.live = False
+        for tile in command.tiles():
+            self.tiles[tile].last_round = command.round
+            self.tiles[tile].last_reached = False
+            self.tiles[tile].queue.append(command.round)
+
+
+# Static patches
+
+@dataclass(frozen=True)
+class FrameState:
+    through: int
+    live: int
+    untrusted: int
+    z: int
+    x: int
+
+
+@dataclass
+class Patch:
+    tile: int
+    alloc_round: int
+    distance: int
+    alloc_basis: str
+    measure_round: int
+    measure_basis: str
+    p: float
+    seed: int
+
+
+@dataclass
+class CommitRecord:
+    tile: int
+    first_round: int
+    layers: int
+    commit_layers: int
+    final: bool
+    cut_z: int
+    cut_x: int
+    corrections: int
+
+
+class PatchResult:
+    """Packets, windows, frame states and readout outcome of one static patch."""
+
+    def __init__(self, patch):
+        self.patch = patch
+        lattice = Lattice(patch.distance)
+        rounds = patch.measure_round - patch.alloc_round
+        rng = np.random.default_rng(patch.seed)
+        self.noise = sample(lattice, rng, patch.p, rounds, q=patch.p,
+                            alloc_basis=patch.alloc_basis, readout=True,
+                            first_round=patch.alloc_round, measure_basis=patch.measure_basis)
+        self.rows = build(self.noise)
+        self.packets = self._packets()
+        self.commits = []
+        self.frames = [FrameState(patch.alloc_round - 1, 1, 0, 0, 0)]
+        self._decode()
+        frame = self.frames[-1]
+        self.raw_parity = self.noise.readout_parity()
+        frame_bit = frame.x if patch.measure_basis == "Z" else frame.z
+        self.value = self.raw_parity ^ frame_bit
+        self.frames.append(FrameState(frame.through, 0, 0, frame.z, frame.x))
+
+    def _packets(self):
+        noise = self.noise
+        patch = self.patch
+        packets = []
+        for index in range(noise.rounds):
+            payload = syndrome_payload(noise.raw[GRAPH_Z][index], noise.raw[GRAPH_X][index],
+                                       noise.erasure[index])
+            packets.append((patch.alloc_round + index,
+                            make_packet(patch.tile, patch.alloc_round + index, PKT_SYNDROME,
+                                        payload)))
+        payload = readout_payload(noise.readout, noise.erasure[noise.rounds])
+        packets.append((patch.measure_round,
+                        make_packet(patch.tile, patch.measure_round, PKT_READOUT, payload)))
+        return packets
+
+    def _decode(self):
+        patch = self.patch
+        lattice = self.rows.lattice
+        carry = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
+        frame_z = 0
+        frame_x = 0
+        self.windows = list(plan_windows(patch.alloc_round, patch.distance, patch.measure_round,
+                                         patch.measure_round))
+        if not self.windows or not self.windows[-1][3]:
+            raise RuntimeError(f"tile {patch.tile}: window plan does not end at the readout")
+        for start, layers, commit, final in self.windows:
+            window = Window.from_rows(self.rows, start - patch.alloc_round, layers, commit,
+                                      final, carry)
+            result = decode_window(window)
+            carry = result.carry
+            frame_x ^= result.cut[GRAPH_Z]
+            frame_z ^= result.cut[GRAPH_X]
+            self.commits.append(CommitRecord(patch.tile, start, layers, commit, final,
+                                             result.cut[GRAPH_Z], result.cut[GRAPH_X],
+                                             len(result.corrections)))
+            self.frames.append(FrameState(start + commit - 1, 1, 0, frame_z, frame_x))
+
+
+# Whole block
+
+@dataclass
+class Sent:
+    send_round: int
+    command: Command
+    verdict: int = ERR_NONE
+    results: list = field(default_factory=list)
+    waits_for: list = field(default_factory=list)
+    beyond_run: bool = False
+
+
+class TopModel:
+    """Expected behaviour of the block for a run of static patches.
+
+    commands is the list of (send round, Command) in the order the control processor sends
+    them. noise maps (tile, ALLOC round) to (p, seed) for every patch that starts within the
+    run. Timed commands whose rounds lie at or past the end of the run are checked and
+    queued, but nothing of them is expected.
+    """
+
+    # Spread of the block's round against the sender's, and of the builder behind it
+    ROUND_SPREAD = (-1, 0, 1)
+    BUILDER_LAG = (0, 3)
+
+    def __init__(self, variant, run_rounds, commands, noise):
+        self.variant = variant
+        self.run_rounds = run_rounds
+        self.checker = CommandChecker(surgery_en=(variant == "A"))
+        self.noise = dict(noise)
+        self.sent = []
+        self.intervals = [[] for _ in range(NUM_TILES)]
+        self.patches = []
+        self._open_allocs = {}
+        self._check_all(commands)
+        self._run_patches()
+        self._form_results()
+
+    # Commands
+
+    def _started(self, current, lag):
+        def started(tile, round_number):
+            if round_number >= self.run_rounds or round_number > current - lag:
+                return False
+            return any(first <= round_number <= last for first, last in self.intervals[tile])
+        return started
+
+    def _check_all(self, commands):
+        previous = 0
+        for send_round, command in commands:
+            if send_round < previous:
+                raise ValueError(f"send rounds go backwards at {command.text()}")
+            previous = send_round
+
+            # Require one verdict over every plausible block round and builder position
+            self.checker.advance(max(0, send_round + self.ROUND_SPREAD[0]))
+            verdicts = set()
+            for spread in self.ROUND_SPREAD:
+                current = max(0, send_round + spread)
+                for lag in self.BUILDER_LAG:
+                    verdicts.add(self.checker.check(command, current,
+                                                    self._started(current, lag)))
+            if len(verdicts) != 1:
+                names = ", ".join(ERROR_NAMES[v] for v in sorted(verdicts))
+                raise ValueError(f"verdict of {command.text()} sent at {send_round} depends on "
+                                 f"timing: {names}")
+            sent = Sent(send_round, command, verdicts.pop())
+            self.sent.append(sent)
+            if sent.verdict == ERR_NONE:
+                self.checker.accept(command)
+                self._track(sent)
+
+    def _track(self, sent):
+        command = sent.command
+        op = command.opcode
+        if op in SURGERY_OPCODES:
+            raise NotImplementedError("the static-patch model has no merges or splits")
+        if op in (OP_FRAME, OP_FENCE):
+            return
+        sent.beyond_run = command.round >= self.run_rounds
+        if op == OP_ALLOC:
+            self._open_allocs[command.tile_a] = sent
+            if not sent.beyond_run:
+                self.intervals[command.tile_a].append((command.round, ROUND_MASK))
+            return
+        alloc = self._open_allocs.pop(command.tile_a)
+        if alloc.beyond_run:
+            return
+        if sent.beyond_run:
+            raise ValueError(f"tile {command.tile_a}: patch at {alloc.command.round} is not "
+                             f"measured within the run")
+        first = alloc.command.round
+        self.intervals[command.tile_a][-1] = (first, command.round)
+        key = (command.tile_a, first)
+        if key not in self.noise:
+            raise ValueError(f"no noise parameters for the patch of tile {key[0]} at {key[1]}")
+        p, seed = self.noise[key]
+        self.patches.append(Patch(command.tile_a, first, alloc.command.distance,
+                                  BASIS_NAMES[alloc.command.basis], command.round,
+                                  BASIS_NAMES[command.basis], p, seed))
+
+    # Patches
+
+    def _run_patches(self):
+        for tile, alloc in self._open_allocs.items():
+            if not alloc.beyond_run:
+                raise ValueError(f"tile {tile}: patch at {alloc.command.round} is not measured")
+        self.patch_results = [PatchResult(patch) for patch in self.patches]
+        self.by_measure = {(r.patch.tile, r.patch.measure_round): r for r in self.patch_results}
+
+    def frame_states(self, tile):
+        """Admissible FRAME states of a tile in the order the tile passes through them."""
+        states = [FrameState(0, 0, 0, 0, 0)]
+        for result in sorted(self.patch_results, key=lambda r: r.patch.alloc_round):
+            if result.patch.tile == tile:
+                states += result.frames
+        return states
+
+    # Results
+
+    def _form_results(self):
+        outstanding = [[] for _ in range(NUM_TILES)]
+        for sent in self.sent:
+            command = sent.command
+            if sent.verdict != ERR_NONE:
+                sent.results.append(error_word(command, sent.verdict))
+                continue
+            if command.opcode == OP_MEASURE:
+                if sent.beyond_run:
+                    outstanding[command.tile_a].append(None)
+                    continue
+                result = self.by_measure[(command.tile_a, command.round)]
+                word = outcome_word(command.id, command.tile_a, command.round,
+                                    command.basis, result.value)
+                sent.results.append(word)
+                outstanding[command.tile_a].append(word)
+            elif command.opcode == OP_FENCE:
+                waits = [w for tile in command.tiles() for w in outstanding[tile]]
+                if None in waits:
+                    raise ValueError(f"{command.text()} waits for an outcome beyond the run")
+                sent.waits_for = waits
+                sent.results.append(fence_word(command))
+
+    def result_words(self):
+        return [word for sent in self.sent for word in sent.results]
+
+    def packets(self):
+        """Every packet of the run as (tile, round, packet), by round and then tile."""
+        packets = [(result.patch.tile, round_number, packet)
+                   for result in self.patch_results for round_number, packet in result.packets]
+        return sorted(packets, key=lambda item: (item[1], item[0]))
+
+    def commits(self, tile):
+        return [commit for result in sorted(self.patch_results,
+                                            key=lambda r: r.patch.alloc_round)
+                if result.patch.tile == tile for commit in result.commits]
