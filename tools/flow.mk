@@ -107,6 +107,7 @@ $(1)_sources = $$(call src_args,$$($(1)_FILES))
 $(1)_gen = $$(addprefix -G,$$($(1)_PARAMS))
 $(1)_sim = $(POPPY) sim $(POPPY_FLAGS) $$($(1)_SIM_FLAGS) --top $$($(1)_TOP) $$($(1)_gen) $$($(1)_sources)
 $(1)_vdir = $(BUILD)/test/verilator/$(1)
+$(1)_vbin = $(BUILD)/test/verilator/$$(or $$($(1)_VL_BUILD),$(1))/sim
 
 $(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
 	$$(call seed_run,$(BUILD)/test/sim/$(1)/s$$*,test $(1) sim seed $$*,$$($(1)_sim) --seed $$* +seed=$$* $$($(1)_ARGS),$$($(1)_sim) --lint-only)
@@ -115,8 +116,8 @@ $(BUILD)/test/verilator/$(1)/sim: $(RTL_FILES) $(DV_FILES) lint/waivers.vlt
 	@rm -rf $$($(1)_vdir)/obj
 	$$(call logged,test $(1) verilator build,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources))
 
-$(BUILD)/test/verilator/$(1)/s%.ok: $(BUILD)/test/verilator/$(1)/sim $$($(1)_DEPS)
-	$$(call seed_run,$$($(1)_vdir)/s$$*,test $(1) verilator seed $$*,$$($(1)_vdir)/sim $$(call VL_RUN_FLAGS,$$*) $$($(1)_ARGS),test -x $$($(1)_vdir)/sim)
+$(BUILD)/test/verilator/$(1)/s%.ok: $$($(1)_vbin) $$($(1)_DEPS)
+	$$(call seed_run,$$($(1)_vdir)/s$$*,test $(1) verilator seed $$*,$$($(1)_vbin) $$(call VL_RUN_FLAGS,$$*) $$($(1)_ARGS),test -x $$($(1)_vbin))
 
 .PHONY: test-$(1) test-sim-$(1) test-verilator-$(1) mutant-test-$(1) mutant-check-$(1)
 test-sim-$(1): $$(foreach s,$$($(1)_SEEDS),$(BUILD)/test/sim/$(1)/s$$(s).ok)
