@@ -8,6 +8,9 @@
 #                its seed as the simulator's seed and as +seed=N
 #   NAME_PARAMS  parameters of the testbench top as NAME=VALUE
 #   NAME_DEPS    files that the runs read, such as vectors made by a rule of this file
+#   NAME_SIM_FLAGS  further options of the simulator (not of Verilator), such as a random start state
+#   NAME_VL_BUILD   another test whose Verilator build this test runs; it must have the same top,
+#                files and parameters
 # A run passes when it exits 0 within the time limit and prints a line "PASS: N checks" with N above 0.
 # Failed assertions and $error end a run with a nonzero exit in both simulators.
 
@@ -28,3 +31,4 @@ include dv/tests/cmd_tests.mk
 include dv/tests/csr_tests.mk
 include dv/tests/store_tests.mk
 include dv/tests/link_tests.mk
+include dv/tests/top_tests.mk

@@ -1,0 +1,671 @@
+// Top-level bench classes
+
+// Bench arithmetic mixes longint, int and field widths on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+package psc_tb_top_pkg;
+  import psc_pkg::*;
+
+  localparam int unsigned RoundCycles = 480;
+  localparam int unsigned DrainRounds = 20;
+  localparam int unsigned FailureLimit = 30;
+
+  // A FRAME sent this soon after a commit handshake may still see the frame before that commit
+  localparam longint FrameCommitMargin = 32;
+
+  typedef logic [PKT_BITS-1:0] packet_bits_t;
+
+  // Check counts and failures of the whole run
+  class report_c;
+    static int unsigned checks = 0;
+    static int unsigned failures = 0;
+    static longint cycle = 0;
+
+    static function void fail(string what);
+      failures++;
+      $display("ERROR: cycle %0d: %s", cycle, what);
+      if (failures >= FailureLimit) begin
+        $fatal(1, "FAIL: stopped after %0d failures", failures);
+      end
+    endfunction
+
+    static function void check(bit ok, string what);
+      checks++;
+      if (!ok) begin
+        fail(what);
+      end
+    endfunction
+
+    static function void check_equal(string what, logic [63:0] seen, logic [63:0] expected);
+      check(seen === expected, $sformatf("%s: saw %0h, expected %0h", what, seen, expected));
+    endfunction
+  endclass
+
+  typedef struct {
+    int unsigned send_round;
+    logic [CMD_W-1:0] word;
+  } cmd_rec_t;
+
+  typedef struct {
+    int unsigned tile;
+    round_t round;
+    packet_bits_t bits;
+  } pkt_rec_t;
+
+  typedef struct {
+    round_t through;
+    bit live;
+    bit untrusted;
+    bit z;
+    bit x;
+  } frame_state_t;
+
+  // Split a line at single spaces
+  function automatic void split_fields(input string line, output string fields[$]);
+    int start;
+    fields.delete();
+    start = 0;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] == " ") begin
+        fields.push_back(line.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // Scenario file: every record, read before the run starts
+  class scenario_c;
+    string path;
+    bit variant_seen;
+    bit surgery_en;
+    int unsigned rounds;
+    bit rounds_seen;
+    bit expect_hold;
+    cmd_rec_t cmds[$];
+    pkt_rec_t pkts[$];
+    logic [RESULT_W-1:0] results[$];
+    frame_state_t frames[NUM_TILES][$];
+    commit_rec_t commits[NUM_TILES][$];
+    int unsigned windows;
+
+    function new(string path);
+      this.path = path;
+      variant_seen = 1'b0;
+      surgery_en = 1'b0;
+      rounds = 0;
+      rounds_seen = 1'b0;
+      expect_hold = 1'b0;
+      windows = 0;
+    endfunction
+
+    function void bad_line(int number, string line, string why);
+      report_c::fail($sformatf("%s line %0d: %s: '%s'", path, number, why, line));
+    endfunction
+
+    // Read the whole file; every line that does not parse is a failure
+    function bit load();
+      int fd;
+      int number;
+      string line;
+      string fields[$];
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        report_c::fail($sformatf("cannot open scenario %s", path));
+        return 1'b0;
+      end
+      number = 0;
+      while ($fgets(line, fd) != 0) begin
+        number++;
+        while (line.len() != 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r")) begin
+          line = line.substr(0, line.len() - 2);
+        end
+        if (line.len() == 0 || line[0] == "#") begin
+          continue;
+        end
+        split_fields(line, fields);
+        parse(number, line, fields);
+      end
+      $fclose(fd);
+      if (!variant_seen) begin
+        report_c::fail($sformatf("%s: no variant record", path));
+      end
+      if (!rounds_seen) begin
+        report_c::fail($sformatf("%s: no rounds record", path));
+      end
+      pkts.sort() with ((longint'(item.round) << 8) | longint'(item.tile));
+      return variant_seen && rounds_seen;
+    endfunction
+
+    function void parse(int number, string line, string fields[$]);
+      int count;
+      string name;
+      name = fields[0];
+      case (name)
+        "variant": begin
+          if (fields.size() != 2 || !(fields[1] inside {"A", "B"})) begin
+            bad_line(number, line, "expected 'variant A' or 'variant B'");
+            return;
+          end
+          variant_seen = 1'b1;
+          surgery_en = fields[1] == "A";
+        end
+        "rounds": begin
+          if (fields.size() != 2 || $sscanf(fields[1], "%d", rounds) != 1) begin
+            bad_line(number, line, "expected 'rounds N'");
+            return;
+          end
+          rounds_seen = 1'b1;
+        end
+        "expect_hold": begin
+          int value;
+          if (fields.size() != 2 || $sscanf(fields[1], "%d", value) != 1 || value > 1) begin
+            bad_line(number, line, "expected 'expect_hold 0|1'");
+            return;
+          end
+          expect_hold = value == 1;
+        end
+        "cmd": begin
+          cmd_rec_t record;
+          if (fields.size() != 3 || fields[2].len() != 16) begin
+            bad_line(number, line, "expected 'cmd send_round word'");
+            return;
+          end
+          count = $sscanf(fields[1], "%d", record.send_round);
+          count += $sscanf(fields[2], "%h", record.word);
+          if (count != 2) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          cmds.push_back(record);
+        end
+        "pkt": begin
+          pkt_rec_t record;
+          logic [SYN_DATA_W-1:0] beat;
+          int unsigned round;
+          if (fields.size() != 7) begin
+            bad_line(number, line, "expected 'pkt tile round beat0 beat1 beat2 beat3'");
+            return;
+          end
+          count = $sscanf(fields[1], "%d", record.tile);
+          count += $sscanf(fields[2], "%d", round);
+          record.round = round_t'(round);
+          for (int b = 0; b < PKT_BEATS; b++) begin
+            if (fields[3+b].len() != SYN_DATA_W / 4) begin
+              bad_line(number, line, "beat is not 32 hex digits");
+              return;
+            end
+            count += $sscanf(fields[3+b], "%h", beat);
+            record.bits[SYN_DATA_W*b+:SYN_DATA_W] = beat;
+          end
+          if (count != 6 || record.tile >= NUM_TILES) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          pkts.push_back(record);
+        end
+        "result": begin
+          logic [RESULT_W-1:0] word;
+          if (fields.size() != 2 || fields[1].len() != 16 || $sscanf(fields[1], "%h", word) != 1)
+          begin
+            bad_line(number, line, "expected 'result word'");
+            return;
+          end
+          if (!(word[63:60] inside {RES_OUTCOME, RES_FENCE, RES_ERROR})) begin
+            bad_line(number, line, "result kind is not OUTCOME, FENCE or ERROR");
+            return;
+          end
+          results.push_back(word);
+        end
+        "frame": begin
+          frame_state_t state;
+          int unsigned value[6];
+          if (fields.size() != 7) begin
+            bad_line(number, line, "expected 'frame tile through live untrusted z x'");
+            return;
+          end
+          count = 0;
+          for (int i = 0; i < 6; i++) begin
+            count += $sscanf(fields[1+i], "%d", value[i]);
+          end
+          if (count != 6 || value[0] >= NUM_TILES || value[2] > 1 || value[3] > 1 || value[4] > 1 ||
+              value[5] > 1) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          state.through = round_t'(value[1]);
+          state.live = value[2][0];
+          state.untrusted = value[3][0];
+          state.z = value[4][0];
+          state.x = value[5][0];
+          frames[value[0]].push_back(state);
+        end
+        "commit": begin
+          commit_rec_t record;
+          int unsigned value[6];
+          if (fields.size() != 7) begin
+            bad_line(number, line, "expected 'commit tile first_round commit_layers final cut_z cut_x'");
+            return;
+          end
+          count = 0;
+          for (int i = 0; i < 6; i++) begin
+            count += $sscanf(fields[1+i], "%d", value[i]);
+          end
+          if (count != 6 || value[0] >= NUM_TILES || value[2] > MAX_LAYERS || value[3] > 1 ||
+              value[4] > 1 || value[5] > 1) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          record.tile = tile_t'(value[0]);
+          record.first_round = round_t'(value[1]);
+          record.commit_layers = LAYER_COUNT_W'(value[2]);
+          record.final_window = value[3][0];
+          record.cut_parity = {value[5][0], value[4][0]};
+          commits[value[0]].push_back(record);
+        end
+        "window": begin
+          int unsigned value[5];
+          if (fields.size() != 6) begin
+            bad_line(number, line, "expected 'window tile first_round layers commit_layers final'");
+            return;
+          end
+          count = 0;
+          for (int i = 0; i < 5; i++) begin
+            count += $sscanf(fields[1+i], "%d", value[i]);
+          end
+          if (count != 5 || value[0] >= NUM_TILES) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          windows++;
+        end
+        default: bad_line(number, line, "unknown record");
+      endcase
+    endfunction
+
+    function int unsigned commit_count();
+      int unsigned total;
+      total = 0;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        total += commits[t].size();
+      end
+      return total;
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d results, %0d commits, %0d windows",
+          path, surgery_en ? "A" : "B", rounds, pkts.size(), cmds.size(), results.size(),
+          commit_count(), windows);
+    endfunction
+  endclass
+
+  // Bookkeeping of one command that has been sent
+  typedef struct {
+    logic [CMD_W-1:0] word;
+    longint sent_cycle;
+    int reply_kind;
+    bit answered;
+    int frame_low;
+  } cmd_entry_t;
+
+  // Result words, frames, result order and commit records of one scenario
+  class scoreboard_c;
+    scenario_c sc;
+    int unsigned expected[logic [RESULT_W-1:0]];
+    int unsigned errors_unclaimed[logic [RESULT_W-1:0]];
+    int unsigned stale[logic [RESULT_W-1:0]];
+    int unsigned expected_left;
+    cmd_entry_t cmds[$];
+    int outcome_cmds[NUM_TILES][$];
+    int ordered_cmds[$];
+    int ordered_next;
+    int unsigned error_words;
+
+    // Commit records seen, their cycles, and the frame state each one reaches
+    int unsigned commits_seen[NUM_TILES];
+    longint commit_cycles[NUM_TILES][$];
+    int commit_state[NUM_TILES][$];
+    int unsigned results_seen;
+    int unsigned frames_checked;
+
+    function new(scenario_c sc);
+      this.sc = sc;
+      expected_left = 0;
+      ordered_next = 0;
+      results_seen = 0;
+      frames_checked = 0;
+      error_words = 0;
+      foreach (sc.results[i]) begin
+        add_expected(sc.results[i]);
+      end
+      for (int t = 0; t < NUM_TILES; t++) begin
+        commits_seen[t] = 0;
+        map_commit_states(t);
+      end
+    endfunction
+
+    function void add_expected(logic [RESULT_W-1:0] word);
+      if (expected.exists(word)) begin
+        expected[word]++;
+      end else begin
+        expected[word] = 1;
+      end
+      expected_left++;
+      if (word[63:60] == RES_ERROR) begin
+        error_words++;
+        if (errors_unclaimed.exists(word)) begin
+          errors_unclaimed[word]++;
+        end else begin
+          errors_unclaimed[word] = 1;
+        end
+      end
+    endfunction
+
+    // Keep the words of a scenario that a reset has cut short
+    function void take_stale(scoreboard_c previous);
+      foreach (previous.expected[word]) begin
+        if (previous.expected[word] != 0) begin
+          stale[word] = previous.expected[word];
+        end
+      end
+    endfunction
+
+    // Find the frame state that each commit record of a tile reaches
+    function void map_commit_states(int t);
+      int index;
+      commit_rec_t record;
+      round_t through;
+      if (sc.frames[t].size() == 0) begin
+        return;
+      end
+      index = 0;
+      for (int j = 0; j < sc.commits[t].size(); j++) begin
+        record = sc.commits[t][j];
+        through = record.first_round + round_t'(record.commit_layers) - 1;
+        while (index < sc.frames[t].size() &&
+               !(sc.frames[t][index].live && sc.frames[t][index].through == through)) begin
+          index++;
+        end
+        if (index == sc.frames[t].size()) begin
+          report_c::fail($sformatf("%s: tile %0d: no frame state for commit record %0d (through %0d)",
+                                   sc.path, t, j, through));
+          return;
+        end
+        commit_state[t].push_back(index);
+        index++;
+      end
+    endfunction
+
+    // Expected reply of a command word, from the expected ERROR words and the opcode
+    function int reply_of(logic [CMD_W-1:0] word);
+      cmd_word_t command;
+      command = word;
+      foreach (errors_unclaimed[error]) begin
+        if (errors_unclaimed[error] != 0 && matches_command(error, word, 1'b1)) begin
+          errors_unclaimed[error]--;
+          return RES_ERROR;
+        end
+      end
+      case (command.opcode)
+        OP_MERGE, OP_MEASURE: return RES_OUTCOME;
+        OP_FRAME: return RES_FRAME;
+        OP_FENCE: return RES_FENCE;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Test whether a result word can answer a command word
+    function bit matches_command(logic [RESULT_W-1:0] result, logic [CMD_W-1:0] word,
+                                 bit with_round);
+      result_word_t reply;
+      cmd_word_t command;
+      reply = result;
+      command = word;
+      return reply.id == command.id && reply.tile_a == command.tile_a &&
+          reply.tile_b == command.tile_b && (!with_round || reply.round == command.round);
+    endfunction
+
+    function int frame_index_low(int t, longint cycle);
+      int count;
+      count = 0;
+      for (int j = 0; j < commit_cycles[t].size(); j++) begin
+        if (commit_cycles[t][j] + FrameCommitMargin <= cycle) begin
+          count = j + 1;
+        end
+      end
+      if (count == 0 || commit_state[t].size() < count) begin
+        return 0;
+      end
+      return commit_state[t][count-1];
+    endfunction
+
+    function int frame_index_high(int t);
+      if (commits_seen[t] < commit_state[t].size()) begin
+        return commit_state[t][commits_seen[t]] - 1;
+      end
+      return sc.frames[t].size() - 1;
+    endfunction
+
+    // Record a command at its transfer
+    function void command_sent(logic [CMD_W-1:0] word, longint cycle);
+      cmd_entry_t entry;
+      cmd_word_t command;
+      command = word;
+      entry.word = word;
+      entry.sent_cycle = cycle;
+      entry.answered = 1'b0;
+      entry.reply_kind = reply_of(word);
+      entry.frame_low = 0;
+      if (entry.reply_kind == RES_FRAME) begin
+        if (command.tile_a >= NUM_TILES || sc.frames[command.tile_a].size() == 0) begin
+          report_c::fail($sformatf("FRAME command %016h names a tile without frame states", word));
+        end else begin
+          entry.frame_low = frame_index_low(command.tile_a, cycle);
+        end
+      end
+      cmds.push_back(entry);
+      if (entry.reply_kind inside {RES_ERROR, RES_FRAME}) begin
+        ordered_cmds.push_back(cmds.size() - 1);
+      end
+      if (entry.reply_kind == RES_OUTCOME) begin
+        outcome_cmds[command.tile_a].push_back(cmds.size() - 1);
+        if (command.opcode == OP_MERGE) begin
+          outcome_cmds[command.tile_b].push_back(cmds.size() - 1);
+        end
+      end
+    endfunction
+
+    // Oldest sent command that a result word can answer
+    function int find_command(logic [RESULT_W-1:0] word);
+      result_word_t reply;
+      reply = word;
+      foreach (cmds[i]) begin
+        if (!cmds[i].answered && cmds[i].reply_kind == int'(reply.kind) &&
+            matches_command(word, cmds[i].word, reply.kind != RES_FRAME)) begin
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
+    function string frame_word_text(int t, int low, int high);
+      string text;
+      text = "";
+      for (int s = low; s <= high; s++) begin
+        text = {text, $sformatf(" [through %0d live %0d untrusted %0d z %0d x %0d]",
+                                sc.frames[t][s].through, sc.frames[t][s].live,
+                                sc.frames[t][s].untrusted, sc.frames[t][s].z, sc.frames[t][s].x)};
+      end
+      return text;
+    endfunction
+
+    function void check_frame(int index, result_word_t reply);
+      int t;
+      int low;
+      int high;
+      bit found;
+      frame_info_t info;
+      t = int'(reply.tile_a);
+      low = cmds[index].frame_low;
+      high = frame_index_high(t);
+      found = 1'b0;
+      for (int s = low; s <= high; s++) begin
+        info = '0;
+        info.live = sc.frames[t][s].live;
+        info.untrusted = sc.frames[t][s].untrusted;
+        info.frame_z = sc.frames[t][s].z;
+        info.frame_x = sc.frames[t][s].x;
+        if (reply.info == RESULT_INFO_W'(info) && reply.round == sc.frames[t][s].through) begin
+          found = 1'b1;
+        end
+      end
+      frames_checked++;
+      report_c::check(found, $sformatf(
+                      "FRAME reply %016h of tile %0d matches no admissible state:%s", reply, t,
+                      frame_word_text(t, low, high)));
+    endfunction
+
+    // Check that every earlier command of a list has its reply
+    function void check_answered_before(int list[$], int index, string what);
+      foreach (list[i]) begin
+        if (list[i] >= index) begin
+          break;
+        end
+        report_c::check(cmds[list[i]].answered, $sformatf(
+                        "%s: command %016h has no reply yet", what, cmds[list[i]].word));
+      end
+    endfunction
+
+    // Take one result word from the result port
+    function void result(logic [RESULT_W-1:0] word);
+      result_word_t reply;
+      cmd_word_t command;
+      int index;
+      reply = word;
+      results_seen++;
+      if (!(reply.kind inside {RES_OUTCOME, RES_FRAME, RES_FENCE, RES_ERROR})) begin
+        report_c::fail($sformatf("result %016h has unknown kind %0d", word, reply.kind));
+        return;
+      end
+      if (reply.kind != RES_FRAME) begin
+        if (!expected.exists(word) || expected[word] == 0) begin
+          if (stale.exists(word) && stale[word] != 0) begin
+            report_c::fail($sformatf("result %016h of the scenario before the reset", word));
+          end else begin
+            report_c::fail($sformatf("unexpected result %016h", word));
+          end
+          return;
+        end
+        report_c::checks++;
+        expected[word]--;
+        expected_left--;
+      end
+      index = find_command(word);
+      if (index < 0) begin
+        report_c::fail($sformatf("result %016h answers no command that was sent", word));
+        return;
+      end
+      command = cmds[index].word;
+
+      // Order of ERROR and FRAME words
+      if (reply.kind inside {RES_ERROR, RES_FRAME}) begin
+        while (ordered_next < ordered_cmds.size() && cmds[ordered_cmds[ordered_next]].answered) begin
+          ordered_next++;
+        end
+        report_c::check(ordered_cmds[ordered_next] == index, $sformatf(
+                        "%016h leaves before the reply of the earlier command %016h", word,
+                        cmds[ordered_cmds[ordered_next]].word));
+      end
+
+      // Order of outcomes per tile, and fences after outcomes
+      if (reply.kind == RES_OUTCOME) begin
+        check_answered_before(outcome_cmds[command.tile_a], index, $sformatf(
+                              "OUTCOME %016h of tile %0d overtakes", word, command.tile_a));
+        if (command.opcode == OP_MERGE) begin
+          check_answered_before(outcome_cmds[command.tile_b], index, $sformatf(
+                                "OUTCOME %016h of tile %0d overtakes", word, command.tile_b));
+        end
+      end
+      if (reply.kind == RES_FENCE) begin
+        check_answered_before(outcome_cmds[command.tile_a], index, $sformatf(
+                              "FENCE %016h leaves before an OUTCOME of tile %0d", word,
+                              command.tile_a));
+        check_answered_before(outcome_cmds[command.tile_b], index, $sformatf(
+                              "FENCE %016h leaves before an OUTCOME of tile %0d", word,
+                              command.tile_b));
+      end
+      if (reply.kind == RES_FRAME) begin
+        check_frame(index, reply);
+      end
+      cmds[index].answered = 1'b1;
+    endfunction
+
+    // Take one commit record from the tap of tile t
+    function void commit(int t, commit_rec_t record, longint cycle);
+      commit_rec_t wanted;
+      if (commits_seen[t] >= sc.commits[t].size()) begin
+        report_c::fail($sformatf(
+                       "tile %0d: extra commit record: first round %0d, %0d layers, final %0d, cuts %b",
+                       t, record.first_round, record.commit_layers, record.final_window,
+                       record.cut_parity));
+        return;
+      end
+      wanted = sc.commits[t][commits_seen[t]];
+      report_c::check(record === wanted, $sformatf(
+                      "tile %0d commit %0d: saw first round %0d, %0d layers, final %0d, cuts %b (tile %0d); expected %0d, %0d, %0d, %b",
+                      t, commits_seen[t], record.first_round, record.commit_layers,
+                      record.final_window, record.cut_parity, record.tile, wanted.first_round,
+                      wanted.commit_layers, wanted.final_window, wanted.cut_parity));
+      commits_seen[t]++;
+      commit_cycles[t].push_back(cycle);
+    endfunction
+
+    function int unsigned commits_total();
+      int unsigned total;
+      total = 0;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        total += commits_seen[t];
+      end
+      return total;
+    endfunction
+
+    function int unsigned frames_pending();
+      int unsigned count;
+      count = 0;
+      foreach (cmds[i]) begin
+        if (cmds[i].reply_kind == RES_FRAME && !cmds[i].answered) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    function bit complete();
+      return expected_left == 0 && frames_pending() == 0 && commits_total() == sc.commit_count();
+    endfunction
+
+    // Report everything that is still missing as a failure
+    function void report_missing();
+      foreach (expected[word]) begin
+        if (expected[word] != 0) begin
+          report_c::fail($sformatf("expected result %016h never seen (%0d left)", word,
+                                   expected[word]));
+        end
+      end
+      foreach (cmds[i]) begin
+        if (cmds[i].reply_kind == RES_FRAME && !cmds[i].answered) begin
+          report_c::fail($sformatf("FRAME command %016h got no reply", cmds[i].word));
+        end
+      end
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (commits_seen[t] < sc.commits[t].size()) begin
+          report_c::fail($sformatf("tile %0d: %0d of %0d commit records arrived, next first round %0d",
+                                   t, commits_seen[t], sc.commits[t].size(),
+                                   sc.commits[t][commits_seen[t]].first_round));
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,656 @@
+// Top-level testbench
+
+// Bench arithmetic mixes longint, int and field widths on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+module tb_top;
+  import psc_pkg::*;
+  import psc_frontend_pkg::build_packet_bits;
+  import psc_tb_top_pkg::*;
+
+  parameter bit SURGERY_EN = 1'b1;
+
+  localparam realtime ClockPeriod = 2ns;
+  localparam int unsigned ResetCycles = 10;
+  localparam int unsigned MidResetCycles = 3;
+  localparam int unsigned ProgressRounds = 50;
+  localparam int unsigned StatusRounds = 10;
+  localparam longint InitLimitCycles = 4200;
+  localparam longint InitPollLimit = 6000;
+  localparam longint SettleCycles = 100;
+  localparam longint MidPacketWait = 2 * RoundCycles;
+  localparam logic [1:0] RespOkay = 2'd0;
+  localparam logic [CSR_DATA_W-1:0] ConfigValue = {16'd0, 4'(MAX_DISTANCE), 4'd4, 4'd2, 3'd0,
+                                                     SURGERY_EN};
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  // Syndrome stream
+  logic syn_tvalid;
+  logic syn_tready;
+  logic [SYN_DATA_W-1:0] syn_tdata;
+  logic syn_tlast;
+
+  // Replay request stream
+  logic replay_tvalid;
+  logic replay_tready;
+  logic [REPLAY_W-1:0] replay_tdata;
+
+  // Command and result streams
+  logic cmd_tvalid;
+  logic cmd_tready;
+  logic [CMD_W-1:0] cmd_tdata;
+  logic res_tvalid;
+  logic res_tready;
+  logic [RESULT_W-1:0] res_tdata;
+
+  // Register port
+  logic csr_awvalid;
+  logic csr_awready;
+  logic [CSR_ADDR_W-1:0] csr_awaddr;
+  logic csr_wvalid;
+  logic csr_wready;
+  logic [CSR_DATA_W-1:0] csr_wdata;
+  logic [3:0] csr_wstrb;
+  logic csr_bvalid;
+  logic csr_bready;
+  logic [1:0] csr_bresp;
+  logic csr_arvalid;
+  logic csr_arready;
+  logic [CSR_ADDR_W-1:0] csr_araddr;
+  logic csr_rvalid;
+  logic csr_rready;
+  logic [CSR_DATA_W-1:0] csr_rdata;
+  logic [1:0] csr_rresp;
+
+  logic hold;
+
+  // Bench state
+  scoreboard_c sb;
+  bit expect_hold;
+  bit started;
+  longint start_cycle;
+  longint rise_cycle;
+  longint first_open_cycle;
+  longint watchdog_cycle;
+  longint hold_high_cycles;
+  logic hold_history[8];
+  int unsigned corrupt_permille;
+
+  psc_top #(
+      .SURGERY_EN(SURGERY_EN)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .syn_tvalid_i        (syn_tvalid),
+      .syn_tready_o        (syn_tready),
+      .syn_tdata_i         (syn_tdata),
+      .syn_tlast_i         (syn_tlast),
+      .replay_tvalid_o     (replay_tvalid),
+      .replay_tready_i     (replay_tready),
+      .replay_tdata_o      (replay_tdata),
+      .cmd_tvalid_i        (cmd_tvalid),
+      .cmd_tready_o        (cmd_tready),
+      .cmd_tdata_i         (cmd_tdata),
+      .res_tvalid_o        (res_tvalid),
+      .res_tready_i        (res_tready),
+      .res_tdata_o         (res_tdata),
+      .csr_awvalid_i       (csr_awvalid),
+      .csr_awready_o       (csr_awready),
+      .csr_awaddr_i        (csr_awaddr),
+      .csr_wvalid_i        (csr_wvalid),
+      .csr_wready_o        (csr_wready),
+      .csr_wdata_i         (csr_wdata),
+      .csr_wstrb_i         (csr_wstrb),
+      .csr_bvalid_o        (csr_bvalid),
+      .csr_bready_i        (csr_bready),
+      .csr_bresp_o         (csr_bresp),
+      .csr_arvalid_i       (csr_arvalid),
+      .csr_arready_o       (csr_arready),
+      .csr_araddr_i        (csr_araddr),
+      .csr_rvalid_o        (csr_rvalid),
+      .csr_rready_i        (csr_rready),
+      .csr_rdata_o         (csr_rdata),
+      .csr_rresp_o         (csr_rresp),
+      .hold_logical_clock_o(hold)
+  );
+
+  psc_top_frontend u_frontend (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cycle_i        (cycle),
+      .syn_tvalid_o   (syn_tvalid),
+      .syn_tready_i   (syn_tready),
+      .syn_tdata_o    (syn_tdata),
+      .syn_tlast_o    (syn_tlast),
+      .replay_tvalid_i(replay_tvalid),
+      .replay_tready_o(replay_tready),
+      .replay_tdata_i (replay_tdata)
+  );
+
+  psc_top_cpu u_cpu (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cycle_i      (cycle),
+      .cmd_tvalid_o (cmd_tvalid),
+      .cmd_tready_i (cmd_tready),
+      .cmd_tdata_o  (cmd_tdata),
+      .res_tvalid_i (res_tvalid),
+      .res_tready_o (res_tready),
+      .res_tdata_i  (res_tdata),
+      .csr_awvalid_o(csr_awvalid),
+      .csr_awready_i(csr_awready),
+      .csr_awaddr_o (csr_awaddr),
+      .csr_wvalid_o (csr_wvalid),
+      .csr_wready_i (csr_wready),
+      .csr_wdata_o  (csr_wdata),
+      .csr_wstrb_o  (csr_wstrb),
+      .csr_bvalid_i (csr_bvalid),
+      .csr_bready_o (csr_bready),
+      .csr_bresp_i  (csr_bresp),
+      .csr_arvalid_o(csr_arvalid),
+      .csr_arready_i(csr_arready),
+      .csr_araddr_o (csr_araddr),
+      .csr_rvalid_i (csr_rvalid),
+      .csr_rready_o (csr_rready),
+      .csr_rdata_i  (csr_rdata),
+      .csr_rresp_i  (csr_rresp)
+  );
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(ClockPeriod / 2) clk = ~clk;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    report_c::cycle = cycle;
+    hold_history[cycle%8] = hold;
+  end
+
+  // Output streams keep TVALID and TDATA until the transfer
+  property p_stream_stable(valid, ready, data);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(data);
+  endproperty
+
+  a_res_stable :
+  assert property (p_stream_stable(res_tvalid, res_tready, res_tdata))
+  else $error("result stream: TVALID dropped or TDATA changed before the transfer");
+
+  a_replay_stable :
+  assert property (p_stream_stable(replay_tvalid, replay_tready, replay_tdata))
+  else $error("replay stream: TVALID dropped or TDATA changed before the transfer");
+
+  a_write_response_stable :
+  assert property (p_stream_stable(csr_bvalid, csr_bready, csr_bresp))
+  else $error("register port: BVALID dropped or BRESP changed before the transfer");
+
+  a_read_data_stable :
+  assert property (p_stream_stable(csr_rvalid, csr_rready, {csr_rdata, csr_rresp}))
+  else $error("register port: RVALID dropped or RDATA changed before the transfer");
+
+  // Record the first cycle after a reset in which a data port could transfer
+  always @(posedge clk) begin
+    if (rst_n && first_open_cycle < 0 && (syn_tready !== 1'b0 || cmd_tready !== 1'b0 ||
+                                          res_tvalid !== 1'b0 || replay_tvalid !== 1'b0)) begin
+      first_open_cycle = cycle;
+    end
+  end
+
+  // Check that the block offers nothing during reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      report_c::check(res_tvalid === 1'b0 && replay_tvalid === 1'b0,
+                      "result or replay TVALID is not low during reset");
+    end
+  end
+
+  // Count cycles of a raised hold output
+  always @(posedge clk) begin
+    if (rst_n && started && !expect_hold && hold !== 1'b0) begin
+      if (hold_high_cycles == 0) begin
+        report_c::fail("hold_logical_clock_o rose in a scenario that expects no hold");
+      end
+      hold_high_cycles++;
+    end
+  end
+
+  // Commit records of every tile decoder
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
+    always @(posedge clk) begin
+      if (rst_n && dut.g_tile[t].u_decoder.dec_commit_valid_o &&
+          dut.g_tile[t].u_decoder.commit_dec_ready_i) begin
+        if (sb == null) begin
+          report_c::fail($sformatf("tile %0d: commit record before the scenario started", t));
+        end else begin
+          sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle);
+        end
+      end
+    end
+  end
+
+  // Engine times of every decode that ended cleanly
+  int unsigned engine_cycles[$];
+  int unsigned engine_cycles_max = 0;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_engine_tap
+    always @(posedge clk) begin
+      if (rst_n && started && dut.g_tile[t].u_decoder.dec_sched_done_valid_o &&
+          dut.g_tile[t].u_decoder.sched_dec_done_ready_i &&
+          dut.g_tile[t].u_decoder.dec_sched_done_o.status == DEC_OK) begin
+        engine_cycles.push_back(dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_z);
+        engine_cycles.push_back(dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_x);
+        engine_cycles_max = max_cycles(engine_cycles_max,
+                                       dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_z);
+        engine_cycles_max = max_cycles(engine_cycles_max,
+                                       dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_x);
+      end
+    end
+  end
+
+  function automatic int unsigned max_cycles(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Print the engine times per graph and check ENGINE_CYCLES_MAX against them
+  task automatic report_engine_cycles();
+    logic [CSR_DATA_W-1:0] data;
+    longint handshake;
+    longint sum;
+    int unsigned sorted[$];
+    sorted = engine_cycles;
+    sorted.sort();
+    sum = 0;
+    foreach (sorted[i]) sum += sorted[i];
+    if (sorted.size() > 0) begin
+      $display("engine cycles per graph: %0d graphs, mean %0d, p99 %0d, max %0d", sorted.size(),
+               sum / sorted.size(), sorted[(sorted.size() * 99) / 100], sorted[$]);
+    end
+    read_register(CSR_ENGINE_CYCLES_MAX, data, handshake);
+    report_c::check_equal("ENGINE_CYCLES_MAX against the decoders' engine times", data,
+                          engine_cycles_max);
+  endtask
+
+  // Measure syndrome-port stalls: cycles with a beat offered and not taken
+  longint syn_stall_cycles = 0;
+  longint syn_stall_run = 0;
+  longint syn_stall_longest = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && started && syn_tvalid && !syn_tready) begin
+      syn_stall_cycles++;
+      syn_stall_run++;
+      if (syn_stall_run > syn_stall_longest) begin
+        syn_stall_longest = syn_stall_run;
+      end
+    end else begin
+      syn_stall_run = 0;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycle) begin
+      $fatal(1, "FAIL: watchdog at cycle %0d, nothing completed", cycle);
+    end
+  end
+
+  function automatic longint round_at(longint at);
+    return at < start_cycle ? 0 : (at - start_cycle) / RoundCycles;
+  endfunction
+
+  function automatic void set_watchdog(scenario_c sc);
+    watchdog_cycle = cycle + InitPollLimit +
+        (longint'(sc.rounds) + DrainRounds + 10) * RoundCycles;
+  endfunction
+
+  task automatic read_register(input logic [CSR_ADDR_W-1:0] addr,
+                               output logic [CSR_DATA_W-1:0] data, output longint handshake);
+    logic [1:0] resp;
+    u_cpu.csr_read(addr, data, resp, handshake);
+    report_c::check_equal($sformatf("read %03h response", addr), resp, RespOkay);
+  endtask
+
+  task automatic check_register(input logic [CSR_ADDR_W-1:0] addr,
+                                input logic [CSR_DATA_W-1:0] expected, input string name);
+    logic [CSR_DATA_W-1:0] data;
+    longint handshake;
+    read_register(addr, data, handshake);
+    report_c::check_equal(name, data, expected);
+  endtask
+
+  // Poll STATUS until INIT_DONE, checking that no data port opened before it
+  task automatic wait_init();
+    logic [CSR_DATA_W-1:0] data;
+    longint handshake;
+    longint last_zero;
+    last_zero = -1;
+    do begin
+      read_register(CSR_STATUS, data, handshake);
+      if (!data[0]) begin
+        last_zero = handshake;
+      end
+      if (handshake - rise_cycle > InitPollLimit) begin
+        $fatal(1, "FAIL: STATUS.INIT_DONE still 0 %0d cycles after reset", handshake - rise_cycle);
+      end
+    end while (!data[0]);
+    $display("INIT_DONE read at cycle %0d after reset, last read of 0 at %0d", handshake -
+             rise_cycle + 1, last_zero < 0 ? 0 : last_zero - rise_cycle + 1);
+    report_c::check(last_zero - rise_cycle + 1 <= InitLimitCycles + 1, $sformatf(
+                    "INIT_DONE still 0 at cycle %0d after reset", last_zero - rise_cycle + 1));
+    report_c::check(first_open_cycle < 0 || first_open_cycle > last_zero, $sformatf(
+                    "a data port was ready or valid in cycle %0d after reset, before INIT_DONE",
+                    first_open_cycle - rise_cycle + 1));
+  endtask
+
+  // Registers after the sweep, before START
+  task automatic check_reset_values();
+    check_register(CSR_ID, CSR_ID_VALUE, "ID");
+    check_register(CSR_CONFIG, ConfigValue, "CONFIG");
+    check_register(CSR_CTRL, 32'h2, "CTRL after reset");
+    check_register(CSR_STATUS, 32'h1, "STATUS after the sweep");
+    check_register(CSR_ROUND_PERIOD, 32'(ROUND_PERIOD_RESET), "ROUND_PERIOD after reset");
+    check_register(CSR_CURRENT_ROUND, 32'h0, "CURRENT_ROUND before START");
+    check_register(CSR_CMD_LEAD, 32'(CMD_LEAD_RESET), "CMD_LEAD after reset");
+    check_register(CSR_LINK_TIMING, {
+                   12'd0, AHEAD_ROUNDS_RESET, REPLAY_DEADLINE_RESET, RETRY_ROUNDS_RESET,
+                   MISS_ROUNDS_RESET}, "LINK_TIMING after reset");
+    check_register(CSR_DEADLINES, 32'h0, "DEADLINES after reset");
+    check_register(CSR_SCRUB_INTERVAL, 32'(SCRUB_INTERVAL_RESET), "SCRUB_INTERVAL after reset");
+    check_register(CSR_FAULT_STATUS, 32'h0, "FAULT_STATUS after reset");
+    check_register(CSR_UNTRUSTED, 32'h0, "UNTRUSTED after reset");
+    check_register(CSR_ENGINE_CYCLES_MAX, 32'h0, "ENGINE_CYCLES_MAX after reset");
+  endtask
+
+  // Read STATUS and CURRENT_ROUND against the hold output and the bench's round
+  task automatic check_status();
+    logic [CSR_DATA_W-1:0] data;
+    longint handshake;
+    read_register(CSR_STATUS, data, handshake);
+    report_c::check(data[0] && data[2], $sformatf("STATUS %0h: INIT_DONE or RUNNING is 0", data));
+    report_c::check(data[1] === hold_history[handshake%8] ||
+                    data[1] === hold_history[(handshake-1)%8], $sformatf(
+                    "STATUS.HOLD %0d disagrees with hold_logical_clock_o", data[1]));
+    read_register(CSR_CURRENT_ROUND, data, handshake);
+    report_c::check(longint'(data) >= round_at(handshake - RoundCycles - 120) &&
+                    longint'(data) <= round_at(handshake + 4), $sformatf(
+                    "CURRENT_ROUND %0d, bench round %0d", data, round_at(handshake)));
+  endtask
+
+  // Counters against the traffic that the models sent
+  task automatic check_counters();
+    logic [CSR_DATA_W-1:0] count[NUM_COUNTERS];
+    longint handshake;
+    longint packets;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      read_register(CSR_COUNTER_BASE + CSR_ADDR_W'(4 * i), count[i], handshake);
+    end
+    packets = longint'(count[CNT_PKT_GOOD]) + longint'(count[CNT_PKT_CRC]) +
+        longint'(count[CNT_PKT_STRAY]) + longint'(count[CNT_PKT_DUPLICATE]) +
+        longint'(count[CNT_PKT_LATE]);
+    $display("counters: good %0d crc %0d stray %0d duplicate %0d late %0d requests %0d erased %0d",
+             count[CNT_PKT_GOOD], count[CNT_PKT_CRC], count[CNT_PKT_STRAY],
+             count[CNT_PKT_DUPLICATE], count[CNT_PKT_LATE], count[CNT_REPLAY_REQUEST],
+             count[CNT_ROUND_ERASED]);
+    $display("counters: windows done %0d late %0d abort %0d restart %0d, commands %0d accepted %0d rejected",
+             count[CNT_WINDOW_DONE], count[CNT_WINDOW_LATE], count[CNT_WINDOW_ABORT],
+             count[CNT_WINDOW_RESTART], count[CNT_CMD_ACCEPT], count[CNT_CMD_REJECT]);
+    report_c::check_equal("packet counters against packets sent", packets,
+                          u_frontend.packets_sent);
+    report_c::check_equal("PKT_CRC against corrupted packets", count[CNT_PKT_CRC],
+                          u_frontend.corrupted);
+    report_c::check_equal("CMD_ACCEPT + CMD_REJECT against commands sent",
+                          longint'(count[CNT_CMD_ACCEPT]) + longint'(count[CNT_CMD_REJECT]),
+                          u_cpu.commands_sent);
+    report_c::check_equal("CMD_REJECT against expected ERROR words", count[CNT_CMD_REJECT],
+                          sb.error_words);
+  endtask
+
+  // Run a scenario from the end of its reset; stop midway for a reset when asked
+  task automatic run_scenario(scenario_c sc, bit stop_midway);
+    logic [1:0] resp;
+    longint handshake;
+    longint round;
+    longint last_round;
+    bit finished;
+
+    wait_init();
+    u_cpu.res_ready_force = 1'b0;
+    check_reset_values();
+
+    // Start the timer, keeping SCRUB_EN
+    u_cpu.csr_write(CSR_CTRL, 32'h3, 4'b0001, resp, handshake);
+    report_c::check_equal("CTRL write response", resp, RespOkay);
+    start_cycle = handshake;
+    started = 1'b1;
+    expect_hold = sc.expect_hold;
+    hold_high_cycles = 0;
+    u_frontend.start(sc, start_cycle, corrupt_permille);
+    u_cpu.start(sc, sb, start_cycle);
+    $display("START at cycle %0d", start_cycle);
+
+    last_round = -1;
+    finished = 1'b0;
+    while (!finished) begin
+      @(posedge clk);
+      round = round_at(cycle);
+      if (round != last_round) begin
+        last_round = round;
+        if (!expect_hold) begin
+          report_c::check(hold_high_cycles == 0, $sformatf(
+                          "hold_logical_clock_o was high for %0d cycles", hold_high_cycles));
+        end
+        if (round % ProgressRounds == 0) begin
+          $display("round %0d: packets sent %0d, commands sent %0d, results seen %0d, commits seen %0d",
+                   round, u_frontend.packets_sent, u_cpu.commands_sent, sb.results_seen,
+                   sb.commits_total());
+        end
+        if (round % StatusRounds == 1) begin
+          check_status();
+        end
+      end
+      if (stop_midway && round >= sc.rounds / 2) begin
+        return;
+      end
+      if (round >= sc.rounds && sb.complete() && u_frontend.done() && u_cpu.done()) begin
+        finished = 1'b1;
+        $display("scenario complete at round %0d: %0d results, %0d FRAME replies, %0d commits",
+                 round, sb.results_seen, sb.frames_checked, sb.commits_total());
+      end else if (round >= sc.rounds + DrainRounds) begin
+        report_c::fail($sformatf("drain limit of %0d rounds passed", DrainRounds));
+        sb.report_missing();
+        finished = 1'b1;
+      end
+    end
+    report_c::check(sb.complete(), "scenario incomplete");
+
+    repeat (SettleCycles) begin
+      @(posedge clk);
+    end
+    check_status();
+    check_counters();
+    report_engine_cycles();
+    $display("syndrome port: %0d stall cycles, longest stall %0d cycles", syn_stall_cycles,
+             syn_stall_longest);
+    report_c::check_equal("syndrome port stall cycles", syn_stall_cycles, 0);
+  endtask
+
+  // Assert the reset in mid-traffic and present a transfer on every input after it
+  task automatic reset_midway(scenario_c next);
+    scoreboard_c previous;
+    cmd_word_t command;
+    result_word_t error;
+    error_info_t info;
+    logic [CSR_DATA_W-1:0] data;
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    longint write_handshake;
+    longint read_handshake;
+    longint wait_limit;
+    bit used_id[256];
+
+    wait_limit = cycle + MidPacketWait;
+    while (!u_frontend.mid_packet() && cycle < wait_limit) begin
+      @(posedge clk);
+    end
+    $display("reset at cycle %0d, round %0d, %s", cycle, round_at(cycle),
+             u_frontend.mid_packet() ? "in mid-packet" : "between packets");
+    #(ClockPeriod * 0.3);
+    rst_n = 1'b0;
+    started = 1'b0;
+    engine_cycles.delete();
+    engine_cycles_max = 0;
+    u_frontend.flush();
+    u_cpu.flush();
+    repeat (MidResetCycles) begin
+      @(posedge clk);
+    end
+
+    // Next scenario, with the words of the cut one kept as stale
+    previous = sb;
+    sb = new(next);
+    sb.take_stale(previous);
+    set_watchdog(next);
+
+    // Command that fails BAD_OPCODE, with an id the next scenario does not use
+    foreach (next.cmds[i]) begin
+      used_id[next.cmds[i].word[59:52]] = 1'b1;
+    end
+    command = '0;
+    for (int id = 255; id >= 0; id--) begin
+      if (!used_id[id]) begin
+        command.id = CMD_ID_W'(id);
+        break;
+      end
+    end
+    info = '0;
+    info.code = ERR_BAD_OPCODE;
+    error = '0;
+    error.kind = RES_ERROR;
+    error.id = command.id;
+    error.info = info;
+    sb.add_expected(error);
+    u_cpu.sb = sb;
+    u_cpu.inject(command);
+    u_cpu.res_ready_force = 1'b1;
+
+    // Good packet of a tile that is not live
+    u_frontend.inject(build_packet_bits(4'(NUM_TILES - 1), PKT_SYNDROME, 1'b0, '0, '0));
+
+    #(ClockPeriod * 0.45);
+    rst_n = 1'b1;
+    rise_cycle = cycle;
+    first_open_cycle = -1;
+
+    // Register write and read in cycle 1
+    @(posedge clk);
+    fork
+      u_cpu.csr_write(CSR_ROUND_PERIOD, 32'(ROUND_PERIOD_RESET), 4'hF, write_resp,
+                      write_handshake);
+      u_cpu.csr_read(CSR_ID, data, read_resp, read_handshake);
+    join
+    $display("register write taken at edge %0d, read at edge %0d after reset",
+             write_handshake - rise_cycle + 1, read_handshake - rise_cycle + 1);
+    report_c::check(write_handshake - rise_cycle + 1 inside {[4 : 5]}, $sformatf(
+                    "write started in cycle 1 taken at edge %0d after reset, expected 4 or 5",
+                    write_handshake - rise_cycle + 1));
+    report_c::check(read_handshake - rise_cycle + 1 inside {[4 : 5]}, $sformatf(
+                    "read started in cycle 1 taken at edge %0d after reset, expected 4 or 5",
+                    read_handshake - rise_cycle + 1));
+    report_c::check_equal("write response after reset", write_resp, RespOkay);
+    report_c::check_equal("read response after reset", read_resp, RespOkay);
+    report_c::check_equal("ID after reset", data, CSR_ID_VALUE);
+  endtask
+
+  initial begin
+    string path;
+    string path_after_reset;
+    int unsigned seed;
+    int unsigned res_ready_permille;
+    scenario_c sc;
+    scenario_c sc_after_reset;
+
+    // Start from a released reset and assert it before the first edge, so that every flop of
+    // the design sees a falling edge whatever its random start value
+    rst_n = 1'b1;
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
+    cycle = 0;
+    started = 1'b0;
+    expect_hold = 1'b0;
+    start_cycle = 0;
+    first_open_cycle = -1;
+    hold_high_cycles = 0;
+    watchdog_cycle = InitPollLimit;
+    sb = null;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("corrupt_permille=%d", corrupt_permille)) begin
+      corrupt_permille = 0;
+    end
+    if (!$value$plusargs("res_ready_permille=%d", res_ready_permille)) begin
+      res_ready_permille = 700;
+    end
+    if (!$value$plusargs("scenario=%s", path)) begin
+      $fatal(1, "FAIL: no +scenario=FILE");
+    end
+    if (!$value$plusargs("scenario_after_reset=%s", path_after_reset)) begin
+      path_after_reset = "";
+    end
+    u_cpu.res_ready_permille = res_ready_permille;
+    $display("tb_top: seed %0d, SURGERY_EN %0d, corrupt %0d/1000, result ready %0d/1000", seed,
+             SURGERY_EN, corrupt_permille, res_ready_permille);
+
+    // Read every scenario before the run
+    sc = new(path);
+    void'(sc.load());
+    $display("%s", sc.summary());
+    report_c::check(sc.surgery_en == SURGERY_EN, $sformatf(
+                    "%s is for variant %s, the bench has SURGERY_EN %0d", path,
+                    sc.surgery_en ? "A" : "B", SURGERY_EN));
+    if (path_after_reset != "") begin
+      sc_after_reset = new(path_after_reset);
+      void'(sc_after_reset.load());
+      $display("%s", sc_after_reset.summary());
+      report_c::check(sc_after_reset.surgery_en == SURGERY_EN, $sformatf(
+                      "%s is for another variant", path_after_reset));
+    end
+    if (report_c::failures != 0) begin
+      $fatal(1, "FAIL: %0d scenario errors", report_c::failures);
+    end
+
+    // Reset, released between clock edges
+    sb = new(sc);
+    set_watchdog(sc);
+    repeat (ResetCycles) begin
+      @(posedge clk);
+    end
+    #(ClockPeriod * 0.45);
+    rst_n = 1'b1;
+    rise_cycle = cycle;
+
+    if (path_after_reset != "") begin
+      run_scenario(sc, 1'b1);
+      reset_midway(sc_after_reset);
+      run_scenario(sc_after_reset, 1'b0);
+    end else begin
+      run_scenario(sc, 1'b0);
+    end
+
+    if (report_c::failures == 0 && report_c::checks > 0) begin
+      $display("PASS: %0d checks", report_c::checks);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL: %0d of %0d checks failed", report_c::failures, report_c::checks);
+    end
+  end
+
+endmodule

@@ -1,0 +1,63 @@
+# Top-level tests
+
+TOP_TB_FILES := rtl/psc_top.f dv/tb/psc_frontend_model.sv dv/tb/psc_tb_top_pkg.sv \
+  dv/tb/psc_top_frontend.sv dv/tb/psc_top_cpu.sv dv/tb/tb_top.sv
+TOP_GENERATOR := dv/model/gen_top_vectors.py
+TOP_VECTOR_DIR := $(BUILD)/vectors/top
+TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short
+
+# Write one scenario with the reference model; the generator names its file NAME.txt
+# $(1): scenario name
+define top_vector_rule
+$(TOP_VECTOR_DIR)/$(1).vec: $(wildcard dv/model/*.py)
+	@rm -rf $$@.dir
+	@mkdir -p $$@.dir
+	@echo "scenario $(1)"
+	@python3 $(TOP_GENERATOR) --scenario $(1) --out $$@.dir > $$@.log 2>&1 || { cat $$@.log; rm -rf $$@.dir; exit 1; }
+	@mv $$@.dir/$(1).txt $$@
+	@rm -rf $$@.dir
+endef
+$(foreach s,$(TOP_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
+
+# Register one testbench run of a scenario, or of two with a reset between them
+# $(1): test name, $(2): SURGERY_EN, $(3): scenario files, $(4): further plusargs, $(5): seeds
+define top_test
+TESTS += $(1)
+$(1)_TOP := tb_top
+$(1)_FILES := $(TOP_TB_FILES)
+$(1)_PARAMS := SURGERY_EN=$(2)
+$(1)_SEEDS := $(5)
+$(1)_DEPS := $(3)
+$(1)_ARGS := +scenario=$(firstword $(3)) $(if $(word 2,$(3)),+scenario_after_reset=$(word 2,$(3))) $(4)
+endef
+
+top_vec = $(foreach s,$(1),$(TOP_VECTOR_DIR)/$(s).vec)
+
+# Hand-made case: no patch, FRAME after reset, FENCE, rejected commands and stray packets
+$(eval $(call top_test,top_smoke,1,dv/tests/cases/smoke_a.vec,,1))
+
+# Static patches at every distance, corrupted first transmissions recovered by replays
+$(eval $(call top_test,top_static_a,1,$(call top_vec,static_mixed),+corrupt_permille=10,1))
+
+# The same patches in variant B, where MERGE and SPLIT are rejected
+$(eval $(call top_test,top_static_b,0,$(call top_vec,static_b),,1))
+
+# Eight patches at d = 13
+$(eval $(call top_test,top_eight_d13,1,$(call top_vec,eight_d13),,1))
+
+# Reset in mid-traffic, transfers on every input in the first cycle after it, then a new run
+$(eval $(call top_test,top_reset,1,$(call top_vec,reset_part1 reset_part2),,1))
+
+# Every register of the design from a random start value; Verilator does this by default
+$(eval $(call top_test,top_random_init,1,$(call top_vec,short_d3),,1 2))
+top_random_init_SIM_FLAGS := --two-state=random --two-state-module psc_top
+
+# Fast run of every distance, command error and replay that the planted faults run against
+$(eval $(call top_test,top_mutant,1,$(call top_vec,mixed_short),+corrupt_permille=20,1))
+
+# Tests of variant A run the Verilator build of top_static_a
+$(foreach t,top_smoke top_eight_d13 top_reset top_random_init top_mutant,$(eval $(t)_VL_BUILD := top_static_a))
+
+.PHONY: vectors-top test-top
+vectors-top: $(call top_vec,$(TOP_SCENARIOS))
+test-top: $(foreach t,top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init top_mutant,test-$(t))
