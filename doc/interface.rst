@@ -1277,9 +1277,10 @@ on the west column times Z_L on the east column, and the product of all X
 stabilizers equals X_L on the north row times X_L on the south row.
 
 An ALLOC clears the tile's frame bits, offsets and untrusted flag when the
-builder starts to build round A. A FRAME reply gives the frame bits through
-the committed-through round c in its ROUND field, which is the last round of
-the tile's last committed or aborted window. The frame bits include the
+builder starts to build round A, and sets the committed-through round to A - 1.
+A FRAME reply gives the frame bits through the committed-through round c in its
+ROUND field, which is the last round of the tile's last committed or aborted
+window, or A - 1 while no window of the patch has ended. The frame bits include the
 byproduct of a split at E of c or earlier only once its seam window has
 finished. To read a frame that a test can predict exactly, wait for the token
 of a FENCE on the tile, sent after the SPLIT, before you send FRAME. LIVE is 1
