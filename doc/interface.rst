@@ -605,7 +605,7 @@ A packet of tile t and round r is accepted only if all of these hold:
 * its CRC is good,
 * tile t is live for round r,
 * r lies in [``cur`` − ``LATE_ROUNDS``, ``cur`` + ``AHEAD_ROUNDS``],
-* r is not older than the tile's release point (see Slot reuse),
+* r is after the tile's release point (see Slot reuse),
 * the tile's ring slot for r is empty.
 
 Any other packet is dropped and counted in one counter per reason. The CRC
@@ -634,8 +634,8 @@ holds one state per slot.
      - The round missed its deadline
 
 A good packet for a Valid slot of the same round is a duplicate. It is
-dropped and counted. A packet for an Erased round, or for a round older
-than the release point, is a late copy. It is dropped and counted. Once
+dropped and counted. A packet for an Erased round, or for a round at or
+before the release point, is a late copy. It is dropped and counted. Once
 erased, a round stays erased.
 
 Replay requests and erasure
@@ -676,8 +676,9 @@ Slot reuse
 
 A slot stays held from the moment its round is accepted or erased until
 every window that uses the round has committed or been aborted. The tile's
-release point is the oldest round still held. It advances when a window
-commits, and rounds below it count as consumed.
+release point is the newest round that nothing will read again. It advances
+when the builder builds a round and when a window commits, and the round at
+the release point and every round before it count as consumed.
 
 If a packet or an erasure needs a slot that still holds an older round, the
 receiver aborts the oldest window of the tile, as often as needed, rather
