@@ -858,7 +858,11 @@ Command lead
 A timed command (ALLOC, MERGE, SPLIT, MEASURE) must name a round r that is
 after current + ``CMD_LEAD`` and less than 2^22 rounds ahead of current, that
 is CMD_LEAD < (r - current) mod 2^24 < 2^22, where current is the current round
-in the cycle in which the command is taken from the command port. The horizon
+in the cycle in which the command is taken from the command port. A
+``CMD_LEAD`` below ``AHEAD_ROUNDS`` + 2 acts as ``AHEAD_ROUNDS`` + 2 in this
+rule, because a packet may lead the current round by ``AHEAD_ROUNDS``, an
+anchor may add one round, and the builder must not have started the round that
+a command names. The horizon
 of 2^22 rounds (about 4 s at one round per microsecond) keeps every queued
 round within 2^23 of every other one, so the modulo compare between them stays
 unambiguous. Section Commands gives the

@@ -269,6 +269,13 @@ module psc_top
 
   assign link_events[NUM_COUNTERS-1:CNT_ECC_CORRECTED] = '0;
 
+  // Keep the command lead at least two rounds beyond the receive window
+  logic [7:0] cmd_lead_floor;
+  logic [7:0] cmd_lead;
+
+  assign cmd_lead_floor = 8'(csr_link_ahead_rounds) + 8'd2;
+  assign cmd_lead = (csr_cmd_lead < cmd_lead_floor) ? cmd_lead_floor : csr_cmd_lead;
+
   // Command and layout controller
   psc_cmd_ctrl #(
       .SURGERY_EN   (SURGERY_EN),
@@ -283,7 +290,7 @@ module psc_top
       .cmd_tready_o               (cmd_tready_o),
       .cmd_tdata_i                (cmd_tdata_i),
       .link_cmd_round_i           (link_round),
-      .csr_cmd_lead_i             (csr_cmd_lead),
+      .csr_cmd_lead_i             (cmd_lead),
       .frame_cmd_slot_free_i      (slot_free),
       .frame_cmd_slot_i           (slot_offer),
       .cmd_frame_slot_take_o      (slot_take),
