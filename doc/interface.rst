@@ -981,7 +981,7 @@ ERROR word.
      - OUTCOME
    * - 5
      - FRAME
-     - TILE_A, ROUND (echoed, any value)
+     - TILE_A, ROUND (any value, not echoed)
      - FRAME
    * - 6
      - FENCE
