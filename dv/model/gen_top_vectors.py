@@ -10,8 +10,9 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        ERR_BAD_OPCODE, ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED,
                        ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY,
                        ERR_UNSUPPORTED, ERROR_NAMES, NUM_TILES, OP_ALLOC, OP_FENCE, OP_FRAME,
-                       OP_MEASURE, OP_MERGE, OP_SPLIT, ROUND_HORIZON, SURGERY_OPCODES, Command,
-                       TopModel, packet_beats)
+                       OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
+                       SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
+                       result_word)
 
 # Rounds between a command's send round and the round it names
 SEND_LEAD = 9
@@ -41,25 +42,38 @@ class Scenario:
         self.next_id = 1
         self.last_round = 0
         self.notes = []
+        self.after = {}
+        self.exact_frames = []
 
-    def command(self, send_round, opcode, expect=ERR_NONE, **fields):
+    def command(self, send_round, opcode, expect=ERR_NONE, after=None, **fields):
+        """Add a command; with after, the sender holds it until that FENCE's token is seen."""
         command = Command(opcode, id=self.next_id & 0xFF, **fields)
         self.next_id += 1
         if opcode in SURGERY_OPCODES and self.variant == "B" and expect != ERR_BAD_OPCODE:
             expect = ERR_UNSUPPORTED
         self.commands.append((send_round, command))
         self.expected[command.id] = expect
+        if after is not None:
+            self.after[command.id] = after.id
+        return command
+
+    def exact_frame(self, send_round, tile, after=None):
+        """FRAME whose reply the model predicts exactly: a never-allocated tile, or a tile
+        whose last readout outcome the FENCE after has waited for."""
+        command = self.command(send_round, OP_FRAME, after=after, tile_a=tile, round=send_round)
+        self.exact_frames.append((command, after))
         return command
 
     def patch(self, tile, alloc_round, distance, basis, measure_round, p, alloc_send=None,
-              measure_send=None):
+              measure_send=None, measure_basis=None):
         alloc_send = alloc_round - SEND_LEAD if alloc_send is None else alloc_send
         measure_send = measure_round - MEASURE_NOTICE if measure_send is None else measure_send
         seed = self.seed * 1000 + tile * 100 + len(self.noise)
         self.noise[(tile, alloc_round)] = (p, seed)
         self.command(alloc_send, OP_ALLOC, tile_a=tile, basis=BASIS_VALUES[basis],
                      distance=distance, round=alloc_round)
-        self.command(measure_send, OP_MEASURE, tile_a=tile, basis=BASIS_VALUES[basis],
+        measure_basis = basis if measure_basis is None else measure_basis
+        self.command(measure_send, OP_MEASURE, tile_a=tile, basis=BASIS_VALUES[measure_basis],
                      round=measure_round)
         self.last_round = max(self.last_round, measure_round)
 
@@ -225,6 +239,80 @@ def reset_part1(name, seed):
     return scenario, run_rounds
 
 
+def slots_scenario(name, seed):
+    """More commands that keep a result slot than the FIFO has slots, while the bench holds
+    the result port closed.
+
+    Every verdict after the two MEASUREs is independent of the round in which the block
+    takes the command, since the commands behind the 32nd slot wait until the port opens.
+    Two ALLOCs far beyond the run are accepted and give their slots back.
+    """
+    scenario = Scenario(name, "A", seed)
+    scenario.patch(0, 10, 3, "Z", 30, 0.005, alloc_send=1, measure_send=2)
+    scenario.patch(1, 11, 5, "X", 32, 0.005, alloc_send=1, measure_send=2)
+    command = scenario.command
+    s = 3
+    burst = [
+        lambda: command(s, OP_FRAME, tile_a=2, round=s),
+        lambda: command(s, OP_FENCE, tile_a=0, tile_b=0, round=s),
+        lambda: command(s, 0, ERR_BAD_OPCODE, tile_a=3, round=s),
+        lambda: command(s, OP_FENCE, tile_a=3, tile_b=4, round=s),
+        lambda: command(s, OP_FRAME, ERR_BAD_FIELD, tile_a=1, reserved=0x11, round=s),
+        lambda: command(s, OP_MEASURE, ERR_NOT_ALLOCATED, tile_a=6, round=FAR_ROUND),
+        lambda: command(s, OP_FRAME, tile_a=0, round=s),
+        lambda: command(s, OP_FENCE, tile_a=1, tile_b=5, round=s),
+        lambda: command(s, OP_ALLOC, ERR_BAD_DISTANCE, tile_a=5, distance=4, round=FAR_ROUND),
+        lambda: command(s, OP_MERGE, ERR_NOT_ADJACENT, tile_a=2, tile_b=4, length=5,
+                        round=FAR_ROUND),
+        lambda: command(s, 9, ERR_BAD_OPCODE, round=s),
+        lambda: command(s, OP_FENCE, ERR_BAD_FIELD, tile_a=2, tile_b=8, round=s),
+    ]
+    for count in range(44):
+        if count == 9:
+            command(s, OP_ALLOC, tile_a=7, distance=3, round=FAR_ROUND)
+        if count == 38:
+            command(s, OP_ALLOC, tile_a=5, distance=5, basis=1, round=FAR_ROUND + 10)
+        burst[count % len(burst)]()
+    scenario.notes.append(f"tiles 7 and 5 hold an ALLOC at round {FAR_ROUND} and later, "
+                          f"accepted and beyond the run")
+    return scenario, scenario.last_round + 18
+
+
+def frame_exact_scenario(name, seed):
+    """FRAME replies after the readout outcome, behind a FENCE token, and of tiles never
+    allocated.
+
+    A held FRAME holds every later command too. The ALLOC that reuses tile 0 follows the
+    held FRAMEs and names a round 28 rounds after its send round, so a token that comes
+    within the hard deadlines cannot change its verdict.
+    """
+    scenario = Scenario(name, "A", seed)
+    patches = ((0, 3, "Z", "Z"), (1, 5, "X", "Z"), (2, 7, "Z", "X"), (3, 9, "X", "X"))
+    for tile, distance, basis, measure_basis in patches:
+        scenario.patch(tile, 10 + tile, distance, basis, 60 + 2 * tile, 0.012,
+                       measure_send=30, measure_basis=measure_basis)
+    scenario.exact_frame(2, 7)
+    fence = scenario.command(3, OP_FENCE, tile_a=5, tile_b=5, round=3)
+    scenario.exact_frame(3, 5, after=fence)
+    scenario.exact_frame(45, 6)
+
+    # Read each frame once the FENCE on its tile has waited for the readout
+    for tile in (0, 1):
+        measure_round = 60 + 2 * tile
+        fence = scenario.command(measure_round + 1, OP_FENCE, tile_a=tile, tile_b=tile,
+                                 round=measure_round + 1)
+        scenario.exact_frame(measure_round + 1, tile, after=fence)
+    fence = scenario.command(65, OP_FENCE, tile_a=3, tile_b=2, round=65)
+    scenario.exact_frame(65, 2, after=fence)
+    scenario.exact_frame(65, 3, after=fence)
+    scenario.exact_frame(65, 7, after=fence)
+    scenario.patch(0, 100, 5, "X", 130, 0.012, alloc_send=72, measure_send=73)
+    fence = scenario.command(131, OP_FENCE, tile_a=0, tile_b=0, round=131)
+    scenario.exact_frame(131, 0, after=fence)
+    scenario.exact_frame(131, 6)
+    return scenario, scenario.last_round + DRAIN_ROUNDS + 4
+
+
 SCENARIOS = {
     "static_mixed": lambda seed: static_scenario("static_mixed", "A", seed),
     "static_b": lambda seed: static_scenario("static_b", "B", seed),
@@ -235,9 +323,12 @@ SCENARIOS = {
     "reset_part1": lambda seed: reset_part1("reset_part1", seed),
     "reset_part2": lambda seed: short_scenario("reset_part2", "A", seed, ((5, "X"), (3, "Z")),
                                                40, 0.003, fence_round=44, frame_round=25),
+    "slots": lambda seed: slots_scenario("slots", seed),
+    "frame_exact": lambda seed: frame_exact_scenario("frame_exact", seed),
 }
 DEFAULT_SEEDS = {"static_mixed": 11, "static_b": 12, "eight_d13": 13, "short_d3": 14,
-                 "reset_part1": 15, "reset_part2": 16, "mixed_short": 17}
+                 "reset_part1": 15, "reset_part2": 16, "mixed_short": 17, "slots": 18,
+                 "frame_exact": 22}
 
 
 # Checks and output
@@ -257,7 +348,49 @@ def check_verdicts(scenario, model):
     return problems
 
 
-def write_scenario(path, scenario, model, run_rounds):
+# Rounds between a FENCE that waits for a readout and the next ALLOC of its tile
+REUSE_MARGIN = 25
+
+
+def exact_frame_words(scenario, model):
+    """Exact FRAME reply of every FRAME that the scenario marks, and the problems found."""
+    words = []
+    problems = []
+    position = {sent.command.id: index for index, sent in enumerate(model.sent)}
+    for command, after in scenario.exact_frames:
+        tile = command.tile_a
+        patches = [r for r in model.patch_results if r.patch.tile == tile]
+        state = FrameState(0, 0, 0, 0, 0)
+        if after is not None:
+            fence_at = position[after.id]
+            fence_round = model.sent[fence_at].send_round
+            measured = [r for r in patches
+                        if position[measure_id(model, r.patch)] < fence_at]
+            if measured:
+                state = max(measured, key=lambda r: r.patch.measure_round).frames[-1]
+            later = [r for r in patches if r not in measured]
+            if any(r.patch.alloc_round < fence_round + REUSE_MARGIN for r in later):
+                problems.append(f"FRAME id {command.id}: tile {tile} is allocated again too "
+                                f"soon after its FENCE")
+            if patches and tile not in after.tiles():
+                problems.append(f"FRAME id {command.id}: its FENCE does not name tile {tile}")
+        elif patches:
+            problems.append(f"FRAME id {command.id}: tile {tile} has a patch and no FENCE")
+        info = state.x << 19 | state.z << 18 | state.untrusted << 17 | state.live << 16
+        words.append(result_word(RES_FRAME, command.id, tile, 0, info, state.through))
+    return words, problems
+
+
+def measure_id(model, patch):
+    for sent in model.sent:
+        command = sent.command
+        if (command.opcode == OP_MEASURE and sent.verdict == ERR_NONE
+                and command.tile_a == patch.tile and command.round == patch.measure_round):
+            return command.id
+    raise ValueError(f"no MEASURE for the patch of tile {patch.tile} at {patch.alloc_round}")
+
+
+def write_scenario(path, scenario, model, run_rounds, frame_words):
     lines = [f"# Top-level scenario {scenario.name}, seed {scenario.seed}, written by "
              f"gen_top_vectors.py from the reference model",
              f"variant {scenario.variant}",
@@ -287,12 +420,18 @@ def write_scenario(path, scenario, model, run_rounds):
     for sent in model.sent:
         verdict = ERROR_NAMES[sent.verdict] if sent.verdict else "accepted"
         lines.append(f"# {sent.command.text()}: {verdict}")
-        lines.append(f"cmd {sent.send_round} {sent.command.word:016x}")
+        after = scenario.after.get(sent.command.id)
+        if after is None:
+            lines.append(f"cmd {sent.send_round} {sent.command.word:016x}")
+        else:
+            lines.append(f"cmd_after {sent.send_round} {after} {sent.command.word:016x}")
         if sent.waits_for:
             waits = " ".join(f"{word:016x}" for word in sent.waits_for)
             lines.append(f"# fence {sent.command.id} follows {waits}")
     for word in model.result_words():
         lines.append(f"result {word:016x}")
+    for word in frame_words:
+        lines.append(f"frame_exact {word:016x}")
 
     # Packets by round and tile
     for tile, round_number, packet in model.packets():
@@ -313,12 +452,14 @@ def generate(name, folder, seed=None):
     if name.startswith("static"):
         missing = REACHABLE[scenario.variant] - codes
         problems += [f"no command gives {ERROR_NAMES[code]}" for code in sorted(missing)]
+    frame_words, frame_problems = exact_frame_words(scenario, model)
+    problems += frame_problems
     if problems:
         for problem in problems:
             print(f"gen_top_vectors: {name}: {problem}", file=sys.stderr)
         return None
     path = os.path.join(folder, f"{name}.txt")
-    count = write_scenario(path, scenario, model, run_rounds)
+    count = write_scenario(path, scenario, model, run_rounds, frame_words)
     windows = sum(len(result.commits) for result in model.patch_results)
     print(f"gen_top_vectors: {name}: variant {scenario.variant}, {len(model.patch_results)} "
           f"patches, {windows} windows, {len(model.sent)} commands, "

@@ -512,7 +512,7 @@ class GeneratorTest(unittest.TestCase):
             names = sorted(os.listdir(folder))
             self.assertEqual(names, sorted(f"{name}.txt" for name in (
                 "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
-                "reset_part2")))
+                "reset_part2", "mixed_short", "slots", "frame_exact")))
             for name in names:
                 with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
                     self.check_file(handle.read().splitlines())
@@ -523,6 +523,8 @@ class GeneratorTest(unittest.TestCase):
         windows = {}
         commits = {}
         frames = {}
+        fences = []
+        exact = []
         last_send = 0
         for line in lines:
             if line.startswith("#"):
@@ -540,6 +542,17 @@ class GeneratorTest(unittest.TestCase):
                 self.assertGreaterEqual(send, last_send)
                 last_send = send
                 ids.append(int(fields[2], 16) >> 52 & 0xFF)
+            elif kind == "cmd_after":
+                self.assertEqual(len(fields[3]), 16)
+                send = int(fields[1])
+                self.assertGreaterEqual(send, last_send)
+                last_send = send
+                fences.append(int(fields[2]))
+                ids.append(int(fields[3], 16) >> 52 & 0xFF)
+            elif kind == "frame_exact":
+                self.assertEqual(len(fields[1]), 16)
+                self.assertEqual(int(fields[1], 16) >> 60, 2)
+                exact.append(int(fields[1], 16) >> 52 & 0xFF)
             elif kind == "result":
                 self.assertEqual(len(fields[1]), 16)
                 self.assertIn(int(fields[1], 16) >> 60, (1, 3, 4))
@@ -562,6 +575,8 @@ class GeneratorTest(unittest.TestCase):
         self.assertEqual(counts["variant"], 1)
         self.assertEqual(counts["rounds"], 1)
         self.assertEqual(len(ids), len(set(ids)))
+        self.assertTrue(set(fences) <= set(ids))
+        self.assertTrue(set(exact) <= set(ids))
         self.assertGreater(counts["result"], 0)
         self.assertGreater(counts["pkt"], 0)
         for tile, plan in windows.items():
