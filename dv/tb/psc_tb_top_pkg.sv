@@ -42,8 +42,10 @@ package psc_tb_top_pkg;
     endfunction
   endclass
 
+  // A command waits for the FENCE token of command after_id when after_id is not negative
   typedef struct {
     int unsigned send_round;
+    int after_id;
     logic [CMD_W-1:0] word;
   } cmd_rec_t;
 
@@ -85,6 +87,7 @@ package psc_tb_top_pkg;
     cmd_rec_t cmds[$];
     pkt_rec_t pkts[$];
     logic [RESULT_W-1:0] results[$];
+    logic [RESULT_W-1:0] frame_words[$];
     frame_state_t frames[NUM_TILES][$];
     commit_rec_t commits[NUM_TILES][$];
     int unsigned windows;
@@ -133,8 +136,46 @@ package psc_tb_top_pkg;
       if (!rounds_seen) begin
         report_c::fail($sformatf("%s: no rounds record", path));
       end
+      check_references();
       pkts.sort() with ((longint'(item.round) << 8) | longint'(item.tile));
       return variant_seen && rounds_seen;
+    endfunction
+
+    // Check that every held command and every exact FRAME word names a command of the file
+    function void check_references();
+      int found;
+      cmd_word_t command;
+      result_word_t reply;
+      foreach (cmds[i]) begin
+        if (cmds[i].after_id < 0) begin
+          continue;
+        end
+        found = 0;
+        for (int j = 0; j < i; j++) begin
+          command = cmds[j].word;
+          if (command.opcode == OP_FENCE && int'(command.id) == cmds[i].after_id) begin
+            found++;
+          end
+        end
+        if (found != 1) begin
+          report_c::fail($sformatf("%s: command %016h waits for id %0d, which is not one earlier FENCE",
+                                   path, cmds[i].word, cmds[i].after_id));
+        end
+      end
+      foreach (frame_words[i]) begin
+        reply = frame_words[i];
+        found = 0;
+        foreach (cmds[j]) begin
+          command = cmds[j].word;
+          if (command.opcode == OP_FRAME && command.id == reply.id) begin
+            found++;
+          end
+        end
+        if (found != 1) begin
+          report_c::fail($sformatf("%s: frame_exact %016h names no single FRAME command", path,
+                                   frame_words[i]));
+        end
+      end
     endfunction
 
     function void parse(int number, string line, string fields[$]);
@@ -177,7 +218,36 @@ package psc_tb_top_pkg;
             bad_line(number, line, "unreadable field");
             return;
           end
+          record.after_id = -1;
           cmds.push_back(record);
+        end
+        "cmd_after": begin
+          cmd_rec_t record;
+          if (fields.size() != 4 || fields[3].len() != 16) begin
+            bad_line(number, line, "expected 'cmd_after send_round fence_id word'");
+            return;
+          end
+          count = $sscanf(fields[1], "%d", record.send_round);
+          count += $sscanf(fields[2], "%d", record.after_id);
+          count += $sscanf(fields[3], "%h", record.word);
+          if (count != 3 || record.after_id < 0 || record.after_id > 255) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          cmds.push_back(record);
+        end
+        "frame_exact": begin
+          logic [RESULT_W-1:0] word;
+          if (fields.size() != 2 || fields[1].len() != 16 || $sscanf(fields[1], "%h", word) != 1)
+          begin
+            bad_line(number, line, "expected 'frame_exact word'");
+            return;
+          end
+          if (word[63:60] != RES_FRAME) begin
+            bad_line(number, line, "frame_exact word is not of kind FRAME");
+            return;
+          end
+          frame_words.push_back(word);
         end
         "pkt": begin
           pkt_rec_t record;
@@ -294,9 +364,9 @@ package psc_tb_top_pkg;
 
     function string summary();
       return $sformatf(
-          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d results, %0d commits, %0d windows",
+          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d results, %0d exact frames, %0d commits, %0d windows",
           path, surgery_en ? "A" : "B", rounds, pkts.size(), cmds.size(), results.size(),
-          commit_count(), windows);
+          frame_words.size(), commit_count(), windows);
     endfunction
   endclass
 
@@ -329,15 +399,26 @@ package psc_tb_top_pkg;
     int unsigned results_seen;
     int unsigned frames_checked;
 
+    // Exact FRAME replies by command id, and the FENCE tokens seen by id
+    logic [RESULT_W-1:0] exact_frames[int];
+    int unsigned exact_checked;
+    bit tokens_seen[int];
+
     function new(scenario_c sc);
+      result_word_t reply;
       this.sc = sc;
       expected_left = 0;
       ordered_next = 0;
       results_seen = 0;
       frames_checked = 0;
+      exact_checked = 0;
       error_words = 0;
       foreach (sc.results[i]) begin
         add_expected(sc.results[i]);
+      end
+      foreach (sc.frame_words[i]) begin
+        reply = sc.frame_words[i];
+        exact_frames[int'(reply.id)] = sc.frame_words[i];
       end
       for (int t = 0; t < NUM_TILES; t++) begin
         commits_seen[t] = 0;
@@ -500,6 +581,10 @@ package psc_tb_top_pkg;
       return text;
     endfunction
 
+    function bit token_seen(int id);
+      return tokens_seen.exists(id);
+    endfunction
+
     function void check_frame(int index, result_word_t reply);
       int t;
       int low;
@@ -507,6 +592,15 @@ package psc_tb_top_pkg;
       bit found;
       frame_info_t info;
       t = int'(reply.tile_a);
+
+      // Compare a predictable reply word for word
+      if (exact_frames.exists(int'(reply.id))) begin
+        frames_checked++;
+        exact_checked++;
+        report_c::check_equal($sformatf("exact FRAME reply of tile %0d, id %0d", t, reply.id),
+                              reply, exact_frames[int'(reply.id)]);
+        return;
+      end
       low = cmds[index].frame_low;
       high = frame_index_high(t);
       found = 1'b0;
@@ -597,6 +691,9 @@ package psc_tb_top_pkg;
       end
       if (reply.kind == RES_FRAME) begin
         check_frame(index, reply);
+      end
+      if (reply.kind == RES_FENCE) begin
+        tokens_seen[int'(reply.id)] = 1'b1;
       end
       cmds[index].answered = 1'b1;
     endfunction

@@ -52,15 +52,17 @@ module psc_top_cpu
   int unsigned next_cmd;
   int unsigned res_ready_permille;
   bit res_ready_force;
+  int unsigned res_block_until_round;
   logic [CMD_W-1:0] injected[$];
 
   // Command in flight
   bit active;
   logic [CMD_W-1:0] current;
 
-  // Statistics
+  // Statistics; slot_commands counts the commands taken that keep a result slot
   int unsigned commands_sent;
   int unsigned results_taken;
+  int unsigned slot_commands;
 
   // Register channels, one transaction each
   bit write_busy;
@@ -72,6 +74,7 @@ module psc_top_cpu
     injected.delete();
     commands_sent = 0;
     results_taken = 0;
+    slot_commands = 0;
   endfunction
 
   function automatic void start(scenario_c scenario, scoreboard_c scoreboard, longint start_at);
@@ -95,9 +98,25 @@ module psc_top_cpu
     return !running || (next_cmd == sc.cmds.size() && injected.size() == 0 && !active);
   endfunction
 
+  // Test whether the next scenario command may go: its round has come and its token is in
+  function automatic bit next_due(longint now);
+    if (!running || next_cmd >= sc.cmds.size() ||
+        round_now(now) < longint'(sc.cmds[next_cmd].send_round)) begin
+      return 1'b0;
+    end
+    return sc.cmds[next_cmd].after_id < 0 || sb.token_seen(sc.cmds[next_cmd].after_id);
+  endfunction
+
+  // The bench holds the result port closed until the round counter reaches the knob
+  function automatic bit res_blocked(longint now);
+    return res_block_until_round != 0 &&
+        (!running || round_now(now) < longint'(res_block_until_round));
+  endfunction
+
   initial begin
     res_ready_permille = 700;
     res_ready_force = 1'b0;
+    res_block_until_round = 0;
     active = 1'b0;
     write_busy = 1'b0;
     read_busy = 1'b0;
@@ -125,6 +144,9 @@ module psc_top_cpu
         commands_sent++;
         if (sb != null) begin
           sb.command_sent(current, cycle_i);
+          if (sb.cmds[sb.cmds.size()-1].reply_kind != 0) begin
+            slot_commands++;
+          end
         end
       end
 
@@ -132,8 +154,7 @@ module psc_top_cpu
       if (!active && injected.size() != 0) begin
         current = injected.pop_front();
         active  = 1'b1;
-      end else if (!active && running && next_cmd < sc.cmds.size() &&
-                   round_now(cycle_i) >= longint'(sc.cmds[next_cmd].send_round)) begin
+      end else if (!active && next_due(cycle_i)) begin
         current = sc.cmds[next_cmd].word;
         next_cmd++;
         active = 1'b1;
@@ -158,7 +179,8 @@ module psc_top_cpu
           sb.result(res_tdata_i);
         end
       end
-      res_tready_o <= res_ready_force || $urandom_range(999) < res_ready_permille;
+      res_tready_o <= !res_blocked(cycle_i) &&
+          (res_ready_force || $urandom_range(999) < res_ready_permille);
     end
   end
 

@@ -79,6 +79,13 @@ module tb_top;
   longint hold_high_cycles;
   logic hold_history[8];
   int unsigned corrupt_permille;
+  int unsigned res_block_until_round;
+
+  // CURRENT_ROUND reads of the running scenario
+  int unsigned round_reads;
+  longint first_round_read;
+  longint last_round_read;
+  longint last_round_handshake;
 
   psc_top #(
       .SURGERY_EN(SURGERY_EN)
@@ -294,6 +301,40 @@ module tb_top;
     end
   end
 
+  // Result slots: commands taken that keep a slot, less the words taken, sampled between edges
+  longint slots_held_max_blocked = 0;
+  longint slots_full_stall_cycles = 0;
+  bit slots_over_reported = 1'b0;
+  bit slots_ready_reported = 1'b0;
+
+  always @(negedge clk) begin
+    longint held;
+    if (rst_n && started) begin
+      held = longint'(u_cpu.slot_commands) - longint'(u_cpu.results_taken);
+      if (held > RESULT_SLOTS && !slots_over_reported) begin
+        slots_over_reported = 1'b1;
+        report_c::fail($sformatf("%0d commands hold a result slot, more than %0d", held,
+                                 RESULT_SLOTS));
+      end
+
+      // Check that the command port stays closed while every slot is held
+      if (held >= RESULT_SLOTS && cmd_tready !== 1'b0 && !(res_tvalid && res_tready) &&
+          !slots_ready_reported) begin
+        slots_ready_reported = 1'b1;
+        report_c::fail($sformatf("cmd_tready_o is high while %0d commands hold a result slot",
+                                 held));
+      end
+      if (u_cpu.res_blocked(cycle)) begin
+        if (held > slots_held_max_blocked) begin
+          slots_held_max_blocked = held;
+        end
+        if (held == RESULT_SLOTS && cmd_tvalid && !cmd_tready) begin
+          slots_full_stall_cycles++;
+        end
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > watchdog_cycle) begin
@@ -381,6 +422,29 @@ module tb_top;
     report_c::check(longint'(data) >= round_at(handshake - RoundCycles - 120) &&
                     longint'(data) <= round_at(handshake + 4), $sformatf(
                     "CURRENT_ROUND %0d, bench round %0d", data, round_at(handshake)));
+
+    // Check that the round never goes back and moves on between reads two rounds apart
+    if (round_reads == 0) begin
+      first_round_read = longint'(data);
+    end else if (round_at(handshake) >= round_at(last_round_handshake) + 2) begin
+      report_c::check(longint'(data) > last_round_read, $sformatf(
+                      "CURRENT_ROUND %0d at bench round %0d, not after %0d at bench round %0d",
+                      data, round_at(handshake), last_round_read,
+                      round_at(last_round_handshake)));
+    end else begin
+      report_c::check(longint'(data) >= last_round_read, $sformatf(
+                      "CURRENT_ROUND went back from %0d to %0d", last_round_read, data));
+    end
+    round_reads++;
+    last_round_read = longint'(data);
+    last_round_handshake = handshake;
+  endtask
+
+  // Check that the run read CURRENT_ROUND more than once and saw it advance
+  task automatic check_round_advanced();
+    report_c::check(round_reads >= 2 && last_round_read > first_round_read, $sformatf(
+                    "CURRENT_ROUND did not advance: %0d reads, first %0d, last %0d", round_reads,
+                    first_round_read, last_round_read));
   endtask
 
   // Counters against the traffic that the models sent
@@ -412,6 +476,24 @@ module tb_top;
                           sb.error_words);
   endtask
 
+  // Slot stall of a run with the result port held, and the exact FRAME replies
+  task automatic check_slots_and_frames(scenario_c sc);
+    report_c::check_equal("exact FRAME replies checked", sb.exact_checked,
+                          sc.frame_words.size());
+    if (res_block_until_round == 0) begin
+      return;
+    end
+    $display("result port held until round %0d: at most %0d slots held, %0d cycles stalled at %0d",
+             res_block_until_round, slots_held_max_blocked, slots_full_stall_cycles,
+             RESULT_SLOTS);
+    report_c::check_equal("result slots held while the port was held", slots_held_max_blocked,
+                          RESULT_SLOTS);
+    report_c::check(slots_full_stall_cycles > 0,
+                    "the command port never stalled with every result slot held");
+    report_c::check_equal("result words against commands that keep a slot",
+                          u_cpu.results_taken, u_cpu.slot_commands);
+  endtask
+
   // Run a scenario from the end of its reset; stop midway for a reset when asked
   task automatic run_scenario(scenario_c sc, bit stop_midway);
     logic [1:0] resp;
@@ -431,9 +513,15 @@ module tb_top;
     started = 1'b1;
     expect_hold = sc.expect_hold;
     hold_high_cycles = 0;
+    slots_held_max_blocked = 0;
+    slots_full_stall_cycles = 0;
+    round_reads = 0;
     u_frontend.start(sc, start_cycle, corrupt_permille);
     u_cpu.start(sc, sb, start_cycle);
     $display("START at cycle %0d", start_cycle);
+
+    // Check RUNNING and the first round as soon as START has been written
+    check_status();
 
     last_round = -1;
     finished = 1'b0;
@@ -456,6 +544,7 @@ module tb_top;
         end
       end
       if (stop_midway && round >= sc.rounds / 2) begin
+        check_round_advanced();
         return;
       end
       if (round >= sc.rounds && sb.complete() && u_frontend.done() && u_cpu.done()) begin
@@ -465,6 +554,13 @@ module tb_top;
       end else if (round >= sc.rounds + DrainRounds) begin
         report_c::fail($sformatf("drain limit of %0d rounds passed", DrainRounds));
         sb.report_missing();
+        if (!u_cpu.done()) begin
+          report_c::fail($sformatf("command %0d of %0d not sent%s", u_cpu.next_cmd,
+                                   sc.cmds.size(), (u_cpu.next_cmd < sc.cmds.size() &&
+                                   sc.cmds[u_cpu.next_cmd].after_id >= 0) ?
+                                   $sformatf(", waiting for the token of id %0d",
+                                             sc.cmds[u_cpu.next_cmd].after_id) : ""));
+        end
         finished = 1'b1;
       end
     end
@@ -474,7 +570,9 @@ module tb_top;
       @(posedge clk);
     end
     check_status();
+    check_round_advanced();
     check_counters();
+    check_slots_and_frames(sc);
     report_engine_cycles();
     $display("syndrome port: %0d stall cycles, longest stall %0d cycles", syn_stall_cycles,
              syn_stall_longest);
@@ -599,6 +697,9 @@ module tb_top;
     if (!$value$plusargs("res_ready_permille=%d", res_ready_permille)) begin
       res_ready_permille = 700;
     end
+    if (!$value$plusargs("res_block_until_round=%d", res_block_until_round)) begin
+      res_block_until_round = 0;
+    end
     if (!$value$plusargs("scenario=%s", path)) begin
       $fatal(1, "FAIL: no +scenario=FILE");
     end
@@ -606,8 +707,9 @@ module tb_top;
       path_after_reset = "";
     end
     u_cpu.res_ready_permille = res_ready_permille;
-    $display("tb_top: seed %0d, SURGERY_EN %0d, corrupt %0d/1000, result ready %0d/1000", seed,
-             SURGERY_EN, corrupt_permille, res_ready_permille);
+    u_cpu.res_block_until_round = res_block_until_round;
+    $display("tb_top: seed %0d, SURGERY_EN %0d, corrupt %0d/1000, result ready %0d/1000, result port held until round %0d",
+             seed, SURGERY_EN, corrupt_permille, res_ready_permille, res_block_until_round);
 
     // Read every scenario before the run
     sc = new(path);

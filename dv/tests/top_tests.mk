@@ -4,7 +4,8 @@ TOP_TB_FILES := rtl/psc_top.f dv/tb/psc_frontend_model.sv dv/tb/psc_tb_top_pkg.s
   dv/tb/psc_top_frontend.sv dv/tb/psc_top_cpu.sv dv/tb/tb_top.sv
 TOP_GENERATOR := dv/model/gen_top_vectors.py
 TOP_VECTOR_DIR := $(BUILD)/vectors/top
-TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short
+TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
+  slots frame_exact
 
 # Write one scenario with the reference model; the generator names its file NAME.txt
 # $(1): scenario name
@@ -55,9 +56,20 @@ top_random_init_SIM_FLAGS := --two-state=random --two-state-module psc_top
 # Fast run of every distance, command error and replay that the planted faults run against
 $(eval $(call top_test,top_mutant,1,$(call top_vec,mixed_short),+corrupt_permille=20,1))
 
+# Result port held until round 40 while 46 commands that keep a slot arrive, then opened
+$(eval $(call top_test,top_slots,1,$(call top_vec,slots),+res_block_until_round=40,1))
+
+# FRAME replies compared word for word: after the readout behind a FENCE, and of free tiles
+$(eval $(call top_test,top_frame_exact,1,$(call top_vec,frame_exact),,1))
+
 # Tests of variant A run the Verilator build of top_static_a
-$(foreach t,top_smoke top_eight_d13 top_reset top_random_init top_mutant,$(eval $(t)_VL_BUILD := top_static_a))
+TOP_VL_SHARED := top_smoke top_eight_d13 top_reset top_random_init top_mutant top_slots \
+  top_frame_exact
+$(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
+
+TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
+  top_mutant top_slots top_frame_exact
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(TOP_SCENARIOS))
-test-top: $(foreach t,top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init top_mutant,test-$(t))
+test-top: $(foreach t,$(TOP_TESTS),test-$(t))
