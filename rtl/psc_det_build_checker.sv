@@ -76,6 +76,9 @@ module psc_det_build_checker
     logic [ROW_WORD_W:0] written_count_q;
     logic header_written_q;
     logic [SLOT_W-1:0] header_slot_q;
+    logic raw_tag_written_q;
+    logic [SLOT_W-1:0] raw_tag_slot_q;
+    logic raw_tag_write;
     logic built_seen_q;
     round_t built_round_q;
     logic store_take;
@@ -87,6 +90,9 @@ module psc_det_build_checker
     assign det_write = store_take && build_store_req_write_o[t]
         && (build_store_req_addr_o[t][BANK_ADDR_W-1] == RING_DET);
     assign write_word = build_store_req_addr_o[t][ROW_WORD_W-1:0];
+    assign raw_tag_write = store_take && build_store_req_write_o[t]
+        && (build_store_req_addr_o[t][BANK_ADDR_W-1] == RING_RAW)
+        && (write_word == ROW_WORD_W'(ROW_WORD_HEADER));
     assign header = row_header_t'(build_store_req_wdata_o[t]);
 
     // Bank requests hold until taken
@@ -145,7 +151,27 @@ module psc_det_build_checker
       det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER)) |->
           !header.tag.reserved && (header.tag.seam_phase == SEAM_NONE));
 
-    // A built round has its row written
+    // Track the raw tag of the row being written
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_tag_written_q <= 1'b0;
+        raw_tag_slot_q <= '0;
+      end else begin
+        if (raw_tag_write) begin
+          raw_tag_written_q <= 1'b1;
+          raw_tag_slot_q <= build_store_req_addr_o[t][ROW_WORD_W+:SLOT_W];
+        end else if (build_sched_built_valid_o[t]) begin
+          raw_tag_written_q <= 1'b0;
+        end
+      end
+    end
+
+    // A built round has its row and its raw tag written
+    a_built_after_raw_tag :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_o[t] |-> raw_tag_written_q &&
+          (raw_tag_slot_q == build_sched_built_o[t].round[SLOT_W-1:0]));
+
     a_built_after_row :
     assert property (@(posedge clk_i) disable iff (checks_off)
       build_sched_built_valid_o[t] |-> header_written_q &&

@@ -65,22 +65,27 @@ module psc_det_lane
   localparam int unsigned ErasureBits = ERASURE_WORDS * WORD_W;
   localparam int unsigned StepW = 5;
   localparam int unsigned RspCountW = 4;
-  localparam int unsigned FormStepW = 2;
+  localparam int unsigned FormStepW = 3;
 
-  // Request steps
+  // Request steps: reads and fills share the raw payload steps
+  localparam logic [StepW-1:0] StepFill = StepW'(0);
   localparam logic [StepW-1:0] StepLastRead = StepW'(RAW_PAYLOAD_WORDS - 1);
-  localparam logic [StepW-1:0] StepDetHeader = StepW'(ROW_WORDS - 1);
-  localparam logic [StepW-1:0] StepRawHeader = StepW'(ROW_WORDS);
-  localparam logic [StepW-1:0] StepLastErased = StepW'(ROW_WORDS + RAW_PAYLOAD_WORDS);
-  localparam logic [RspCountW-1:0] RspAll = RspCountW'(RAW_PAYLOAD_WORDS);
-  localparam logic [FormStepW-1:0] FormLast = FormStepW'(3);
+  localparam logic [StepW-1:0] StepRawTag = StepW'(RAW_PAYLOAD_WORDS);
+  localparam logic [StepW-1:0] StepDetFirst = StepW'(RAW_PAYLOAD_WORDS + 1);
+  localparam logic [StepW-1:0] StepDetHeader = StepW'(RAW_PAYLOAD_WORDS + ROW_WORDS);
+  localparam logic [RspCountW-1:0] RspLast = RspCountW'(RAW_PAYLOAD_WORDS - 1);
 
-  typedef enum logic [2:0] {
-    LANE_FREE  = 3'd0,
-    LANE_WAIT  = 3'd1,
-    LANE_FETCH = 3'd2,
-    LANE_FORM  = 3'd3,
-    LANE_STORE = 3'd4
+  // Form steps
+  localparam logic [FormStepW-1:0] FormIdle = FormStepW'(0);
+  localparam logic [FormStepW-1:0] FormSummary = FormStepW'(1);
+  localparam logic [FormStepW-1:0] FormParity = FormStepW'(2);
+  localparam logic [FormStepW-1:0] FormEvent = FormStepW'(3);
+  localparam logic [FormStepW-1:0] FormDone = FormStepW'(4);
+
+  typedef enum logic [1:0] {
+    LANE_FREE  = 2'd0,
+    LANE_WAIT  = 2'd1,
+    LANE_BUILD = 2'd2
   } lane_state_e;
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
@@ -93,11 +98,10 @@ module psc_det_lane
 
   // Slot state of the waited round
   logic [SLOT_W-1:0] slot;
-  logic [SLOT_W-1:0] slot_tag_q;
-  logic slot_valid_q;
-  logic slot_erased_q;
+  logic slot_erased;
   logic slot_ready;
   logic round_start;
+  logic round_done;
 
   // Promote and record
   logic promote_q;
@@ -115,6 +119,8 @@ module psc_det_lane
   // Fetch
   logic [PayloadBits-1:0] payload_q;
   logic [RspCountW-1:0] rsp_count_q;
+  logic rsp_last;
+  logic fetch_done_q;
   logic slot_erased_round_q;
   logic uncorrectable_q;
   logic erased;
@@ -123,9 +129,15 @@ module psc_det_lane
   logic issue_active_q;
   logic issue_write_q;
   logic [StepW-1:0] step_q;
-  logic [StepW-1:0] step_last_q;
+  logic issue_start;
+  logic start_write;
+  logic [StepW-1:0] start_step;
+  logic issue_write;
+  logic [StepW-1:0] issue_step;
+  logic step_open;
   logic req_valid_q;
   logic req_write_q;
+  logic req_last_q;
   logic [BANK_ADDR_W-1:0] req_addr_q;
   logic [WORD_W-1:0] req_wdata_q;
   logic req_load;
@@ -143,15 +155,15 @@ module psc_det_lane
   logic event_needed;
   logic form_stall;
   stab_t closing;
+  stab_t stab;
   stab_t stab_q;
-  logic [DATA_QUBITS-1:0] erasure_q;
+  logic [DATA_QUBITS-1:0] erasure;
   logic logical_q;
   logic [DATA_QUBITS-1:0] qubit_mask;
   logic [STAB_BITS-1:0] stab_mask;
   logic [DATA_QUBITS-1:0] readout_masked;
   logic logical;
   layer_tag_t tag;
-  layer_tag_t tag_q;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word_q;
   logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] parity_part_q;
@@ -171,35 +183,34 @@ module psc_det_lane
   logic built_valid_q;
   built_round_t built_q;
   logic alloc_q;
-  logic store_done;
 
-  // Sample the slot of the waited round
+  // Look up the slot of the waited round
+  // The slot states come from flops of the link receiver, so the first request is loaded in
+  // the cycle the slot turns Valid.
   assign slot = round_q[SLOT_W-1:0];
+  assign slot_erased = link_build_erased_i[slot];
+  assign slot_ready = link_build_valid_i[slot] || slot_erased;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_tag_q <= '0;
-      slot_valid_q <= 1'b0;
-      slot_erased_q <= 1'b0;
       round_next_q <= '0;
     end else begin
-      slot_tag_q <= slot;
-      slot_valid_q <= link_build_valid_i[slot];
-      slot_erased_q <= link_build_erased_i[slot];
       round_next_q <= round_q + round_t'(1);
     end
   end
 
-  // The sample belongs to the waited round only once its tag matches
-  assign slot_ready = (slot_tag_q == slot) && (slot_valid_q || slot_erased_q);
   assign round_start = (state_q == LANE_WAIT) && slot_ready;
 
+  // The round ends when its detector header is taken
+  assign round_done = req_valid_q && store_build_req_ready_i && req_last_q;
+
   // Lane control
-  assign erased = slot_erased_round_q || uncorrectable_q;
+  // The last payload word's flag joins in the cycle it arrives, so the tag is final from form C1 on.
+  assign erased = slot_erased_round_q || uncorrectable_q
+      || (store_build_rsp_valid_i && store_build_rsp_uncorrectable_i);
   assign event_needed = starting_q || readout_q;
   assign form_stall = (event_needed && event_valid_q) || (uncorrectable_q && fault_valid_q);
-  assign form_end = (state_q == LANE_FORM) && (form_step_q == FormLast) && !form_stall;
-  assign store_done = (state_q == LANE_STORE) && !issue_active_q && !req_valid_q;
+  assign form_end = (form_step_q == FormEvent) && !form_stall;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,7 +220,6 @@ module psc_det_lane
       starting_q <= 1'b0;
       promote_q <= 1'b0;
       slot_erased_round_q <= 1'b0;
-      form_step_q <= '0;
       built_valid_q <= 1'b0;
       alloc_q <= 1'b0;
     end else begin
@@ -227,26 +237,13 @@ module psc_det_lane
         end
         LANE_WAIT: begin
           if (slot_ready) begin
-            state_q <= LANE_FETCH;
+            state_q <= LANE_BUILD;
             promote_q <= 1'b1;
-            slot_erased_round_q <= slot_erased_q;
+            slot_erased_round_q <= slot_erased;
           end
         end
-        LANE_FETCH: begin
-          if (promote_done_q && (slot_erased_round_q || (rsp_count_q == RspAll))) begin
-            state_q <= LANE_FORM;
-            form_step_q <= '0;
-          end
-        end
-        LANE_FORM: begin
-          if (form_step_q != FormLast) begin
-            form_step_q <= form_step_q + FormStepW'(1);
-          end else if (!form_stall) begin
-            state_q <= LANE_STORE;
-          end
-        end
-        LANE_STORE: begin
-          if (store_done) begin
+        LANE_BUILD: begin
+          if (round_done) begin
             state_q <= readout_q ? LANE_FREE : LANE_WAIT;
             round_q <= round_next_q;
             released_q <= round_q;
@@ -279,7 +276,7 @@ module psc_det_lane
     end else begin
       if (round_start) begin
         promote_done_q <= 1'b0;
-      end else if (cmd_build_promote_done_i && (state_q == LANE_FETCH)) begin
+      end else if (cmd_build_promote_done_i && (state_q == LANE_BUILD)) begin
         promote_done_q <= 1'b1;
         distance_q <= cmd_build_distance_i;
         alloc_graph_q <= (cmd_build_basis_i == BASIS_X);
@@ -302,17 +299,22 @@ module psc_det_lane
   end
 
   // Collect the payload words in request order
+  assign rsp_last = store_build_rsp_valid_i && (rsp_count_q == RspLast);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_count_q <= '0;
       uncorrectable_q <= 1'b0;
+      fetch_done_q <= 1'b0;
     end else begin
       if (round_start) begin
         rsp_count_q <= '0;
         uncorrectable_q <= 1'b0;
+        fetch_done_q <= slot_erased;
       end else if (store_build_rsp_valid_i) begin
         rsp_count_q <= rsp_count_q + RspCountW'(1);
         uncorrectable_q <= uncorrectable_q || store_build_rsp_uncorrectable_i;
+        fetch_done_q <= fetch_done_q || rsp_last;
       end
     end
   end
@@ -332,62 +334,88 @@ module psc_det_lane
   end
 
   // Fill an erased round's raw words with the last good row
-  assign raw_fill = RawFillBits'(last_good_q);
+  // The history moves at the end of the round, so an erased allocation round selects zero here.
+  assign raw_fill = starting_q ? '0 : RawFillBits'(last_good_q);
 
-  // Issue the requests of a round back to back
+  // Order the writes: fill words, raw tag, detector words, detector header
   always_comb begin
     write_word = '0;
-    for (int w = 1; w < ROW_WORDS; w++) begin
-      write_word[w-1] = det_word_q[w];
-    end
-    write_word[StepDetHeader] = {summary_q, 1'b0, tag_q};
-    write_word[StepRawHeader] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, tag_q};
     for (int w = 0; w < RAW_PAYLOAD_WORDS; w++) begin
-      write_word[StepRawHeader+StepW'(1)+StepW'(w)] = raw_fill[w];
+      write_word[StepFill+StepW'(w)] = raw_fill[w];
+    end
+    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, tag};
+    for (int w = 1; w < ROW_WORDS; w++) begin
+      write_word[StepDetFirst+StepW'(w-1)] = det_word_q[w];
+    end
+    write_word[StepDetHeader] = {summary_q, 1'b0, tag};
+  end
+
+  // Start a phase without a bubble: reads or fills at the round start, writes at form C1
+  // A slot-erased round is already writing its fill words when form C1 comes.
+  always_comb begin
+    issue_start = 1'b0;
+    start_write = 1'b0;
+    start_step  = StepFill;
+    if (round_start) begin
+      issue_start = 1'b1;
+      start_write = slot_erased;
+    end else if (form_c1 && !slot_erased_round_q) begin
+      issue_start = 1'b1;
+      start_write = 1'b1;
+      start_step  = erased ? StepFill : StepRawTag;
     end
   end
 
+  assign issue_write = issue_start ? start_write : issue_write_q;
+  assign issue_step  = issue_start ? start_step : step_q;
+
+  // Hold a write until its word is formed
   always_comb begin
-    step_addr  = bank_addr(RING_RAW, slot, ROW_WORD_W'(step_q + StepW'(1)));
-    step_wdata = '0;
-    if (issue_write_q) begin
-      step_wdata = write_word[step_q];
-      if (step_q < StepDetHeader) begin
-        step_addr = bank_addr(RING_DET, slot, ROW_WORD_W'(step_q + StepW'(1)));
-      end else if (step_q == StepDetHeader) begin
-        step_addr = bank_addr(RING_DET, slot, ROW_WORD_W'(ROW_WORD_HEADER));
-      end else if (step_q == StepRawHeader) begin
-        step_addr = bank_addr(RING_RAW, slot, ROW_WORD_W'(ROW_WORD_HEADER));
-      end else begin
-        step_addr = bank_addr(RING_RAW, slot, ROW_WORD_W'(step_q - StepRawHeader));
+    step_open = 1'b1;
+    if (issue_write) begin
+      if (issue_step == StepRawTag) begin
+        step_open = form_c1 || (form_step_q != FormIdle);
+      end else if (issue_step == StepDetHeader) begin
+        step_open = (form_step_q == FormDone);
+      end else if (issue_step > StepRawTag) begin
+        step_open = (form_step_q != FormIdle);
       end
     end
   end
 
-  assign req_load = issue_active_q && (!req_valid_q || store_build_req_ready_i);
+  always_comb begin
+    step_addr  = bank_addr(RING_RAW, slot, ROW_WORD_W'(issue_step + StepW'(1)));
+    step_wdata = '0;
+    if (issue_write) begin
+      step_wdata = write_word[issue_step];
+      if (issue_step == StepRawTag) begin
+        step_addr = bank_addr(RING_RAW, slot, ROW_WORD_W'(ROW_WORD_HEADER));
+      end else if (issue_step == StepDetHeader) begin
+        step_addr = bank_addr(RING_DET, slot, ROW_WORD_W'(ROW_WORD_HEADER));
+      end else if (issue_step > StepRawTag) begin
+        step_addr = bank_addr(RING_DET, slot, ROW_WORD_W'(issue_step - StepRawTag));
+      end
+    end
+  end
+
+  assign req_load = (issue_start || issue_active_q) && step_open
+      && (!req_valid_q || store_build_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_active_q <= 1'b0;
       issue_write_q <= 1'b0;
       step_q <= '0;
-      step_last_q <= '0;
       req_valid_q <= 1'b0;
     end else begin
-      if (round_start && !slot_erased_q) begin
-        issue_active_q <= 1'b1;
-        issue_write_q <= 1'b0;
-        step_q <= '0;
-        step_last_q <= StepLastRead;
-      end else if (form_end) begin
-        issue_active_q <= 1'b1;
-        issue_write_q <= 1'b1;
-        step_q <= '0;
-        step_last_q <= erased ? StepLastErased : StepRawHeader;
-      end else if (req_load) begin
-        step_q <= step_q + StepW'(1);
-        if (step_q == step_last_q) begin
-          issue_active_q <= 1'b0;
+      if (issue_start || issue_active_q) begin
+        issue_write_q <= issue_write;
+        if (req_load) begin
+          step_q <= issue_step + StepW'(1);
+          issue_active_q <= (issue_step != (issue_write ? StepDetHeader : StepLastRead));
+        end else begin
+          step_q <= issue_step;
+          issue_active_q <= 1'b1;
         end
       end
       if (req_load) begin
@@ -401,10 +429,12 @@ module psc_det_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_write_q <= 1'b0;
+      req_last_q  <= 1'b0;
       req_addr_q  <= '0;
       req_wdata_q <= '0;
     end else if (req_load) begin
-      req_write_q <= issue_write_q;
+      req_write_q <= issue_write;
+      req_last_q  <= issue_write && (issue_step == StepDetHeader);
       req_addr_q  <= step_addr;
       req_wdata_q <= step_wdata;
     end
@@ -416,9 +446,22 @@ module psc_det_lane
   assign build_store_req_wdata_o = req_wdata_q;
 
   // Form stages
-  assign form_c1 = (state_q == LANE_FORM) && (form_step_q == FormStepW'(0));
-  assign form_c2 = (state_q == LANE_FORM) && (form_step_q == FormStepW'(1));
-  assign form_c3 = (state_q == LANE_FORM) && (form_step_q == FormStepW'(2));
+  assign form_c1 = (state_q == LANE_BUILD) && (form_step_q == FormIdle) && promote_done_q
+      && (fetch_done_q || rsp_last);
+  assign form_c2 = (form_step_q == FormSummary);
+  assign form_c3 = (form_step_q == FormParity);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_step_q <= FormIdle;
+    end else begin
+      if (round_start) begin
+        form_step_q <= FormIdle;
+      end else if (form_c1 || form_c2 || form_c3 || form_end) begin
+        form_step_q <= form_step_q + FormStepW'(1);
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < MAX_DISTANCE; i++) begin
@@ -454,6 +497,7 @@ module psc_det_lane
   end
 
   // Set the layer tag
+  // Its inputs hold from form C1 to the end of the round, when the history moves.
   always_comb begin
     tag = '0;
     tag.erased = erased;
@@ -468,41 +512,28 @@ module psc_det_lane
     tag.top[top_graph_q] = top_q;
   end
 
-  // C1: select the stabilizer source and the erasure field
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stab_q <= '0;
-      erasure_q <= '0;
-      logical_q <= 1'b0;
-      tag_q <= '0;
-    end else if (form_c1) begin
-      if (readout_q) begin
-        stab_q <= closing;
-        erasure_q <= payload_q[PAY_READOUT_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
-      end else begin
-        stab_q <= payload_q[PAY_STAB_Z_LSB+:NUM_GRAPHS*STAB_BITS];
-        erasure_q <= payload_q[PAY_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
-      end
-      logical_q <= logical;
-      tag_q <= tag;
-    end
-  end
-
-  // C2: compare with the last good row and place the bits in the row words
+  // C1: select the stabilizer source, compare with the last good row and place the row words
   always_comb begin
     logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] det;
     logic [ErasureBits-1:0] erasure_field;
+    if (readout_q) begin
+      stab = closing;
+      erasure = payload_q[PAY_READOUT_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
+    end else begin
+      stab = payload_q[PAY_STAB_Z_LSB+:NUM_GRAPHS*STAB_BITS];
+      erasure = payload_q[PAY_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
+    end
     for (int g = 0; g < NUM_GRAPHS; g++) begin
-      det[g] = stab_q[g] & stab_mask;
+      det[g] = stab[g] & stab_mask;
       if (!starting_q) begin
         det[g] = det[g] ^ (last_good_q[g] & stab_mask);
       end
-      if (tag_q.absent[g] || tag_q.erased) begin
+      if (tag.absent[g] || tag.erased) begin
         det[g] = '0;
       end
     end
-    erasure_field = ErasureBits'(erasure_q);
-    if (tag_q.erased) begin
+    erasure_field = ErasureBits'(erasure);
+    if (tag.erased) begin
       erasure_field = '0;
     end
     det_word = '0;
@@ -521,10 +552,25 @@ module psc_det_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stab_q <= '0;
+      logical_q <= 1'b0;
       det_word_q <= '0;
+    end else if (form_c1) begin
+      stab_q <= stab;
+      logical_q <= logical;
+      det_word_q <= det_word;
+    end
+  end
+
+  // C2: summary bits and stabilizer products per row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_q <= '0;
       parity_part_q <= '0;
     end else if (form_c2) begin
-      det_word_q <= det_word;
+      for (int w = 1; w < ROW_WORDS; w++) begin
+        summary_q[w] <= |det_word_q[w];
+      end
       for (int g = 0; g < NUM_GRAPHS; g++) begin
         for (int row = 0; row < MAX_ROWS; row++) begin
           parity_part_q[g][row] <= ^(stab_q[g][row*PKT_STAB_STRIDE+:PKT_STAB_STRIDE]
@@ -534,15 +580,11 @@ module psc_det_lane
     end
   end
 
-  // C3: summary bits and stabilizer products
+  // C3: stabilizer products per graph
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      summary_q <= '0;
-      parity_q  <= '0;
+      parity_q <= '0;
     end else if (form_c3) begin
-      for (int w = 1; w < ROW_WORDS; w++) begin
-        summary_q[w] <= |det_word_q[w];
-      end
       for (int g = 0; g < NUM_GRAPHS; g++) begin
         parity_q[g] <= ^parity_part_q[g];
       end
@@ -555,7 +597,7 @@ module psc_det_lane
       last_good_q <= '0;
       unref_q <= 1'b0;
       bottom_next_q <= 1'b0;
-    end else if (form_end) begin
+    end else if (round_done) begin
       if (starting_q) begin
         last_good_q <= erased ? '0 : stab_q;
         unref_q <= erased;
@@ -616,9 +658,9 @@ module psc_det_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       built_q <= '0;
-    end else if (store_done) begin
+    end else if (round_done) begin
       built_q.round <= round_q;
-      built_q.tag <= tag_q;
+      built_q.tag <= tag;
       built_q.patch_start <= starting_q;
       built_q.distance <= distance_q;
     end
