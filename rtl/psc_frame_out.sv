@@ -42,6 +42,7 @@ module psc_frame_out
 
     // Health
     output logic          [NUM_TILES-1:0] frame_health_untrusted_set_o,
+    output logic          [NUM_TILES-1:0] frame_health_alloc_o,
     output logic                          frame_health_fault_valid_o,
     input  logic                          health_frame_fault_ready_i,
     output fault_record_t                 frame_health_fault_o
@@ -68,16 +69,18 @@ module psc_frame_out
   logic event_take;
   logic event_valid_q;
   raw_event_t event_q;
-  logic event_apply;
+  logic event_stall;
+  logic [NUM_TILES-1:0] outcome_wait;
 
-  // Take every commit record and window end, which apply in the next cycle
-  assign frame_dec_commit_ready_o = {NUM_TILES{run_q}};
+  // Take every window end and the commit records of a tile whose last outcome is formed; the
+  // next window of a tile that waits for its readout outcome belongs to the next patch
+  assign frame_dec_commit_ready_o = {NUM_TILES{run_q}} & ~outcome_wait;
   assign commit_take = dec_frame_commit_valid_i & frame_dec_commit_ready_o;
   assign frame_sched_end_ready_o = run_q;
   assign end_take = sched_frame_end_valid_i && frame_sched_end_ready_o;
 
-  // Hold a raw event until its tile can take it
-  assign frame_build_event_ready_o = run_q && (!event_valid_q || event_apply);
+  // Take every raw event unless its tile already holds a pending one of its kind
+  assign frame_build_event_ready_o = run_q && !event_stall;
   assign event_take = build_frame_event_valid_i && frame_build_event_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,7 +93,7 @@ module psc_frame_out
       end_valid_q <= end_take;
       if (event_take) begin
         event_valid_q <= 1'b1;
-      end else if (event_apply) begin
+      end else if (!event_stall) begin
         event_valid_q <= 1'b0;
       end
     end
@@ -125,40 +128,72 @@ module psc_frame_out
   logic [NUM_TILES-1:0] readout_erased_q;
   round_t [NUM_TILES-1:0] readout_round_q;
 
-  // A new patch waits for the readout outcome of the last one, a readout for the last readout
-  logic event_blocked;
+  // Pending events: one ALLOC that waits for the readout outcome of the last patch, and one
+  // READOUT that waits behind the held one, so a tile may run one whole patch ahead
+  logic [NUM_TILES-1:0] alloc_pending_q;
+  round_t [NUM_TILES-1:0] alloc_round_q;
+  logic [NUM_TILES-1:0] readout_pending_q;
+  logic [NUM_TILES-1:0] readout_pending_parity_q;
+  logic [NUM_TILES-1:0] readout_pending_erased_q;
+  round_t [NUM_TILES-1:0] readout_pending_round_q;
 
-  always_comb begin
-    unique case (event_q.kind)
-      RAW_ALLOC: event_blocked = live_q[event_q.tile];
-      RAW_READOUT: event_blocked = readout_valid_q[event_q.tile];
-      // Take seam events without effect until merge outcomes and split byproducts are built
-      default: event_blocked = 1'b0;
-    endcase
-  end
+  // Route the held raw event; seam events are taken without effect until merges are built
+  logic event_alloc;
+  logic event_readout;
+  logic [NUM_TILES-1:0] event_tile;
 
-  assign event_apply = event_valid_q && !event_blocked;
+  assign event_alloc = event_valid_q && (event_q.kind == RAW_ALLOC);
+  assign event_readout = event_valid_q && (event_q.kind == RAW_READOUT);
+  assign event_tile = NUM_TILES'(1) << event_q.tile;
+
+  // Stall the port only when a tile runs more than one patch ahead of its outcomes
+  assign event_stall = (event_alloc && alloc_pending_q[event_q.tile]) ||
+      (event_readout && readout_pending_q[event_q.tile]);
 
   // Decode the inputs of each tile
+  logic [NUM_TILES-1:0] alloc_now;
+  logic [NUM_TILES-1:0] alloc_park;
+  logic [NUM_TILES-1:0] alloc_resume;
   logic [NUM_TILES-1:0] alloc_hit;
-  logic [NUM_TILES-1:0] readout_hit;
+  logic [NUM_TILES-1:0] readout_now;
+  logic [NUM_TILES-1:0] readout_park;
+  logic [NUM_TILES-1:0] readout_resume;
   logic [NUM_TILES-1:0] end_hit;
   logic [NUM_TILES-1:0] form;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_hit
-    assign alloc_hit[t] = event_apply && (event_q.kind == RAW_ALLOC) &&
-        (event_q.tile == tile_t'(t));
-    assign readout_hit[t] = event_apply && (event_q.kind == RAW_READOUT) &&
-        (event_q.tile == tile_t'(t));
+    logic alloc_event;
+    logic readout_event;
+
+    assign alloc_event = event_alloc && !event_stall && event_tile[t];
+    assign readout_event = event_readout && !event_stall && event_tile[t];
+
+    // Start a free tile at once, park the ALLOC of a live one until its outcome is formed
+    assign alloc_now[t] = alloc_event && !live_q[t];
+    assign alloc_park[t] = alloc_event && live_q[t];
+    assign alloc_resume[t] = alloc_pending_q[t] && !live_q[t];
+    assign alloc_hit[t] = alloc_now[t] || alloc_resume[t];
+
+    // Hold a readout while the tile holds none, else park it behind the held one
+    assign readout_now[t] = readout_event && !readout_valid_q[t];
+    assign readout_park[t] = readout_event && readout_valid_q[t];
+    assign readout_resume[t] = readout_pending_q[t] && !readout_valid_q[t];
+
     assign end_hit[t] = end_valid_q && (end_q.tile == tile_t'(t));
+
+    // Wait from the final window until the readout outcome is formed
+    assign outcome_wait[t] = final_done_q[t] || (commit_valid_q[t] && commit_q[t].final_window) ||
+        (end_hit[t] && end_q.final_window);
   end
 
   // Update the frames; a window end in the same cycle as a commit is the later window
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     round_t commit_last;
+    round_t alloc_round;
 
     assign commit_last = commit_q[t].first_round +
         round_t'(commit_q[t].commit_layers) - round_t'(1);
+    assign alloc_round = alloc_resume[t] ? alloc_round_q[t] : event_q.round;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -175,7 +210,7 @@ module psc_frame_out
           frame_z_q[t] <= 1'b0;
           untrusted_q[t] <= 1'b0;
           live_q[t] <= 1'b1;
-          committed_q[t] <= event_q.round - round_t'(1);
+          committed_q[t] <= alloc_round - round_t'(1);
           final_done_q[t] <= 1'b0;
         end
 
@@ -206,15 +241,39 @@ module psc_frame_out
       end
     end
 
-    // Keep the readout event until the outcome is formed
+    // Park an ALLOC
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        readout_valid_q[t]  <= 1'b0;
+        alloc_pending_q[t] <= 1'b0;
+        alloc_round_q[t]   <= '0;
+      end else begin
+        if (alloc_park[t]) begin
+          alloc_pending_q[t] <= 1'b1;
+          alloc_round_q[t]   <= event_q.round;
+        end else if (alloc_resume[t]) begin
+          alloc_pending_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    // Keep the readout event until the outcome is formed, and park the next one
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        readout_valid_q[t] <= 1'b0;
         readout_parity_q[t] <= 1'b0;
         readout_erased_q[t] <= 1'b0;
-        readout_round_q[t]  <= '0;
+        readout_round_q[t] <= '0;
+        readout_pending_q[t] <= 1'b0;
+        readout_pending_parity_q[t] <= 1'b0;
+        readout_pending_erased_q[t] <= 1'b0;
+        readout_pending_round_q[t] <= '0;
       end else begin
-        if (readout_hit[t]) begin
+        if (readout_resume[t]) begin
+          readout_valid_q[t]  <= 1'b1;
+          readout_parity_q[t] <= readout_pending_parity_q[t];
+          readout_erased_q[t] <= readout_pending_erased_q[t];
+          readout_round_q[t]  <= readout_pending_round_q[t];
+        end else if (readout_now[t]) begin
           readout_valid_q[t]  <= 1'b1;
           readout_parity_q[t] <= event_q.parity[0];
           readout_erased_q[t] <= event_q.erased;
@@ -222,16 +281,27 @@ module psc_frame_out
         end else if (form[t]) begin
           readout_valid_q[t] <= 1'b0;
         end
+
+        if (readout_park[t]) begin
+          readout_pending_q[t] <= 1'b1;
+          readout_pending_parity_q[t] <= event_q.parity[0];
+          readout_pending_erased_q[t] <= event_q.erased;
+          readout_pending_round_q[t] <= event_q.round;
+        end else if (readout_resume[t]) begin
+          readout_pending_q[t] <= 1'b0;
+        end
       end
     end
   end
 
-  // Flag untrusted frames to the health unit
+  // Flag untrusted frames and applied allocations to the health unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_health_untrusted_set_o <= '0;
+      frame_health_alloc_o <= '0;
     end else begin
       frame_health_untrusted_set_o <= end_hit;
+      frame_health_alloc_o <= alloc_hit;
     end
   end
 

@@ -35,15 +35,22 @@ module psc_frame_out_checker
     input fault_record_t                frame_health_fault_o,
 
     // Tile state and readout outcomes
-    input logic       [NUM_TILES-1:0] live_q,
-    input logic       [NUM_TILES-1:0] readout_valid_q,
-    input logic       [NUM_TILES-1:0] form,
-    input logic       [NUM_TILES-1:0] commit_valid_q,
-    input logic       [NUM_TILES-1:0] end_hit,
-    input logic       [NUM_TILES-1:0] head_valid,
-    input logic                       event_apply,
-    input raw_event_e                 event_kind,
-    input tile_t                      event_tile,
+    input logic   [NUM_TILES-1:0] live_q,
+    input logic   [NUM_TILES-1:0] readout_valid_q,
+    input logic   [NUM_TILES-1:0] form,
+    input logic   [NUM_TILES-1:0] commit_valid_q,
+    input logic   [NUM_TILES-1:0] end_hit,
+    input logic   [NUM_TILES-1:0] head_valid,
+    input logic   [NUM_TILES-1:0] final_done_q,
+    input logic   [NUM_TILES-1:0] alloc_hit,
+    input logic   [NUM_TILES-1:0] alloc_park,
+    input logic   [NUM_TILES-1:0] alloc_pending_q,
+    input round_t [NUM_TILES-1:0] alloc_round_q,
+    input logic   [NUM_TILES-1:0] readout_park,
+    input logic   [NUM_TILES-1:0] readout_pending_q,
+    input round_t [NUM_TILES-1:0] readout_pending_round_q,
+    input round_t [NUM_TILES-1:0] readout_round_q,
+    input logic                   event_stall,
 
     // Result queue
     input logic  [  RESULT_SLOTS-1:0]                   used_q,
@@ -57,15 +64,28 @@ module psc_frame_out_checker
     input logic  [  RESULT_SLOTS-1:0]                   pick_mask,
     input logic                                         pick,
     input logic                                         check_push,
+    input logic                                         pick_q,
+    input logic  [  RESULT_SLOTS-1:0]                   pick_mask_q,
     input logic                                         order_push,
+    input logic                                         order_push_two,
     input logic                                         order_pop,
-    input logic  [  RESULT_INDEX_W:0]                   order_count_q,
+    input logic  [  RESULT_INDEX_W:0]                   order_count,
+    input logic  [  RESULT_SLOTS-1:0]                   release_q,
+    input logic                                         next_valid_q,
+    input logic  [RESULT_INDEX_W-1:0]                   next_slot_q,
     input logic                                         out_valid_q,
     input logic  [RESULT_INDEX_W-1:0]                   out_slot_q
 );
 
   localparam int unsigned Slots = RESULT_SLOTS;
   localparam int unsigned CountW = RESULT_INDEX_W + 2;
+
+  // Round a is later than round b, modulo 2^24
+  function automatic logic round_after(input round_t a, input round_t b);
+    round_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[$bits(round_t)-1];
+  endfunction
 
   // Assertions start two edges after reset, so that every $past reaches a reset value
   logic [1:0] warmup_q;
@@ -169,10 +189,10 @@ module psc_frame_out_checker
 
   always_comb begin
     used_count = '0;
-    held_count = CountW'(order_count_q) + CountW'(out_valid_q);
+    held_count = CountW'(order_count) + CountW'(next_valid_q) + CountW'(out_valid_q);
     for (int s = 0; s < Slots; s++) begin
       used_count = used_count + CountW'(used_q[s]);
-      held_count = held_count + CountW'(taken_q[s]) + CountW'(pending_q[s]);
+      held_count = held_count + CountW'(taken_q[s]) + CountW'(pending_q[s]) + CountW'(release_q[s]);
     end
   end
 
@@ -185,23 +205,36 @@ module psc_frame_out_checker
   assert_out_used :
   assert property (@(posedge clk_i) disable iff (checks_off) out_valid_q |-> used_q[out_slot_q]);
 
+  assert_next_used :
+  assert property (@(posedge clk_i) disable iff (checks_off) next_valid_q |-> used_q[next_slot_q]);
+
+  assert_release_used :
+  assert property (@(posedge clk_i) disable iff (checks_off) (release_q & ~used_q) == '0);
+
   // Ready order
   assert_order_room :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    order_push && !order_pop |-> (order_count_q < (RESULT_INDEX_W + 1)'(Slots)));
+    order_push |-> ((CountW'(order_count) + CountW'(order_push) + CountW'(order_push_two)) <=
+        (CountW'(Slots) + CountW'(order_pop))));
 
   assert_order_pop :
-  assert property (@(posedge clk_i) disable iff (checks_off) order_pop |-> (order_count_q != '0));
+  assert property (@(posedge clk_i) disable iff (checks_off) order_pop |-> (order_count != '0));
 
-  assert_one_push :
-  assert property (@(posedge clk_i) disable iff (checks_off) !(check_push && pick));
+  assert_push_two :
+  assert property (@(posedge clk_i) disable iff (checks_off) order_push_two |-> check_push && pick_q);
 
   assert_pick_one :
   assert property (@(posedge clk_i) disable iff (checks_off) pick |-> $onehot(pick_mask));
 
   assert_pick_ready :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    pick |-> ((pick_mask & pending_q & formed_q) == pick_mask));
+    pick |-> ((pick_mask & pending_q & formed_q & ~pick_mask_q) == pick_mask));
+
+  // A picked slot leaves the slot state in the next cycle
+  assert_picked_leaves :
+  assert property (@(posedge clk_i) disable iff (checks_off) pick_q |=> (($past(
+      pick_mask_q
+  ) & pending_q) == '0));
 
   // A slot waits only for pending outcomes
   for (genvar s = 0; s < Slots; s++) begin : g_wait
@@ -234,10 +267,49 @@ module psc_frame_out_checker
       form[t] |-> live_q[t] && readout_valid_q[t]);
   end
 
-  // Events apply only to a tile that can take them
-  assert_alloc_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-    event_apply && (event_kind == RAW_ALLOC) |-> !live_q[event_tile]);
+  // Pending events: at most one ALLOC and one READOUT per tile, never overwritten, and each
+  // for the patch after the held readout
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_pending
+    assert_alloc_idle :
+    assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |-> !live_q[t]);
+
+    assert_alloc_park_room :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_park[t] |-> !alloc_pending_q[t] && live_q[t]);
+
+    assert_alloc_resume :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_pending_q[t] && !live_q[t] |=> !alloc_pending_q[t] && live_q[t]);
+
+    assert_alloc_after_readout :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_pending_q[t] && readout_valid_q[t] |-> round_after(
+        alloc_round_q[t], readout_round_q[t]
+    ));
+
+    assert_readout_park_room :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_park[t] |-> !readout_pending_q[t] && readout_valid_q[t]);
+
+    assert_readout_resume :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_pending_q[t] && !readout_valid_q[t] |=> readout_valid_q[t] && !readout_pending_q[t]);
+
+    assert_readout_pending_after :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_pending_q[t] && readout_valid_q[t] |-> round_after(
+        readout_pending_round_q[t], readout_round_q[t]
+    ));
+
+    // Nothing of the next patch lands between a final window and its readout outcome
+    assert_commit_after_outcome :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_valid_q[t] |-> !final_done_q[t]);
+  end
+
+  // Cover the stall of a tile that runs more than one patch ahead
+  cover_event_stall :
+  cover property (@(posedge clk_i) disable iff (checks_off) event_stall);
 
   assert_measure_flags :
   assert property (@(posedge clk_i) disable iff (checks_off) (measure_q & ~outcome_q & pending_q) ==
@@ -277,9 +349,16 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .commit_valid_q(commit_valid_q),
     .end_hit(end_hit),
     .head_valid(head_valid),
-    .event_apply(event_apply),
-    .event_kind(event_q.kind),
-    .event_tile(event_q.tile),
+    .final_done_q(final_done_q),
+    .alloc_hit(alloc_hit),
+    .alloc_park(alloc_park),
+    .alloc_pending_q(alloc_pending_q),
+    .alloc_round_q(alloc_round_q),
+    .readout_park(readout_park),
+    .readout_pending_q(readout_pending_q),
+    .readout_pending_round_q(readout_pending_round_q),
+    .readout_round_q(readout_round_q),
+    .event_stall(event_stall),
     .used_q(u_queue.used_q),
     .pending_q(u_queue.pending_q),
     .outcome_q(u_queue.outcome_q),
@@ -291,9 +370,15 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .pick_mask(u_queue.pick_mask),
     .pick(u_queue.pick),
     .check_push(u_queue.check_push),
+    .pick_q(u_queue.pick_q),
+    .pick_mask_q(u_queue.pick_mask_q),
     .order_push(u_queue.order_push),
+    .order_push_two(u_queue.order_push_two),
     .order_pop(u_queue.order_pop),
-    .order_count_q(u_queue.order_count_q),
+    .order_count(u_queue.order_count),
+    .release_q(u_queue.release_q),
+    .next_valid_q(u_queue.next_valid_q),
+    .next_slot_q(u_queue.next_slot_q),
     .out_valid_q(u_queue.out_valid_q),
     .out_slot_q(u_queue.out_slot_q)
 );

@@ -48,16 +48,14 @@ module psc_result_queue
   typedef logic [RESULT_INDEX_W-1:0] slot_index_t;
   typedef logic [Slots-1:0] slot_mask_t;
 
-  // Lowest set bit of a mask
-  function automatic slot_index_t first_index(input slot_mask_t mask);
-    slot_index_t index;
-    index = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (mask[s]) begin
-        index = slot_index_t'(s);
-      end
+  // Lowest set bit of a mask, through a prefix OR of log2(Slots) steps
+  function automatic slot_mask_t lowest_bit(input slot_mask_t mask);
+    slot_mask_t below;
+    below = mask << 1;
+    for (int step = 1; step < Slots; step = step * 2) begin
+      below = below | (below << step);
     end
-    return index;
+    return mask & ~below;
   endfunction
 
   // Index of a one-hot mask
@@ -89,7 +87,13 @@ module psc_result_queue
   // Row s: the waiting FENCE slots older than slot s
   slot_mask_t [Slots-1:0] older_q;
 
-  // Output stage
+  // Slot picked in the last cycle
+  logic pick_q;
+  slot_mask_t pick_mask_q;
+
+  // Next-word and output stages
+  logic next_valid_q;
+  slot_index_t next_slot_q;
   logic out_valid_q;
   result_word_t out_word_q;
   slot_index_t out_slot_q;
@@ -110,7 +114,8 @@ module psc_result_queue
     assign check_overlap[s] = |(tiles_q[s] & frame_queue_check_tiles_i);
   end
 
-  assign check_wait = pending_q & outcome_q & check_overlap;
+  // A slot picked in the last cycle is already in the ready order
+  assign check_wait = pending_q & ~pick_mask_q & outcome_q & check_overlap;
 
   // Send ERROR, FRAME and a FENCE with nothing outstanding to the order at once
   assign check_push = frame_queue_check_valid_i &&
@@ -121,29 +126,33 @@ module psc_result_queue
 
   // Slot use
   slot_mask_t take_mask;
-  slot_mask_t release_mask;
+  slot_mask_t release_d;
+  slot_mask_t release_q;
   slot_mask_t used_d;
   logic free_q;
   slot_index_t offer_q;
 
   assign take_mask = cmd_frame_slot_take_i ? (slot_mask_t'(1) << cmd_frame_slot_take_index_i) : '0;
 
-  // Return the slot of a command without a word, and of a transferred word
-  assign release_mask = (frame_queue_check_release_i ? check_hit : '0) |
+  // Return the slot of a command without a word, and of a transferred word, one cycle
+  // later, which keeps the result port's ready out of the free-slot pick
+  assign release_d = (frame_queue_check_release_i ? check_hit : '0) |
       (transfer ? (slot_mask_t'(1) << out_slot_q) : '0);
 
-  assign used_d = (used_q | take_mask) & ~release_mask;
+  assign used_d = (used_q | take_mask) & ~release_q;
 
   // Offer the lowest slot of the next cycle, so the offer already counts this cycle's take
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q  <= '0;
-      free_q  <= 1'b0;
+      release_q <= '0;
+      used_q <= '0;
+      free_q <= 1'b0;
       offer_q <= '0;
     end else begin
-      used_q  <= used_d;
-      free_q  <= frame_queue_run_i && (used_d != '1);
-      offer_q <= first_index(~used_d);
+      release_q <= release_d;
+      used_q <= used_d;
+      free_q <= frame_queue_run_i && (used_d != '1);
+      offer_q <= onehot_index(lowest_bit(~used_d));
     end
   end
 
@@ -153,19 +162,28 @@ module psc_result_queue
   // Ready candidates, registered
   slot_mask_t cand_q;
   slot_mask_t cand_d;
+  logic [NUM_TILES-1:0] cand_tiles_q;
+  logic [NUM_TILES-1:0] cand_tiles_d;
+  slot_mask_t cand;
   slot_mask_t cand_fence;
   slot_mask_t cand_outcome;
+  logic [NUM_TILES-1:0] outcome_tiles;
+  logic [NUM_TILES-1:0] outcome_tile;
   slot_mask_t fence_pick;
   slot_mask_t outcome_pick;
   slot_mask_t pick_mask;
-  slot_mask_t pick_clear;
-  logic [NUM_TILES-1:0] outcome_tiles;
-  tile_t outcome_tile;
   logic pick;
-  slot_index_t pick_slot;
+  logic [NUM_TILES-1:0] pick_tile_q;
+  logic [Slots-1:0][NUM_TILES-1:0] low_tiles;
 
-  assign cand_fence   = cand_q & fence_q;
-  assign cand_outcome = cand_q & ~fence_q;
+  for (genvar s = 0; s < Slots; s++) begin : g_low_tiles
+    assign low_tiles[s] = NUM_TILES'(1) << low_tile_q[s];
+  end
+
+  // Drop the slot picked in the last cycle, which leaves the slot state one cycle later
+  assign cand = cand_q & ~pick_mask_q;
+  assign cand_fence = cand & fence_q;
+  assign cand_outcome = cand & ~fence_q;
 
   // Pick the oldest FENCE whose wait ended
   for (genvar s = 0; s < Slots; s++) begin : g_fence_pick
@@ -173,40 +191,45 @@ module psc_result_queue
   end
 
   // Else the OUTCOME of the lowest tile, one at most per tile since a tile's outcomes wait in turn
-  always_comb begin
-    outcome_tiles = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (cand_outcome[s]) begin
-        outcome_tiles[low_tile_q[s]] = 1'b1;
-      end
-    end
-    outcome_tile = '0;
-    for (int t = NUM_TILES - 1; t >= 0; t--) begin
-      if (outcome_tiles[t]) begin
-        outcome_tile = tile_t'(t);
-      end
-    end
-  end
+  assign outcome_tiles = cand_tiles_q & ~pick_tile_q;
+  assign outcome_tile  = outcome_tiles & ~(outcome_tiles - NUM_TILES'(1));
 
   for (genvar s = 0; s < Slots; s++) begin : g_outcome_pick
-    assign outcome_pick[s] = cand_outcome[s] && (low_tile_q[s] == outcome_tile);
+    assign outcome_pick[s] = cand_outcome[s] && ((low_tiles[s] & outcome_tile) != '0);
   end
 
-  // Yield the order to the checked command's word, which comes at most one cycle in three
   assign pick_mask = (cand_fence != '0) ? fence_pick : outcome_pick;
-  assign pick = (cand_q != '0) && !frame_queue_check_valid_i;
-  assign pick_slot = onehot_index(pick_mask);
-  assign pick_clear = pick ? pick_mask : '0;
+  assign pick = (cand != '0);
 
+  // Candidates of the next cycle
   for (genvar s = 0; s < Slots; s++) begin : g_cand
-    assign cand_d[s] = pending_q[s] && formed_q[s] && (wait_q[s] == '0) && !pick_clear[s];
+    assign cand_d[s] = pending_q[s] && formed_q[s] && (wait_q[s] == '0) && !pick_mask_q[s];
   end
 
+  // List the tiles with a candidate OUTCOME
+  always_comb begin
+    cand_tiles_d = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (cand_d[s] && !fence_q[s]) begin
+        cand_tiles_d = cand_tiles_d | low_tiles[s];
+      end
+    end
+  end
+
+  // Register the pick; its slot enters the ready order in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_q <= '0;
+      cand_tiles_q <= '0;
+      pick_q <= 1'b0;
+      pick_mask_q <= '0;
+      pick_tile_q <= '0;
     end else begin
       cand_q <= cand_d;
+      cand_tiles_q <= cand_tiles_d;
+      pick_q <= pick;
+      pick_mask_q <= pick ? pick_mask : '0;
+      pick_tile_q <= (pick && (cand_fence == '0)) ? outcome_tile : '0;
     end
   end
 
@@ -303,16 +326,16 @@ module psc_result_queue
           tiles_q[s] <= frame_queue_check_tiles_i;
           low_tile_q[s] <= frame_queue_check_low_tile_i;
           wait_q[s] <= check_wait;
-          older_q[s] <= pending_q & fence_q;
+          older_q[s] <= pending_q & ~pick_mask_q & fence_q;
         end else begin
-          if (pick_clear[s]) begin
+          if (pick_mask_q[s]) begin
             pending_q[s] <= 1'b0;
           end
           if (form_hit[s]) begin
             formed_q[s] <= 1'b1;
           end
-          wait_q[s]  <= wait_q[s] & ~pick_clear;
-          older_q[s] <= older_q[s] & ~pick_clear;
+          wait_q[s]  <= wait_q[s] & ~pick_mask_q;
+          older_q[s] <= older_q[s] & ~pick_mask_q;
         end
       end
     end
@@ -337,43 +360,83 @@ module psc_result_queue
     end
   end
 
-  // Ready order
+  // Ready order, two entries per cycle: the earlier pick, then the checked command. The
+  // pointers carry a wrap bit, so that all 32 slots fit
+  typedef logic [CountW-1:0] order_ptr_t;
+
   slot_index_t [Slots-1:0] order_q;
-  slot_index_t order_read_q;
-  slot_index_t order_write_q;
-  logic [CountW-1:0] order_count_q;
+  order_ptr_t order_read_q;
+  order_ptr_t order_write_q;
+  order_ptr_t order_count;
   logic order_push;
-  slot_index_t order_push_slot;
+  logic order_push_two;
+  slot_index_t pick_slot;
+  slot_index_t order_first;
+  slot_index_t order_second;
+  slot_index_t order_first_slot;
   logic order_pop;
-  slot_index_t order_head;
 
-  assign order_push = check_push || pick;
-  assign order_push_slot = check_push ? frame_queue_check_slot_i : pick_slot;
-  assign order_head = order_q[order_read_q];
-
-  // Load the output word when the stage is empty or its word leaves
-  assign order_pop = frame_queue_run_i && (order_count_q != '0) && (!out_valid_q || res_tready_i);
+  assign pick_slot = onehot_index(pick_mask_q);
+  assign order_push = check_push || pick_q;
+  assign order_push_two = check_push && pick_q;
+  assign order_first_slot = pick_q ? pick_slot : frame_queue_check_slot_i;
+  assign order_first = order_write_q[RESULT_INDEX_W-1:0];
+  assign order_second = order_first + 1'b1;
+  assign order_count = order_write_q - order_read_q;
 
   always_ff @(posedge clk_i) begin
-    if (order_push) begin
-      order_q[order_write_q] <= order_push_slot;
+    for (int e = 0; e < Slots; e++) begin
+      if (order_push && (order_first == slot_index_t'(e))) begin
+        order_q[e] <= order_first_slot;
+      end else if (order_push_two && (order_second == slot_index_t'(e))) begin
+        order_q[e] <= frame_queue_check_slot_i;
+      end
     end
   end
+
+  // Move the oldest entry to the next-word stage when it is empty or moves on
+  logic next_load;
+  logic out_load;
+
+  assign out_load = next_valid_q && (!out_valid_q || res_tready_i);
+  assign next_load = frame_queue_run_i && (order_write_q != order_read_q) &&
+      (!next_valid_q || out_load);
+  assign order_pop = next_load;
+
+  // Select the new write pointer late, from both increments
+  order_ptr_t order_write_one;
+  order_ptr_t order_write_two;
+
+  assign order_write_one = order_write_q + order_ptr_t'(1);
+  assign order_write_two = order_write_q + order_ptr_t'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_read_q  <= '0;
       order_write_q <= '0;
-      order_count_q <= '0;
     end else begin
-      if (order_push) begin
-        order_write_q <= order_write_q + 1'b1;
+      if (order_push_two) begin
+        order_write_q <= order_write_two;
+      end else if (order_push) begin
+        order_write_q <= order_write_one;
       end
       if (order_pop) begin
-        order_read_q <= order_read_q + 1'b1;
+        order_read_q <= order_read_q + order_ptr_t'(1);
       end
-      if (order_push != order_pop) begin
-        order_count_q <= order_push ? (order_count_q + 1'b1) : (order_count_q - 1'b1);
+    end
+  end
+
+  // Hold the slot index only, so that the output stage selects the word with a flop index
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_slot_q  <= '0;
+    end else begin
+      if (next_load) begin
+        next_valid_q <= 1'b1;
+        next_slot_q  <= order_q[order_read_q[RESULT_INDEX_W-1:0]];
+      end else if (out_load) begin
+        next_valid_q <= 1'b0;
       end
     end
   end
@@ -385,10 +448,10 @@ module psc_result_queue
       out_word_q  <= '0;
       out_slot_q  <= '0;
     end else begin
-      if (order_pop) begin
+      if (out_load) begin
         out_valid_q <= 1'b1;
-        out_word_q  <= word_q[order_head];
-        out_slot_q  <= order_head;
+        out_word_q  <= word_q[next_slot_q];
+        out_slot_q  <= next_slot_q;
       end else if (transfer) begin
         out_valid_q <= 1'b0;
       end
