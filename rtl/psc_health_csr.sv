@@ -47,7 +47,7 @@ module psc_health_csr
 
     // Untrusted frames
     input  logic [NUM_TILES-1:0] unit_health_untrusted_set_i,
-    input  logic [NUM_TILES-1:0] build_health_alloc_i,
+    input  logic [NUM_TILES-1:0] frame_health_alloc_i,
     output logic [NUM_TILES-1:0] csr_frame_untrusted_o,
 
     // Late windows and hold
@@ -274,7 +274,7 @@ module psc_health_csr
     if (!rst_ni) begin
       untrusted_q <= '0;
     end else begin
-      untrusted_q <= unit_health_untrusted_set_i | (untrusted_q & ~build_health_alloc_i);
+      untrusted_q <= unit_health_untrusted_set_i | (untrusted_q & ~frame_health_alloc_i);
     end
   end
 

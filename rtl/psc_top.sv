@@ -209,6 +209,7 @@ module psc_top
   logic          [NUM_FAULT_SOURCES-1:0]                  fault_ready;
   fault_record_t [NUM_FAULT_SOURCES-1:0]                  fault;
   logic          [        NUM_TILES-1:0]                  untrusted_set;
+  logic          [        NUM_TILES-1:0]                  frame_alloc;
   logic          [        NUM_TILES-1:0]                  frame_untrusted;
   logic          [       NumEngines-1:0]                  engine_done_valid;
   dec_done_t     [       NumEngines-1:0]                  engine_done;
@@ -540,6 +541,7 @@ module psc_top
       .res_tready_i                (res_tready_i),
       .res_tdata_o                 (res_tdata_o),
       .frame_health_untrusted_set_o(untrusted_set),
+      .frame_health_alloc_o        (frame_alloc),
       .frame_health_fault_valid_o  (fault_valid[FAULT_SOURCE_FRAME]),
       .health_frame_fault_ready_i  (fault_ready[FAULT_SOURCE_FRAME]),
       .frame_health_fault_o        (fault[FAULT_SOURCE_FRAME])
@@ -640,7 +642,7 @@ module psc_top
       .unit_health_fault_i        (fault),
       .health_unit_fault_ready_o  (fault_ready),
       .unit_health_untrusted_set_i(untrusted_set),
-      .build_health_alloc_i       (build_alloc),
+      .frame_health_alloc_i       (frame_alloc),
       .csr_frame_untrusted_o      (frame_untrusted),
       .sched_health_late_i        (late),
       .hold_logical_clock_o       (hold_logical_clock_o),
@@ -660,6 +662,6 @@ module psc_top
   );
 
   logic unused_top;
-  assign unused_top = ^{link_round_tick, ecc_requester, ecc_addr, frame_untrusted};
+  assign unused_top = ^{link_round_tick, build_alloc, ecc_requester, ecc_addr, frame_untrusted};
 
 endmodule

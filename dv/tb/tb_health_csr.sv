@@ -81,7 +81,7 @@ module tb_health_csr
       .unit_health_fault_i        (unit_in.fault),
       .health_unit_fault_ready_o  (fault_ready),
       .unit_health_untrusted_set_i(unit_in.untrusted_set),
-      .build_health_alloc_i       (unit_in.alloc),
+      .frame_health_alloc_i       (unit_in.alloc),
       .csr_frame_untrusted_o      (frame_untrusted),
       .sched_health_late_i        (unit_in.late),
       .hold_logical_clock_o       (hold_logical_clock),
