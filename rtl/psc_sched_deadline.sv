@@ -16,6 +16,7 @@ module psc_sched_deadline
     input logic      tile_deadline_valid_i,
     input logic      tile_deadline_stable_i,
     input logic      tile_deadline_load_i,
+    input logic      tile_deadline_load_fresh_i,
     input logic      tile_deadline_late_preset_i,
     input logic      tile_deadline_aborted_i,
     input round_t    tile_deadline_last_round_i,
@@ -35,7 +36,8 @@ module psc_sched_deadline
 
   typedef logic [LimitW-1:0] limit_t;
 
-  // Stage 1: rounds elapsed since the last layer
+  // Stage 1: rounds elapsed since the last layer; a load starts it at once when the window inputs
+  // already carry the loaded window
   round_t elapsed;
   logic   elapsed_valid_q;
   logic   elapsed_before_q;
@@ -51,7 +53,8 @@ module psc_sched_deadline
       elapsed_far_q <= 1'b0;
       elapsed_low_q <= '0;
     end else begin
-      elapsed_valid_q <= tile_deadline_valid_i && tile_deadline_stable_i && !tile_deadline_load_i;
+      elapsed_valid_q <= tile_deadline_load_i ? tile_deadline_load_fresh_i :
+          (tile_deadline_valid_i && tile_deadline_stable_i);
       elapsed_before_q <= elapsed[ROUND_W-1];
       elapsed_far_q <= |elapsed[ROUND_W-2:LimitW];
       elapsed_low_q <= elapsed[LimitW-1:0];

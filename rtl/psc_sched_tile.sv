@@ -3,7 +3,9 @@
 module psc_sched_tile
   import psc_pkg::*;
 #(
-    parameter tile_t TILE = '0
+    parameter  tile_t       TILE        = '0,
+    parameter  int unsigned SLOTS       = 32,
+    localparam int unsigned LateEventsW = $clog2(SLOTS + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,13 +42,12 @@ module psc_sched_tile
     input  round_t link_sched_abort_round_i,
 
     // Late windows
-    output logic       tile_sched_late_o,
-    output logic [2:0] tile_sched_late_events_o
+    output logic                   tile_sched_late_o,
+    output logic [LateEventsW-1:0] tile_sched_late_events_o
 );
 
-  localparam int unsigned Slots = 4;
-  localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned SlotW = $clog2(SLOTS);
+  localparam int unsigned CountW = $clog2(SLOTS + 1);
 
   typedef logic [LAYER_COUNT_W-1:0] layers_t;
 
@@ -57,6 +58,7 @@ module psc_sched_tile
     layers_t commit_layers;
     distance_t distance;
     logic final_window;
+    logic patch_first;
   } window_t;
 
   // Test whether round a has been reached by round b
@@ -72,15 +74,15 @@ module psc_sched_tile
   endfunction
 
   // Window queue
-  window_t [Slots-1:0] slot_q;
-  logic [Slots-1:0] slot_valid_q;
-  logic [Slots-1:0] slot_abort_q;
-  logic [Slots-1:0] slot_late;
-  logic [Slots-1:0] slot_late_rise;
-  logic [Slots-1:0] slot_hard;
-  logic [Slots-1:0] slot_late_next;
-  logic [Slots-1:0] slot_hard_next;
-  logic [Slots-1:0] slot_aborted;
+  window_t [SLOTS-1:0] slot_q;
+  logic [SLOTS-1:0] slot_valid_q;
+  logic [SLOTS-1:0] slot_abort_q;
+  logic [SLOTS-1:0] slot_late;
+  logic [SLOTS-1:0] slot_late_rise;
+  logic [SLOTS-1:0] slot_hard;
+  logic [SLOTS-1:0] slot_late_next;
+  logic [SLOTS-1:0] slot_hard_next;
+  logic [SLOTS-1:0] slot_aborted;
   logic [SlotW-1:0] head_q;
   logic [SlotW-1:0] tail;
   logic [CountW-1:0] count_q;
@@ -98,6 +100,7 @@ module psc_sched_tile
 
   // Plan of the open patch: the next window not yet queued
   logic plan_valid_q;
+  logic plan_patch_first_q;
   round_t plan_first_q;
   round_t plan_end_q;
   distance_t plan_distance_q;
@@ -114,6 +117,7 @@ module psc_sched_tile
 
   // Plan stages
   logic plan_check_valid_q;
+  logic plan_decided_q;
   logic plan_final_q;
   logic plan_past_q;
   round_t plan_last_q;
@@ -195,7 +199,8 @@ module psc_sched_tile
   assign learn_to_next = learn && next_valid_q;
   assign learn_to_plan = learn && !next_valid_q;
 
-  // Plan stage 1: final window test, last layer and layer count
+  // Plan stage 1: final window test, last layer and layer count; the window is decided once the
+  // readout round is known or the built rounds have passed its span without a READOUT tag
   round_t readout_ahead;
   round_t readout_before_end;
   logic   plan_final_d;
@@ -208,12 +213,14 @@ module psc_sched_tile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plan_check_valid_q <= 1'b0;
+      plan_decided_q <= 1'b0;
       plan_final_q <= 1'b0;
       plan_past_q <= 1'b0;
       plan_last_q <= '0;
       plan_layers_q <= '0;
     end else begin
       plan_check_valid_q <= plan_valid_q && !plan_update;
+      plan_decided_q <= plan_readout_known_q || reached(plan_end_q, built_last_q);
       plan_final_q <= plan_final_d;
       plan_past_q <= plan_readout_known_q && readout_ahead[ROUND_W-1];
       plan_last_q <= plan_final_d ? plan_readout_q : plan_end_q;
@@ -231,10 +238,12 @@ module psc_sched_tile
     end
   end
 
-  // Queue the planned window once it is ready or due for an abort
+  // Queue the planned window once it is ready or due for an abort. A window whose span could
+  // still hold the readout round stays planned past its abort, so that the READOUT tag can still
+  // make it the final window; its deadline flags stay with it.
   assign plan_link_abort = link_abort_q && queue_empty && !reached(link_limit_q, plan_first_q);
   assign plan_due = plan_check_valid_q && !plan_past_q &&
-      (plan_ready_q || plan_hard_next || plan_link_abort);
+      (plan_ready_q || (plan_decided_q && (plan_hard_next || plan_link_abort)));
   assign push = plan_due && !queue_full;
 
   assign push_window = '{
@@ -243,7 +252,8 @@ module psc_sched_tile
           num_layers: plan_layers_q,
           commit_layers: plan_final_q ? plan_layers_q : layers_t'(plan_distance_q),
           distance: plan_distance_q,
-          final_window: plan_final_q
+          final_window: plan_final_q,
+          patch_first: plan_patch_first_q
       };
 
   // Step to the next window, or close the patch after its final window
@@ -261,6 +271,7 @@ module psc_sched_tile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plan_valid_q <= 1'b0;
+      plan_patch_first_q <= 1'b0;
       plan_first_q <= '0;
       plan_end_q <= '0;
       plan_distance_q <= '0;
@@ -269,6 +280,7 @@ module psc_sched_tile
       plan_readout_q <= '0;
     end else if (open_from_next) begin
       plan_valid_q <= 1'b1;
+      plan_patch_first_q <= 1'b1;
       plan_first_q <= next_alloc_q;
       plan_end_q <= next_alloc_q + span_rounds(next_distance_q);
       plan_distance_q <= next_distance_q;
@@ -277,6 +289,7 @@ module psc_sched_tile
       plan_readout_q <= learn_to_next ? learn_round : next_readout_q;
     end else if (open_from_built) begin
       plan_valid_q <= 1'b1;
+      plan_patch_first_q <= 1'b1;
       plan_first_q <= build_sched_built_i.round;
       plan_end_q <= build_sched_built_i.round + span_rounds(build_sched_built_i.distance);
       plan_distance_q <= build_sched_built_i.distance;
@@ -286,8 +299,9 @@ module psc_sched_tile
       plan_valid_q <= 1'b0;
     end else begin
       if (plan_advance) begin
+        plan_patch_first_q <= 1'b0;
         plan_first_q <= plan_first_q + round_t'(plan_distance_q);
-        plan_end_q   <= plan_end_q + round_t'(plan_distance_q);
+        plan_end_q <= plan_end_q + round_t'(plan_distance_q);
       end
       if (learn_to_plan) begin
         plan_readout_known_q <= 1'b1;
@@ -328,6 +342,7 @@ module psc_sched_tile
       .tile_deadline_valid_i      (plan_valid_q),
       .tile_deadline_stable_i     (plan_check_valid_q && !plan_update),
       .tile_deadline_load_i       (plan_new || push),
+      .tile_deadline_load_fresh_i (1'b0),
       .tile_deadline_late_preset_i(1'b0),
       .tile_deadline_aborted_i    (1'b0),
       .tile_deadline_last_round_i (plan_last_q),
@@ -344,7 +359,7 @@ module psc_sched_tile
   // ---------------------------------------------------------------------------
 
   assign queue_empty = (count_q == '0);
-  assign queue_full = (count_q == CountW'(Slots));
+  assign queue_full = (count_q == CountW'(SLOTS));
   assign tail = head_q + SlotW'(count_q);
 
   // Retire the oldest window once it has committed or aborted
@@ -376,13 +391,19 @@ module psc_sched_tile
       link_limit_q, slot_q[head_q].first_round
   );
 
-  for (genvar i = 0; i < Slots; i++) begin : g_slot
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic slot_push;
     logic slot_pop;
+    round_t slot_last_round;
+    distance_t slot_distance;
 
     assign slot_push = push && (tail == SlotW'(i));
     assign slot_pop = pop && (head_q == SlotW'(i));
     assign slot_aborted[i] = slot_abort_q[i] || slot_hard[i];
+
+    // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle
+    assign slot_last_round = slot_push ? push_window.last_round : slot_q[i].last_round;
+    assign slot_distance = slot_push ? push_window.distance : slot_q[i].distance;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -409,10 +430,11 @@ module psc_sched_tile
         .tile_deadline_valid_i      (slot_valid_q[i]),
         .tile_deadline_stable_i     (slot_valid_q[i]),
         .tile_deadline_load_i       (slot_push),
+        .tile_deadline_load_fresh_i (1'b1),
         .tile_deadline_late_preset_i(plan_late_next),
         .tile_deadline_aborted_i    (slot_aborted[i]),
-        .tile_deadline_last_round_i (slot_q[i].last_round),
-        .tile_deadline_distance_i   (slot_q[i].distance),
+        .tile_deadline_last_round_i (slot_last_round),
+        .tile_deadline_distance_i   (slot_distance),
         .deadline_tile_late_o       (slot_late[i]),
         .deadline_tile_late_rise_o  (slot_late_rise[i]),
         .deadline_tile_hard_o       (slot_hard[i]),
@@ -455,35 +477,32 @@ module psc_sched_tile
   // Release point
   // ---------------------------------------------------------------------------
 
-  // Hold the oldest first round minus 2, else pass the builder's point
-  round_t release_candidate_q;
+  // Hold the oldest window's first round minus 2, else pass the builder's point. The first window
+  // of a patch reads no row before its ALLOC round, so it holds its first round minus 1, the
+  // builder's point of a free tile with a queued ALLOC: the point then never steps back, and it
+  // follows the builder over any distance when the tile is idle.
   round_t released_q;
-  round_t release_back;
+  round_t head_back;
+  round_t plan_back;
+  logic   release_pass;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_candidate_q <= '1;
-    end else if (!queue_empty) begin
-      release_candidate_q <= slot_q[head_q].first_round - round_t'(2);
-    end else if (plan_valid_q) begin
-      release_candidate_q <= plan_first_q - round_t'(2);
-    end else if (next_valid_q) begin
-      release_candidate_q <= next_alloc_q - round_t'(2);
-    end else if (patch_start) begin
-      release_candidate_q <= build_sched_built_i.round - round_t'(2);
-    end else begin
-      release_candidate_q <= build_sched_released_round_i;
-    end
-  end
+  assign head_back = slot_q[head_q].patch_first ? round_t'(1) : round_t'(2);
+  assign plan_back = plan_patch_first_q ? round_t'(1) : round_t'(2);
 
-  // Keep the point from stepping back when a patch opens behind the builder's point
-  assign release_back = released_q - release_candidate_q;
+  // Mark the builder's point passed through, for the checker
+  assign release_pass = queue_empty && !plan_valid_q && !patch_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       released_q <= '1;
-    end else if ((release_back == '0) || (release_back > round_t'(RING_SLOTS))) begin
-      released_q <= release_candidate_q;
+    end else if (!queue_empty) begin
+      released_q <= slot_q[head_q].first_round - head_back;
+    end else if (plan_valid_q) begin
+      released_q <= plan_first_q - plan_back;
+    end else if (patch_start) begin
+      released_q <= build_sched_built_i.round - round_t'(1);
+    end else begin
+      released_q <= build_sched_released_round_i;
     end
   end
 
@@ -494,14 +513,14 @@ module psc_sched_tile
   // ---------------------------------------------------------------------------
 
   // Count the windows that became late this cycle
-  logic [2:0] late_events;
-  logic [2:0] late_events_q;
+  logic [LateEventsW-1:0] late_events;
+  logic [LateEventsW-1:0] late_events_q;
 
   // A rise of the planned window counts unless the window vanished past the readout round
   always_comb begin
-    late_events = 3'(plan_late_rise && (push || !plan_new));
-    for (int i = 0; i < Slots; i++) begin
-      late_events = late_events + 3'(slot_late_rise[i]);
+    late_events = LateEventsW'(plan_late_rise && (push || !plan_new));
+    for (int i = 0; i < SLOTS; i++) begin
+      late_events = late_events + LateEventsW'(slot_late_rise[i]);
     end
   end
 

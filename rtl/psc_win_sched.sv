@@ -53,13 +53,20 @@ module psc_win_sched
     output fault_record_t                        sched_health_fault_o
 );
 
+  // Windows queued per tile. The link receiver never overwrites a round after the release point,
+  // so the built rounds stay within RING_SLOTS - 2 rounds of the oldest window's first round, and
+  // the first rounds of one tile's windows are at least 2 rounds apart: at most 31 windows. The
+  // checker asserts that a window due for the queue always finds room.
+  localparam int unsigned WindowSlots = 32;
+  localparam int unsigned LateEventsW = $clog2(WindowSlots + 2);
+
   localparam int unsigned FaultDepth = 4;
   localparam int unsigned EndDepth = 4;
   localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
   localparam int unsigned DoneCountW = $clog2(NUM_TILES + 1);
-  localparam int unsigned LateCountW = 6;
-  localparam int unsigned PendingW = 8;
+  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + 1);
+  localparam int unsigned PendingW = 10;
   localparam int unsigned FaultW = $bits(fault_record_t);
   localparam int unsigned EndW = $bits(window_end_t);
 
@@ -103,11 +110,12 @@ module psc_win_sched
   layers_t [NUM_TILES-1:0] head_commit_layers;
   logic [NUM_TILES-1:0] head_final;
   logic [NUM_TILES-1:0] tile_late;
-  logic [NUM_TILES-1:0][2:0] tile_late_events;
+  logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     psc_sched_tile #(
-        .TILE(tile_t'(t))
+        .TILE (tile_t'(t)),
+        .SLOTS(WindowSlots)
     ) u_tile (
         .clk_i                          (clk_i),
         .rst_ni                         (rst_ni),

@@ -5,7 +5,7 @@ module psc_win_sched_checker
 #(
     parameter int unsigned FAULT_DEPTH = 4,
     parameter int unsigned END_DEPTH   = 4,
-    parameter int unsigned PENDING_W   = 8
+    parameter int unsigned PENDING_W   = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,7 +45,16 @@ module psc_win_sched_checker
 
     // Patch held behind an open plan, per tile
     input logic [NUM_TILES-1:0] next_valid_q,
-    input logic [NUM_TILES-1:0] open_from_next
+    input logic [NUM_TILES-1:0] open_from_next,
+
+    // Planned window and window queue, per tile
+    input logic [NUM_TILES-1:0] plan_due,
+    input logic [NUM_TILES-1:0] plan_decided_q,
+    input logic [NUM_TILES-1:0] queue_full,
+    input logic [NUM_TILES-1:0] push,
+
+    // Release point taken from the builder, per tile
+    input logic [NUM_TILES-1:0] release_pass
 );
 
   // Assertions are off while reset is asserted and until the first edge after it
@@ -79,14 +88,20 @@ module psc_win_sched_checker
     end
   end
 
-  // Release points of the cycle before
+  // Release points of the cycle before, and whether each of the last two came from the builder
   round_t [NUM_TILES-1:0] released_q;
+  logic   [NUM_TILES-1:0] release_pass_q;
+  logic   [NUM_TILES-1:0] release_pass_qq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       released_q <= '1;
+      release_pass_q <= '1;
+      release_pass_qq <= '1;
     end else begin
       released_q <= sched_link_released_round_o;
+      release_pass_q <= release_pass;
+      release_pass_qq <= release_pass_q;
     end
   end
 
@@ -152,10 +167,19 @@ module psc_win_sched_checker
         dec_sched_done_i[t].status
     ));
 
-    // The release point never steps back
+    // The release point never steps back, unless it only follows the builder's point
     a_release_forward :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      (release_back == '0) || (release_back > round_t'(RING_SLOTS)));
+      !(release_pass_q[t] && release_pass_qq[t]) |-> (release_back == '0) ||
+          release_back[ROUND_W-1]);
+
+    // The queue bound holds: a window due for the queue never waits, so every window is tracked
+    a_queue_room :
+    assert property (@(posedge clk_i) disable iff (checks_off) plan_due[t] |-> !queue_full[t]);
+
+    // A window is queued only once the readout round can no longer fall into its span
+    a_push_decided :
+    assert property (@(posedge clk_i) disable iff (checks_off) push[t] |-> plan_decided_q[t]);
 
     // A third overlapping patch has no place to wait
     a_patch_held :
@@ -245,5 +269,55 @@ bind psc_win_sched psc_win_sched_checker u_checker (
       g_tile[2].u_tile.open_from_next,
       g_tile[1].u_tile.open_from_next,
       g_tile[0].u_tile.open_from_next
+    }),
+    .plan_due({
+      g_tile[7].u_tile.plan_due,
+      g_tile[6].u_tile.plan_due,
+      g_tile[5].u_tile.plan_due,
+      g_tile[4].u_tile.plan_due,
+      g_tile[3].u_tile.plan_due,
+      g_tile[2].u_tile.plan_due,
+      g_tile[1].u_tile.plan_due,
+      g_tile[0].u_tile.plan_due
+    }),
+    .plan_decided_q({
+      g_tile[7].u_tile.plan_decided_q,
+      g_tile[6].u_tile.plan_decided_q,
+      g_tile[5].u_tile.plan_decided_q,
+      g_tile[4].u_tile.plan_decided_q,
+      g_tile[3].u_tile.plan_decided_q,
+      g_tile[2].u_tile.plan_decided_q,
+      g_tile[1].u_tile.plan_decided_q,
+      g_tile[0].u_tile.plan_decided_q
+    }),
+    .queue_full({
+      g_tile[7].u_tile.queue_full,
+      g_tile[6].u_tile.queue_full,
+      g_tile[5].u_tile.queue_full,
+      g_tile[4].u_tile.queue_full,
+      g_tile[3].u_tile.queue_full,
+      g_tile[2].u_tile.queue_full,
+      g_tile[1].u_tile.queue_full,
+      g_tile[0].u_tile.queue_full
+    }),
+    .push({
+      g_tile[7].u_tile.push,
+      g_tile[6].u_tile.push,
+      g_tile[5].u_tile.push,
+      g_tile[4].u_tile.push,
+      g_tile[3].u_tile.push,
+      g_tile[2].u_tile.push,
+      g_tile[1].u_tile.push,
+      g_tile[0].u_tile.push
+    }),
+    .release_pass({
+      g_tile[7].u_tile.release_pass,
+      g_tile[6].u_tile.release_pass,
+      g_tile[5].u_tile.release_pass,
+      g_tile[4].u_tile.release_pass,
+      g_tile[3].u_tile.release_pass,
+      g_tile[2].u_tile.release_pass,
+      g_tile[1].u_tile.release_pass,
+      g_tile[0].u_tile.release_pass
     })
 );
