@@ -12,6 +12,7 @@ module psc_det_build
     // Raw slot states of the link receiver, and the builder's release point
     input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_valid_i,
     input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_erased_i,
+    input  round_t [NUM_TILES-1:0]                 link_build_released_round_i,
     output round_t [NUM_TILES-1:0]                 build_link_released_round_o,
 
     // Promote handshake of the layout table
@@ -69,11 +70,10 @@ module psc_det_build
     output raw_event_t build_frame_event_o,
 
     // Health
-    output logic          [NUM_TILES-1:0] build_health_alloc_o,
-    output logic                          build_health_round_erased_o,
-    output logic                          build_health_fault_valid_o,
-    input  logic                          health_build_fault_ready_i,
-    output fault_record_t                 build_health_fault_o
+    output logic          build_health_round_erased_o,
+    output logic          build_health_fault_valid_o,
+    input  logic          health_build_fault_ready_i,
+    output fault_record_t build_health_fault_o
 );
 
   logic [NUM_TILES-1:0] lane_share_event_valid;
@@ -93,6 +93,7 @@ module psc_det_build
         .init_done_i                    (init_done_i),
         .link_build_valid_i             (link_build_valid_i[t]),
         .link_build_erased_i            (link_build_erased_i[t]),
+        .link_build_released_round_i    (link_build_released_round_i[t]),
         .build_link_released_round_o    (build_link_released_round_o[t]),
         .build_cmd_promote_o            (build_cmd_promote_o[t]),
         .build_cmd_promote_round_o      (build_cmd_promote_round_o[t]),
@@ -121,8 +122,7 @@ module psc_det_build
         .lane_share_event_o             (lane_share_event[t]),
         .lane_share_fault_valid_o       (lane_share_fault_valid[t]),
         .share_lane_fault_taken_i       (share_lane_fault_taken[t]),
-        .lane_share_fault_o             (lane_share_fault[t]),
-        .build_health_alloc_o           (build_health_alloc_o[t])
+        .lane_share_fault_o             (lane_share_fault[t])
     );
   end
 

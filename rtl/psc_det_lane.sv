@@ -12,6 +12,7 @@ module psc_det_lane
     // Raw slot states and release point
     input  logic   [RING_SLOTS-1:0] link_build_valid_i,
     input  logic   [RING_SLOTS-1:0] link_build_erased_i,
+    input  round_t                  link_build_released_round_i,
     output round_t                  build_link_released_round_o,
 
     // Promote handshake
@@ -54,9 +55,7 @@ module psc_det_lane
     // Fault record
     output logic          lane_share_fault_valid_o,
     input  logic          share_lane_fault_taken_i,
-    output fault_record_t lane_share_fault_o,
-
-    output logic build_health_alloc_o
+    output fault_record_t lane_share_fault_o
 );
 
   localparam int unsigned PayloadWords = RAW_PAYLOAD_WORDS - 1;
@@ -182,7 +181,6 @@ module psc_det_lane
   fault_record_t fault_q;
   logic built_valid_q;
   built_round_t built_q;
-  logic alloc_q;
 
   // Look up the slot of the waited round
   // The slot states come from flops of the link receiver, so the first request is loaded in
@@ -199,7 +197,23 @@ module psc_det_lane
     end
   end
 
-  assign round_start = (state_q == LANE_WAIT) && slot_ready;
+  // Wait until the slot can no longer hold the round 64 back, which a lagging window keeps
+  // Valid in the link receiver; the check runs one cycle behind the waited round.
+  round_t ring_ahead;
+  logic   in_ring_q;
+
+  assign ring_ahead = round_q - link_build_released_round_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ring_q <= 1'b0;
+    end else begin
+      in_ring_q <= (state_q == LANE_WAIT) && (ring_ahead != '0)
+          && (ring_ahead <= round_t'(RING_SLOTS));
+    end
+  end
+
+  assign round_start = (state_q == LANE_WAIT) && in_ring_q && slot_ready;
 
   // The round ends when its detector header is taken
   assign round_done = req_valid_q && store_build_req_ready_i && req_last_q;
@@ -221,11 +235,9 @@ module psc_det_lane
       promote_q <= 1'b0;
       slot_erased_round_q <= 1'b0;
       built_valid_q <= 1'b0;
-      alloc_q <= 1'b0;
     end else begin
       promote_q <= 1'b0;
       built_valid_q <= 1'b0;
-      alloc_q <= 1'b0;
       unique case (state_q)
         LANE_FREE: begin
           if (init_done_i && cmd_build_shadow_valid_i && (cmd_build_shadow_op_i == OP_ALLOC)) begin
@@ -236,7 +248,7 @@ module psc_det_lane
           end
         end
         LANE_WAIT: begin
-          if (slot_ready) begin
+          if (round_start) begin
             state_q <= LANE_BUILD;
             promote_q <= 1'b1;
             slot_erased_round_q <= slot_erased;
@@ -249,7 +261,6 @@ module psc_det_lane
             released_q <= round_q;
             starting_q <= 1'b0;
             built_valid_q <= 1'b1;
-            alloc_q <= starting_q;
           end
         end
         default: begin
@@ -510,6 +521,10 @@ module psc_det_lane
     end
     tag.bottom[!alloc_graph_q] = bottom_next_q && !starting_q;
     tag.top[top_graph_q] = top_q;
+
+    // Keep time boundaries off absent layers, as when a MEASURE follows its ALLOC at once
+    tag.bottom = tag.bottom & ~tag.absent;
+    tag.top = tag.top & ~tag.absent;
   end
 
   // C1: select the stabilizer source, compare with the last good row and place the row words
@@ -675,6 +690,5 @@ module psc_det_lane
   assign lane_share_event_o = event_q;
   assign lane_share_fault_valid_o = fault_valid_q;
   assign lane_share_fault_o = fault_q;
-  assign build_health_alloc_o = alloc_q;
 
 endmodule

@@ -143,6 +143,7 @@ module psc_top
   logic          [        NUM_TILES-1:0][     WORD_W-1:0] link_write_data;
   logic          [        NUM_TILES-1:0][ RING_SLOTS-1:0] slot_valid;
   logic          [        NUM_TILES-1:0][ RING_SLOTS-1:0] slot_erased;
+  round_t        [        NUM_TILES-1:0]                  link_released;
   round_t        [        NUM_TILES-1:0]                  build_released;
   round_t        [        NUM_TILES-1:0]                  sched_released;
   logic          [        NUM_TILES-1:0]                  link_abort;
@@ -166,7 +167,6 @@ module psc_top
   logic                                                   raw_event_valid;
   logic                                                   raw_event_ready;
   raw_event_t                                             raw_event;
-  logic          [        NUM_TILES-1:0]                  build_alloc;
   logic                                                   build_round_erased;
 
   // Decoder accesses
@@ -258,6 +258,7 @@ module psc_top
       .link_store_write_data_o     (link_write_data),
       .link_build_valid_o          (slot_valid),
       .link_build_erased_o         (slot_erased),
+      .link_build_released_round_o (link_released),
       .link_health_pkt_good_o      (link_events[CNT_PKT_GOOD]),
       .link_health_pkt_crc_o       (link_events[CNT_PKT_CRC]),
       .link_health_pkt_stray_o     (link_events[CNT_PKT_STRAY]),
@@ -359,6 +360,7 @@ module psc_top
       .init_done_i                    (init_done_q),
       .link_build_valid_i             (slot_valid),
       .link_build_erased_i            (slot_erased),
+      .link_build_released_round_i    (link_released),
       .build_link_released_round_o    (build_released),
       .build_cmd_promote_o            (promote),
       .build_cmd_promote_round_o      (promote_round),
@@ -402,7 +404,6 @@ module psc_top
       .build_frame_event_valid_o      (raw_event_valid),
       .frame_build_event_ready_i      (raw_event_ready),
       .build_frame_event_o            (raw_event),
-      .build_health_alloc_o           (build_alloc),
       .build_health_round_erased_o    (build_round_erased),
       .build_health_fault_valid_o     (fault_valid[FAULT_SOURCE_BUILD]),
       .health_build_fault_ready_i     (fault_ready[FAULT_SOURCE_BUILD]),
@@ -662,6 +663,6 @@ module psc_top
   );
 
   logic unused_top;
-  assign unused_top = ^{link_round_tick, build_alloc, ecc_requester, ecc_addr, frame_untrusted};
+  assign unused_top = ^{link_round_tick, ecc_requester, ecc_addr, frame_untrusted};
 
 endmodule
