@@ -124,19 +124,87 @@ the frame unit read.
 Build status
 ------------
 
-In this release these units are built and tested at unit level: the shared
-package and the RAM, SECDED and reset wrappers, the decode core
-(``psc_adj_gen``, ``psc_uf_engine``, ``psc_peel`` and ``psc_tile_decoder``),
-which decodes tile windows, the link receiver, the window store without its
-seam store, the command and layout controller, and the health and CSR unit.
-None of them is connected to another yet.
+In this release all ten units are built and connected in ``psc_top`` for the
+static-patch path: allocation, syndrome rounds, tile windows, frames, readout,
+FRAME, FENCE and every command check. The top-level tests drive whole patches
+through the ports and compare every result word and every commit record with
+the reference model.
 
-The detector builder, the window scheduler, the frame and outcome unit, the
-seam decoders, the seam store and the top level are specified here but not
-built. Their sections describe the design that they will implement. Seam
-crossings, outcome cuts and per-segment cut parities are not produced by the
-decode core yet, because no merge can happen without the missing units. Every
-budget below that no test has measured is marked as an estimate.
+Merges are not built. The command controller checks and queues MERGE and SPLIT
+in variant A, but the builder does not rewire the graphs, the decode core
+produces no seam crossings or outcome cuts, the seam decoders and the seam
+store do not exist, and an accepted MERGE keeps its result slot without an
+outcome. The recovery paths that need the builder to rebuild a window, and the
+seam paths of the error table, are not built either. The known-issues list
+names each missing piece. Every budget below that no test has measured is
+marked as an estimate.
+
+Top level
+---------
+
+``psc_top`` releases ``rst_ni`` through ``psc_reset_sync`` and resets every
+unit from the synchronized reset. ``STATUS.INIT_DONE`` rises once the window
+store has swept its banks and every tile decoder has swept its node tables and
+offers its job port. The syndrome, command and result ports stay closed until
+then.
+
+The units meet at these interfaces, each a valid and ready handshake or a
+pulse:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - record
+     - meaning
+   * - builder
+     - scheduler
+     - ``built_round_t``, one pulse per built round and tile
+     - round, layer tag, the start of a patch with its distance
+   * - builder
+     - frame unit
+     - ``raw_event_t``
+     - ALLOC started (stabilizer products of round A), readout parity of
+       round M with its erased flag
+   * - builder
+     - command controller
+     - promote request and round
+     - move the shadow record into the active record at the start of a round
+   * - scheduler
+     - tile decoder t
+     - ``dec_job_t``, abort, ``dec_done_t``
+     - one window in flight per tile
+   * - tile decoder t
+     - frame unit
+     - ``commit_rec_t``
+     - cut parities and the committed span of a window
+   * - scheduler
+     - frame unit
+     - ``window_end_t``
+     - a window that ended without a commit record (aborted)
+   * - builder, scheduler
+     - link receiver
+     - release points
+     - the newest round that each no longer reads from the raw ring
+   * - command controller
+     - frame unit
+     - result slot, checked command
+     - the slot reserved for each command and its verdict
+
+The builder reports the last round that it has built as its release point,
+and the round before its next ALLOC round while a tile is free. The scheduler
+reports two rounds before the first round of the tile's oldest window that has
+not ended, because a rebuild reads the raw row before a window's first round.
+The link receiver takes the older of the two.
+
+Counter events of several sources, such as the ECC events of the eight banks,
+pass through ``psc_event_merge``, which counts them and hands the health unit
+one event per cycle, so none is lost. Fault records come from four sources
+(scheduler, builder, frame unit and, later, the seam decoders), late flags from
+the scheduler, and engine times from every tile decoder's done handshake. The
+decoders' correction traces are taken and dropped at the top level. They exist
+so that a testbench can compare corrections.
 
 Window store
 ------------
@@ -388,7 +456,28 @@ The builder also sends raw parities to the frame unit as events
 * the parity of the seam readouts at E;
 * the parity of the logical's data readouts at M.
 
-Raw parities of an erased round use the same substitute as the detectors.
+An event of an erased round carries the erased flag and a parity of 0, and the
+frame unit treats the readout outcome of such a round as untrusted.
+
+Each tile has a builder lane of its own, so the eight tiles build in parallel.
+A lane waits until the raw slot of its next round is Valid or Erased and the
+link receiver's release point shows that the slot can no longer hold the round
+64 earlier. It then pulses the promote request with the round and issues the
+12 payload reads back to back. The layout table answers two cycles later, and
+the active record then describes the round. Writes start in the cycle of the
+last read response, in this order: for an erased round the 12 fill words of the
+raw row, then the layer tag into word 0 of the raw row, the detector words 1 to
+15 and the detector header last, whose summary bits need the words before it.
+The lane pulses the built round to the scheduler in the cycle after the header
+is taken. With the bank free this takes 34 cycles from the slot turning Valid
+(12 reads, 4 cycles of read latency, 17 writes and the pulse), against the 40
+of the reaction-time budget. An erased round adds its 12 fill writes.
+
+The TOP flag of round M - 1 is known when that round is promoted, because the
+MEASURE is then the shadow record of the tile. ``CMD_LEAD`` keeps every
+command's round ahead of the rounds that the builder may already have started
+(interface specification, section Command lead). A lane sets no TOP or BOTTOM
+flag on a layer that is absent in that graph.
 
 Windows and scheduling
 ----------------------
@@ -663,10 +752,26 @@ frames are marked untrusted and ``FAULT_SPLIT_ERASED`` is logged. Every outcome
 of an untrusted tile carries the untrusted flag, and the flag clears only when
 the tile is allocated again.
 
-Every command that will produce a reply reserves a slot in the result FIFO
-when it is accepted, and the command port stalls while no slot is free, so a
-result is never dropped. The interface specification states the order of
-replies.
+Every command reserves a slot in the result FIFO when it is taken from the
+command port, and the command port stalls while no slot is free, so a result
+is never dropped. The interface specification states the order of replies.
+
+A tile can be allocated again in the round after its readout, while the final
+window of the old patch still decodes. The frame unit therefore takes every raw
+event from the shared event port at once and keeps one pending ALLOC and one
+pending readout per tile. It applies a pending ALLOC only after the readout
+outcome of the previous patch has been formed, and until then it holds back the
+commit records of the tile's new patch. A FRAME reply in that gap still
+describes the old patch. Only a tile that runs a whole second patch ahead of
+its outcome makes the event port wait.
+
+The result FIFO holds its 32 slot words in flops. Each slot records whether
+its word is ready, and a FENCE slot records the outcome slots that it waits
+for. A registered pick moves one ready word a cycle into an order FIFO of slot
+indices, which also takes the word of the command being checked in the same
+cycle, and the result port reads the word of the FIFO's head through a
+register stage. A slot returns to the free pool one cycle after its word has
+been transferred.
 
 Errors and recovery
 -------------------

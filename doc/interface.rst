@@ -1281,16 +1281,18 @@ operators on the opposite edges: the product of all Z stabilizers equals Z_L
 on the west column times Z_L on the east column, and the product of all X
 stabilizers equals X_L on the north row times X_L on the south row.
 
-An ALLOC clears the tile's frame bits, offsets and untrusted flag when the
-builder starts to build round A, and sets the committed-through round to A - 1.
-A FRAME reply gives the frame bits through the committed-through round c in its
-ROUND field, which is the last round of the tile's last committed or aborted
-window, or A - 1 while no window of the patch has ended. The frame bits include the
+An ALLOC takes effect in the frame unit when the builder starts to build round
+A, or, if the readout outcome of the tile's previous patch has not been formed
+by then, as soon as it has. It then clears the tile's frame bits, offsets and
+untrusted flag and sets the committed-through round to A - 1. A FRAME reply
+gives the frame bits through the committed-through round c in its ROUND field,
+which is the last round of the tile's last committed or aborted window, or
+A - 1 while no window of the patch has ended. The frame bits include the
 byproduct of a split at E of c or earlier only once its seam window has
 finished. To read a frame that a test can predict exactly, wait for the token
 of a FENCE on the tile, sent after the SPLIT, before you send FRAME. LIVE is 1
-from the start of building round A until the readout outcome of the tile has
-been produced. While LIVE is 0 the frame bits and the round keep the values
+from the moment the ALLOC takes effect until the readout outcome of the tile
+has been produced. While LIVE is 0 the frame bits and the round keep the values
 of the last patch, or 0 after reset.
 
 Merge outcomes
@@ -1336,8 +1338,8 @@ Untrusted results
 A tile's frame becomes untrusted when one of its windows is aborted, when a
 seam window of one of its merges is aborted, or when the split round E is
 erased in the seam owner's stream, which marks both tiles and logs
-``FAULT_SPLIT_ERASED``. The flag stays set until the builder starts to build
-the round of the tile's next ALLOC, and ``UNTRUSTED`` shows it. An OUTCOME is
+``FAULT_SPLIT_ERASED``. The flag stays set until the tile's next ALLOC takes
+effect (section Frames), and ``UNTRUSTED`` shows it. An OUTCOME is
 untrusted when the frame of one of its tiles is untrusted when the outcome is
 formed. A readout outcome is also untrusted when its round M is erased, which
 logs ``FAULT_READOUT_ERASED`` and gives the outcome the value 0, without
