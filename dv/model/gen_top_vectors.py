@@ -226,6 +226,26 @@ def mixed_short_scenario(name, seed):
     return scenario, run_rounds
 
 
+def realloc_scenario(name, seed):
+    """Tiles allocated again in the round after their readout while other tiles run on."""
+    scenario = Scenario(name, "A", seed)
+    chains = {
+        0: ((10, 13, "Z", 40), (41, 3, "X", 43), (44, 5, "Z", 70)),
+        1: ((11, 3, "X", 30), (31, 13, "Z", 58), (59, 3, "Z", 70)),
+        2: ((12, 7, "Z", 45), (46, 9, "X", 71)),
+        3: ((13, 5, "X", 40), (41, 5, "X", 47), (48, 3, "Z", 56), (57, 11, "X", 74)),
+    }
+    for tile, chain in chains.items():
+        for alloc_round, distance, basis, measure_round in chain:
+            scenario.patch(tile, alloc_round, distance, basis, measure_round, 0.004,
+                           alloc_send=max(alloc_round - 8, 1),
+                           measure_send=max(measure_round - 8, 1))
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 9, list(range(NUM_TILES)),
+                               list(range(NUM_TILES - 1)))
+    return scenario, run_rounds
+
+
 def reset_part1(name, seed):
     scenario, run_rounds = short_scenario(name, "A", seed, ((3, "Z"), (5, "X")), 60, 0.003,
                                           fence_round=55, frame_round=35)
@@ -320,6 +340,7 @@ SCENARIOS = {
     "short_d3": lambda seed: short_scenario("short_d3", "A", seed, ((3, "Z"), (5, "X")), 40,
                                             0.005, fence_round=45, frame_round=30),
     "mixed_short": lambda seed: mixed_short_scenario("mixed_short", seed),
+    "realloc": lambda seed: realloc_scenario("realloc", seed),
     "reset_part1": lambda seed: reset_part1("reset_part1", seed),
     "reset_part2": lambda seed: short_scenario("reset_part2", "A", seed, ((5, "X"), (3, "Z")),
                                                40, 0.003, fence_round=44, frame_round=25),
@@ -327,7 +348,7 @@ SCENARIOS = {
     "frame_exact": lambda seed: frame_exact_scenario("frame_exact", seed),
 }
 DEFAULT_SEEDS = {"static_mixed": 11, "static_b": 12, "eight_d13": 13, "short_d3": 14,
-                 "reset_part1": 15, "reset_part2": 16, "mixed_short": 17, "slots": 18,
+                 "reset_part1": 15, "reset_part2": 16, "mixed_short": 17, "realloc": 19, "slots": 18,
                  "frame_exact": 22}
 
 

@@ -512,7 +512,7 @@ class GeneratorTest(unittest.TestCase):
             names = sorted(os.listdir(folder))
             self.assertEqual(names, sorted(f"{name}.txt" for name in (
                 "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
-                "reset_part2", "mixed_short", "slots", "frame_exact")))
+                "reset_part2", "mixed_short", "slots", "frame_exact", "realloc")))
             for name in names:
                 with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
                     self.check_file(handle.read().splitlines())
