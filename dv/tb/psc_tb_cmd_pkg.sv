@@ -5,7 +5,6 @@ package psc_tb_cmd_pkg;
   import psc_pkg::*;
 
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned RESULT_SLOTS = 32;
   localparam int unsigned RESULT_SLOT_W = 5;
   localparam round_t HALF_ROUNDS = round_t'(1) << (ROUND_W - 1);
   localparam round_t HORIZON_ROUNDS = round_t'(1) << 22;
