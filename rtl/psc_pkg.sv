@@ -307,6 +307,7 @@ package psc_pkg;
     logic [LAYER_COUNT_W-1:0] commit_layers;
     distance_t distance;
     logic final_window;
+    logic clear_carry;
   } dec_job_t;
 
   // Detector row read from a decoder to the window store

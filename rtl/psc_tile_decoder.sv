@@ -218,6 +218,11 @@ module psc_tile_decoder
           if (job_accept) begin
             job_q   <= sched_dec_job_i;
             state_q <= DECODER_RUN;
+            // Start from a zero carry row after a window that ended without this decoder's abort.
+            // The engine reads the carry row two cycles after the job is taken at the earliest.
+            if (sched_dec_job_i.clear_carry) begin
+              carry_q <= '0;
+            end
           end
         end
         DECODER_RUN: begin
@@ -266,6 +271,6 @@ module psc_tile_decoder
   assign dec_carry_o = carry_q;
 
   logic unused_job;
-  assign unused_job = ^{job_q.num_layers, job_q.distance};
+  assign unused_job = ^{job_q.num_layers, job_q.distance, job_q.clear_carry};
 
 endmodule

@@ -178,10 +178,27 @@ module psc_uf_engine_checker
   assert_commit_released :
   assert property (@(posedge clk_i) disable iff (!checks_on)
     commit_valid |-> release_ok_q && (&peel_clean_q));
+  // A job that clears the carry row does so in the cycle after it is taken. The bound ports do
+  // not carry the job's clear bit, so any taken job may clear it here.
+  logic job_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_taken_q <= 1'b0;
+    end else begin
+      job_taken_q <= job_valid && job_ready;
+    end
+  end
+
   assert_carry_released :
   assert property (@(posedge clk_i) disable iff (!checks_on) !$stable(
       carry
-  ) |-> (release_ok_q && (&peel_clean_q)) || aborted_q);
+  ) |-> (release_ok_q && (&peel_clean_q)) || aborted_q || (job_taken_q && (carry == '0)));
+
+  // The reader applies the carry row only to row words, none of which arrives before the clear
+  assert_no_row_at_start :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    store_rsp_valid |-> !(job_valid && job_ready) && !job_taken_q);
 
   // Shadow of both node tables, built from the writes at the RAM ports
   node_word_t shadow[NUM_GRAPHS][NODE_COUNT];

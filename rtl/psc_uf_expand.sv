@@ -330,6 +330,6 @@ module psc_uf_expand
   // Report-only outputs of the adjacency generator
   logic unused_adj;
   assign unused_adj = ^{adj_qubit_row, adj_qubit_col, adj_committed, adj_cut, adj_carry, adj_seam,
-                        adj_outcome_cut, job_i.tile, job_i.first_round};
+                        adj_outcome_cut, job_i.tile, job_i.first_round, job_i.clear_carry};
 
 endmodule

@@ -409,6 +409,6 @@ module psc_uf_reader
 
   logic unused_erasure;
   assign unused_erasure = ^{erasure_q[ErasureW-1:DATA_QUBITS], job_i.tile, job_i.first_round[ROUND_W-1:SLOT_W],
-                            job_i.commit_layers, job_i.final_window};
+                            job_i.commit_layers, job_i.final_window, job_i.clear_carry};
 
 endmodule

@@ -131,6 +131,7 @@ package psc_tb_decode_pkg;
       value.commit_layers = LAYER_COUNT_W'(commit_layers);
       value.distance = DIST_W'(distance);
       value.final_window = final_window;
+      value.clear_carry = 1'b0;
       return value;
     endfunction
 
