@@ -32,6 +32,8 @@ module psc_sched_tile
     // Done taken by the scheduler, and the oldest window that it belongs to
     input  logic                            sched_tile_done_accept_i,
     input  dec_status_e                     sched_tile_done_status_i,
+    output logic                            tile_sched_retire_o,
+    input  logic                            sched_tile_retire_i,
     output round_t                          tile_sched_head_first_round_o,
     output logic        [LAYER_COUNT_W-1:0] tile_sched_head_commit_layers_o,
     output logic                            tile_sched_head_final_o,
@@ -362,9 +364,10 @@ module psc_sched_tile
   assign queue_full = (count_q == CountW'(SLOTS));
   assign tail = head_q + SlotW'(count_q);
 
-  // Retire the oldest window once it has committed or aborted
-  assign pop = sched_tile_done_accept_i &&
-      ((sched_tile_done_status_i == DEC_OK) || (sched_tile_done_status_i == DEC_ABORTED));
+  // Retire the oldest window once it has committed or ended, in the decoder or here; only a table
+  // error restarts it
+  assign pop = sched_tile_retire_i ||
+      (sched_tile_done_accept_i && (sched_tile_done_status_i != DEC_TABLE_UNCORRECTABLE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,25 +450,64 @@ module psc_sched_tile
   // Dispatch
   // ---------------------------------------------------------------------------
 
+  logic dec_ready_q;
+  logic offer_q;
+  logic clear_carry_q;
+  logic head_free;
+  logic job_taken;
+  logic row_end;
+
+  assign head_free = !queue_empty && !in_flight_q;
+  assign job_taken = sched_dec_job_valid_o && sched_dec_job_ready_i;
+  assign row_end = sched_tile_done_accept_i && (sched_tile_done_status_i == DEC_ROW_UNCORRECTABLE);
+
   // Send the oldest window, again after a restart; one window in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= 1'b0;
     end else if (sched_tile_done_accept_i) begin
       in_flight_q <= 1'b0;
-    end else if (sched_dec_job_valid_o && sched_dec_job_ready_i) begin
+    end else if (job_taken) begin
       in_flight_q <= 1'b1;
     end
   end
 
-  assign sched_dec_job_valid_o = !queue_empty && !in_flight_q;
+  // Offer a job only to a decoder that was ready in the cycle before, so that no job waits in
+  // front of a busy decoder past its hard deadline; an offered job stays offered until taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_ready_q <= 1'b0;
+      offer_q <= 1'b0;
+    end else begin
+      dec_ready_q <= sched_dec_job_ready_i;
+      offer_q <= sched_dec_job_valid_o && !sched_dec_job_ready_i;
+    end
+  end
+
+  assign sched_dec_job_valid_o = head_free && (offer_q || (dec_ready_q && !slot_aborted[head_q]));
+
+  // End an aborted window that was never sent here, without the decoder
+  assign tile_sched_retire_o   = head_free && !offer_q && slot_aborted[head_q];
+
+  // Clear the decoder's carry row after a window that ended without its abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_carry_q <= 1'b0;
+    end else if (sched_tile_retire_i || row_end) begin
+      clear_carry_q <= 1'b1;
+    end else if (job_taken) begin
+      clear_carry_q <= 1'b0;
+    end
+  end
+
   assign sched_dec_job_o = '{
           tile: TILE,
           first_round: slot_q[head_q].first_round,
           num_layers: slot_q[head_q].num_layers,
           commit_layers: slot_q[head_q].commit_layers,
           distance: slot_q[head_q].distance,
-          final_window: slot_q[head_q].final_window
+          final_window: slot_q[head_q].final_window,
+          clear_carry: clear_carry_q
       };
   assign sched_dec_abort_o = in_flight_q && slot_aborted[head_q];
 
@@ -480,8 +522,9 @@ module psc_sched_tile
   // Hold the oldest window's first round minus 2, else pass the builder's point. The first window
   // of a patch reads no row before its ALLOC round, so it holds its first round minus 1, the
   // builder's point of a free tile with a queued ALLOC: the point then never steps back, and it
-  // follows the builder over any distance when the tile is idle.
+  // follows the builder forward over any distance when the tile is idle.
   round_t released_q;
+  logic   release_window_q;
   round_t head_back;
   round_t plan_back;
   logic   release_pass;
@@ -492,17 +535,24 @@ module psc_sched_tile
   // Mark the builder's point passed through, for the checker
   assign release_pass = queue_empty && !plan_valid_q && !patch_start;
 
+  // Hold a window's point when the windows of a patch ended before the builder reached their
+  // rounds, until the builder passes it; a point not taken from a window follows the builder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       released_q <= '1;
+      release_window_q <= 1'b0;
     end else if (!queue_empty) begin
       released_q <= slot_q[head_q].first_round - head_back;
+      release_window_q <= 1'b1;
     end else if (plan_valid_q) begin
       released_q <= plan_first_q - plan_back;
+      release_window_q <= 1'b1;
     end else if (patch_start) begin
       released_q <= build_sched_built_i.round - round_t'(1);
-    end else begin
+      release_window_q <= 1'b1;
+    end else if (!release_window_q || reached(released_q, build_sched_released_round_i)) begin
       released_q <= build_sched_released_round_i;
+      release_window_q <= 1'b0;
     end
   end
 

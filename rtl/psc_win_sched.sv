@@ -106,6 +106,8 @@ module psc_win_sched
   // ---------------------------------------------------------------------------
 
   logic [NUM_TILES-1:0] done_accept;
+  logic [NUM_TILES-1:0] retire_request;
+  logic [NUM_TILES-1:0] retire_grant;
   round_t [NUM_TILES-1:0] head_first_round;
   layers_t [NUM_TILES-1:0] head_commit_layers;
   logic [NUM_TILES-1:0] head_final;
@@ -134,6 +136,8 @@ module psc_win_sched
         .sched_dec_abort_o              (sched_dec_abort_o[t]),
         .sched_tile_done_accept_i       (done_accept[t]),
         .sched_tile_done_status_i       (dec_sched_done_i[t].status),
+        .tile_sched_retire_o            (retire_request[t]),
+        .sched_tile_retire_i            (retire_grant[t]),
         .tile_sched_head_first_round_o  (head_first_round[t]),
         .tile_sched_head_commit_layers_o(head_commit_layers[t]),
         .tile_sched_head_final_o        (head_final[t]),
@@ -149,12 +153,15 @@ module psc_win_sched
   // Done
   // ---------------------------------------------------------------------------
 
-  // Commits are taken at once; restarts and aborts one per cycle, with room for their records
+  // Commits are taken at once; restarts, aborts and windows retired here one per cycle, with room
+  // for their records
   logic [NUM_TILES-1:0] done_ok;
   logic [NUM_TILES-1:0] done_other;
+  logic [NUM_TILES-1:0] record_request;
   logic [FaultCountW-1:0] fault_count;
   logic [EndCountW-1:0] end_count;
   logic record_room;
+  logic record_row;
   tile_t grant_pointer_q;
   logic grant_valid;
   tile_t grant_tile;
@@ -164,6 +171,9 @@ module psc_win_sched
     assign done_other[t] = dec_sched_done_valid_i[t] && (dec_sched_done_i[t].status != DEC_OK);
   end
 
+  // A tile retires a window only with no window in flight, so never with a done waiting
+  assign record_request = done_other | retire_request;
+
   // Pick the first waiting tile from the round-robin pointer
   always_comb begin
     grant_valid = 1'b0;
@@ -171,8 +181,8 @@ module psc_win_sched
     for (int offset = NUM_TILES - 1; offset >= 0; offset--) begin
       tile_t candidate;
       candidate = grant_pointer_q + tile_t'(offset);
-      if (done_other[candidate]) begin
-        grant_valid = record_room;
+      if (record_request[candidate]) begin
+        grant_valid = record_room && !record_row;
         grant_tile  = candidate;
       end
     end
@@ -188,13 +198,16 @@ module psc_win_sched
 
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
-      sched_dec_done_ready_o[t] = done_ok[t] || (grant_valid && (grant_tile == tile_t'(t)));
+      logic granted;
+      granted = grant_valid && (grant_tile == tile_t'(t));
+      sched_dec_done_ready_o[t] = done_ok[t] || (granted && done_other[t]);
+      retire_grant[t] = granted && !done_other[t];
     end
   end
 
   assign done_accept = dec_sched_done_valid_i & sched_dec_done_ready_o;
 
-  // Record stage: the restarted or aborted window
+  // Record stage: the restarted or ended window, an abort for a window retired here
   logic record_valid_q;
   tile_t record_tile_q;
   dec_status_e record_status_q;
@@ -203,6 +216,9 @@ module psc_win_sched
   logic record_final_q;
   logic record_restart;
   logic record_abort;
+  logic row_abort_q;
+  logic window_abort;
+  logic fault_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,7 +232,8 @@ module psc_win_sched
       record_valid_q <= grant_valid;
       if (grant_valid) begin
         record_tile_q <= grant_tile;
-        record_status_q <= dec_sched_done_i[grant_tile].status;
+        record_status_q <= done_other[grant_tile] ? dec_sched_done_i[grant_tile].status :
+            DEC_ABORTED;
         record_first_round_q <= head_first_round[grant_tile];
         record_commit_layers_q <= head_commit_layers[grant_tile];
         record_final_q <= head_final[grant_tile];
@@ -224,13 +241,26 @@ module psc_win_sched
     end
   end
 
-  assign record_restart = record_valid_q &&
-      ((record_status_q == DEC_TABLE_UNCORRECTABLE) || (record_status_q == DEC_ROW_UNCORRECTABLE));
+  assign record_restart = record_valid_q && (record_status_q == DEC_TABLE_UNCORRECTABLE);
+  assign record_row = record_valid_q && (record_status_q == DEC_ROW_UNCORRECTABLE);
   assign record_abort = record_valid_q && (record_status_q == DEC_ABORTED);
 
-  // Leave room for the record in flight and the one granted now
-  assign record_room = (fault_count + FaultCountW'(record_valid_q) < FaultCountW'(FaultDepth)) &&
-      (end_count + EndCountW'(record_valid_q) < EndCountW'(EndDepth));
+  // End a window with a row error as aborted in the next cycle, after its ring fault. The stage
+  // keeps the window because nothing is granted while it holds a row error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_abort_q <= 1'b0;
+    end else begin
+      row_abort_q <= record_row;
+    end
+  end
+
+  assign window_abort = record_abort || row_abort_q;
+  assign fault_push = record_valid_q || row_abort_q;
+
+  // Leave room for the records pushed now and the two of a row error granted now
+  assign record_room = (fault_count + FaultCountW'(fault_push) + FaultCountW'(1) <
+      FaultCountW'(FaultDepth)) && (end_count + EndCountW'(window_abort) < EndCountW'(EndDepth));
 
   // ---------------------------------------------------------------------------
   // Fault records and window ends
@@ -244,11 +274,15 @@ module psc_win_sched
   always_comb begin
     fault_push_record.tile  = TILE_FIELD_W'(record_tile_q);
     fault_push_record.round = record_first_round_q;
-    unique case (record_status_q)
-      DEC_TABLE_UNCORRECTABLE: fault_push_record.kind = FAULT_ENGINE_UNCORRECTABLE;
-      DEC_ROW_UNCORRECTABLE: fault_push_record.kind = FAULT_RING_UNCORRECTABLE;
-      default: fault_push_record.kind = FAULT_WINDOW_ABORT;
-    endcase
+    if (row_abort_q) begin
+      fault_push_record.kind = FAULT_WINDOW_ABORT;
+    end else begin
+      unique case (record_status_q)
+        DEC_TABLE_UNCORRECTABLE: fault_push_record.kind = FAULT_ENGINE_UNCORRECTABLE;
+        DEC_ROW_UNCORRECTABLE: fault_push_record.kind = FAULT_RING_UNCORRECTABLE;
+        default: fault_push_record.kind = FAULT_WINDOW_ABORT;
+      endcase
+    end
   end
 
   assign end_push_record = '{
@@ -264,7 +298,7 @@ module psc_win_sched
   ) u_fault_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (record_valid_q),
+      .push_i (fault_push),
       .data_i (fault_push_record),
       .valid_o(sched_health_fault_valid_o),
       .ready_i(health_sched_fault_ready_i),
@@ -278,7 +312,7 @@ module psc_win_sched
   ) u_end_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (record_abort),
+      .push_i (window_abort),
       .data_i (end_push_record),
       .valid_o(sched_frame_end_valid_o),
       .ready_i(frame_sched_end_ready_i),
@@ -331,7 +365,7 @@ module psc_win_sched
   );
 
   assign sched_health_window_restart_o = record_restart;
-  assign sched_health_window_abort_o = record_abort;
+  assign sched_health_window_abort_o = window_abort;
 
   // Tile windows only; the seam windows' flags stay low
   assign sched_health_late_o = {{(NUM_LATE_SOURCES - NUM_TILES) {1'b0}}, tile_late};

@@ -33,8 +33,8 @@ module psc_win_sched_checker
     input logic                                      sched_health_fault_valid_o,
     input logic                                      health_sched_fault_ready_i,
     input fault_record_t                             sched_health_fault_o,
-    input logic                                      record_valid_q,
-    input logic                                      record_abort,
+    input logic                                      fault_push,
+    input logic                                      window_abort,
     input logic          [$clog2(FAULT_DEPTH+1)-1:0] fault_count,
     input logic          [  $clog2(END_DEPTH+1)-1:0] end_count,
     input logic          [            PENDING_W-1:0] done_pending,
@@ -54,7 +54,10 @@ module psc_win_sched_checker
     input logic [NUM_TILES-1:0] push,
 
     // Release point taken from the builder, per tile
-    input logic [NUM_TILES-1:0] release_pass
+    input logic [NUM_TILES-1:0] release_pass,
+
+    // Windows retired without the decoder
+    input logic [NUM_TILES-1:0] retire_grant
 );
 
   // Assertions are off while reset is asserted and until the first edge after it
@@ -102,6 +105,41 @@ module psc_win_sched_checker
       released_q <= sched_link_released_round_o;
       release_pass_q <= release_pass;
       release_pass_qq <= release_pass_q;
+    end
+  end
+
+  // Carry rows that the next job must clear: after a window retired here or ended by a row error
+  logic [NUM_TILES-1:0] carry_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_stale_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (retire_grant[t] || (dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t] &&
+                                (dec_sched_done_i[t].status == DEC_ROW_UNCORRECTABLE))) begin
+          carry_stale_q[t] <= 1'b1;
+        end else if (sched_dec_job_valid_o[t] && sched_dec_job_ready_i[t]) begin
+          carry_stale_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cycles that a patch start has waited behind the open plan
+  logic [NUM_TILES-1:0][2:0] next_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (!next_valid_q[t] || open_from_next[t]) begin
+          next_wait_q[t] <= '0;
+        end else if (next_wait_q[t] != '1) begin
+          next_wait_q[t] <= next_wait_q[t] + 3'd1;
+        end
+      end
     end
   end
 
@@ -181,6 +219,31 @@ module psc_win_sched_checker
     a_push_decided :
     assert property (@(posedge clk_i) disable iff (checks_off) push[t] |-> plan_decided_q[t]);
 
+    // Windows end here only with the decoder idle and no job offered
+    a_retire_idle :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      retire_grant[t] |-> !in_flight_q[t] && !sched_dec_job_valid_o[t]);
+
+    // A job clears the carry row exactly after a window that the decoder did not abort
+    a_job_clear_carry :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_dec_job_valid_o[t] |-> (sched_dec_job_o[t].clear_carry == carry_stale_q[t]));
+
+    // A patch start waits for the open plan only while the plan queues its final window, which
+    // takes at most 3 cycles after the built round M, so it never meets the next patch start
+    a_built_spacing :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_i[t] |-> !$past(
+        build_sched_built_valid_i[t], 1
+    ) && !$past(
+        build_sched_built_valid_i[t], 2
+    ) && !$past(
+        build_sched_built_valid_i[t], 3
+    ));
+
+    a_next_brief :
+    assert property (@(posedge clk_i) disable iff (checks_off) next_wait_q[t] < 3'd3);
+
     // A third overlapping patch has no place to wait
     a_patch_held :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -203,13 +266,12 @@ module psc_win_sched_checker
   ));
 
   a_fault_room :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-    record_valid_q |-> (fault_count < ($clog2(
+  assert property (@(posedge clk_i) disable iff (checks_off) fault_push |-> (fault_count < ($clog2(
       FAULT_DEPTH + 1
   ))'(FAULT_DEPTH)));
 
   a_end_room :
-  assert property (@(posedge clk_i) disable iff (checks_off) record_abort |-> (end_count < ($clog2(
+  assert property (@(posedge clk_i) disable iff (checks_off) window_abort |-> (end_count < ($clog2(
       END_DEPTH + 1
   ))'(END_DEPTH)));
 
@@ -243,8 +305,8 @@ bind psc_win_sched psc_win_sched_checker u_checker (
     .sched_health_fault_valid_o(sched_health_fault_valid_o),
     .health_sched_fault_ready_i(health_sched_fault_ready_i),
     .sched_health_fault_o(sched_health_fault_o),
-    .record_valid_q(record_valid_q),
-    .record_abort(record_abort),
+    .fault_push(fault_push),
+    .window_abort(window_abort),
     .fault_count(fault_count),
     .end_count(end_count),
     .done_pending(done_pending),
@@ -319,5 +381,6 @@ bind psc_win_sched psc_win_sched_checker u_checker (
       g_tile[2].u_tile.release_pass,
       g_tile[1].u_tile.release_pass,
       g_tile[0].u_tile.release_pass
-    })
+    }),
+    .retire_grant(retire_grant)
 );
