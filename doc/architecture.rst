@@ -524,6 +524,29 @@ still count as committed, so every tile-round commits exactly once and in
 order. If the link receiver needs a raw slot that a pending window still
 holds, it aborts that tile's oldest window rather than overwrite the slot.
 
+The scheduler keeps the windows of each tile in a queue of 32 entries, each
+with its own deadline compare, because a window of a later patch with a
+smaller distance can fall due before an older window. The ring occupancy rule
+bounds the queue: the link receiver never lets the built rounds run more than
+62 rounds past the oldest window's first round, and the first rounds of one
+tile's windows lie at least two rounds apart. A window is added to the queue
+when its last layer has been built, and a window that could still be the final
+one of its patch stays in the plan until its readout round is known.
+
+The scheduler offers a job only when the tile decoder was ready in the cycle
+before, and keeps it offered until it is taken. A window in flight at its hard
+deadline is aborted in the decoder, which then sweeps its node tables for
+4,096 cycles. A window whose hard deadline passes before it is dispatched, or
+that the link receiver aborts before then, is ended by the scheduler alone, so
+one slow window does not make every later window pay for a sweep. The decoder
+must still start the next window from a zero carry row, so the next job of the
+tile carries the ``clear_carry`` flag of ``dec_job_t``.
+
+The release point that the scheduler reports is A - 1 while the first window
+of a patch is pending, two rounds before the first round of the oldest pending
+window after that, and the builder's point when the tile has no pending
+window. It never moves back.
+
 Merges and seam windows
 -----------------------
 
@@ -701,7 +724,9 @@ a crossing or a cut parity twice.
      - table sweep, carry row kept, same job dispatched again
    * - ``DEC_ROW_UNCORRECTABLE``
      - uncorrectable detector row word
-     - table sweep, the builder rebuilds the window's rows, same job again
+     - table sweep; the builder is to rebuild the window's rows and the same
+       job is to run again, but until the rebuild is built the window ends as
+       an aborted window
    * - ``DEC_ABORTED``
      - hard deadline
      - table sweep, carry row cleared
@@ -802,7 +827,8 @@ Errors and recovery
      - the round is erased
      - ``FAULT_LOG_UNCORRECTABLE``
    * - uncorrectable detector ring word
-     - rows rebuilt from the raw ring, window decoded again
+     - rows rebuilt from the raw ring, window decoded again (not built yet:
+       the window is aborted)
      - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``
    * - uncorrectable node table word
      - table swept, window decoded again

@@ -237,3 +237,104 @@ more cases that held for the specification itself. Each one changed it.
      - A packet is checked with the current round of its first beat.
      - the link receiver's straddling-packet test
 
+
+Review of the static-patch path
+-------------------------------
+
+Once the builder, the scheduler and the frame unit ran inside the top level,
+their interfaces were reviewed by a reviewer who had no part in them, with the
+specifications and the RTL. The findings below were worked through the RTL
+cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A tile is allocated again in the round after its readout while its
+       final window still decodes. The frame unit held the new ALLOC on the
+       raw-event port shared by all tiles, so the ALLOC and readout events of
+       every other tile waited, and a late ALLOC could wipe a commit that had
+       already been applied.
+     - hang, data corruption
+     - The frame unit takes every event at once, keeps a pending ALLOC and
+       readout per tile, applies the ALLOC after the previous outcome and
+       holds the new patch's commit records until then.
+     - ``top_realloc``, four tiles allocated again at M + 1 at changing
+       distances (``make test``)
+   * - P2
+     - At d = 5 with the reset deadlines one window misses its hard deadline.
+       Every later window was still sent to the decoder and aborted there,
+       and each abort costs a 4,096-cycle table sweep, so every later window
+       of the tile was aborted too.
+     - hang
+     - A window whose hard deadline passes before it is dispatched is
+       retired by the scheduler alone, and the next job clears the carry row.
+     - the scheduler's checker assertions in every top-level test; no test
+       reaches a hard deadline yet (planned with the recovery work:
+       ``deadline_cascade``)
+   * - P3
+     - A tile whose window queue is full waits with a patch start, and a
+       third patch start overwrote the waiting one, whose OUTCOME never came.
+     - hang
+     - The queue holds 32 windows per tile, which the ring occupancy rule
+       bounds, and an assertion checks that a waiting patch start is never
+       overwritten.
+     - the scheduler's checker assertions in every top-level test
+   * - P4
+     - A double-bit error in a detector-ring word made the scheduler send the
+       same job again, which read the same word, swept the table and failed
+       again until the hard deadline.
+     - target miss
+     - Until the rows can be rebuilt, such a window ends as an aborted window
+       after its ``FAULT_RING_UNCORRECTABLE`` record.
+     - not covered at the top level yet; planned with the recovery work:
+       ``ring_uncorrectable``
+   * - P5
+     - MEASURE at M and ALLOC at M + 1. Packet M has a bad CRC. The link
+       receiver counts packet M + 1 as stray because the live range stays on
+       the old patch until round M is built.
+     - target miss
+     - none yet; listed in the known issues
+     - planned with the recovery work: ``realloc_lost_readout``
+   * - P6
+     - A FRAME command between the build of a new ALLOC round and the
+       previous patch's readout outcome returned the old patch's flags while
+       the UNTRUSTED register was already cleared.
+     - minor
+     - The register's flag is cleared when the frame unit applies the ALLOC,
+       which the interface specification now states.
+     - ``top_realloc`` (FRAME replies); the UNTRUSTED register is not read
+       there
+   * - P7
+     - MEASURE at A + 1 in the ALLOC basis. The other graph got a TOP flag at
+       A and a BOTTOM flag at M, both on absent layers.
+     - minor
+     - A lane sets no time-boundary flag on an absent layer.
+     - not covered; the reference model does not accept a patch this short
+   * - P8
+     - Nothing tied ``CMD_LEAD`` to ``AHEAD_ROUNDS``. A lead of 0 let a
+       command name a round that the builder had already started.
+     - specification gap
+     - A ``CMD_LEAD`` below ``AHEAD_ROUNDS`` + 2 acts as ``AHEAD_ROUNDS`` + 2.
+     - not covered; planned with the register tests
+   * - P9
+     - The release point was described as the oldest round still held, but
+       the link receiver treats it as the newest round consumed.
+     - specification gap
+     - The interface specification now defines it as the link receiver uses
+       it.
+     - ``link_directed`` and every top-level test
+   * - P10
+     - The specification did not say which patch a FRAME reply describes
+       while a tile's readout outcome is pending and its next ALLOC has
+       started.
+     - specification gap
+     - An ALLOC takes effect in the frame unit only after the previous
+       readout outcome.
+     - ``top_realloc``, ``top_frame_exact``

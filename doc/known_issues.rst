@@ -13,32 +13,38 @@ Features not built yet
 
    * - item
      - reason
-   * - top level ``psc_top`` and every end-to-end test
-     - The detector builder, the window scheduler and the frame and outcome
-       unit are not written, so no path from packets to result words exists.
-       No top-level test, coverage, formal or synthesis target exists yet.
-   * - detector builder, window scheduler, frame and outcome unit
-     - Specified in the architecture and interface specifications, not built.
-       The rules of the second review that live in these units (frame offset
-       bits, pending splits kept with their rounds, untrusted outcome for an
-       erased readout or split round) are specified only.
    * - merges, splits, seam windows and seam store
-     - Not built. The adjacency generator ties its seam outputs to zero, and
-       the decode core produces one cut parity per graph rather than one per
-       layout segment.
-   * - connections between the built units
-     - The link receiver, window store, command controller, health unit and
-       decode core are each tested alone. None is connected to another, so
-       their port timing against each other is unchecked.
-   * - seam store and the store's builder port
-     - The window store has no seam store. Its builder port was defined by the
-       store and must be matched by the builder when it is written.
+     - Not built. In variant A the command controller checks and queues MERGE
+       and SPLIT, but the builder does not rewire the graphs, the adjacency
+       generator ties its seam outputs to zero, the decode core produces one
+       cut parity per graph rather than one per layout segment, and no seam
+       decoder or seam store exists. An accepted MERGE keeps its result slot
+       and never gets its OUTCOME, so a later MEASURE or FENCE of its tiles
+       never leaves either. Send no MERGE to this release.
+   * - frame offset bits
+     - The frame unit keeps no offset bits yet. They matter only for merges
+       on an east or south edge.
+   * - rebuild of a window after an uncorrectable detector-ring word
+     - The builder has no rebuild path. Until it has, such a window ends as
+       an aborted window, its frame is untrusted, and
+       ``FAULT_RING_UNCORRECTABLE`` and ``FAULT_WINDOW_ABORT`` are logged.
+   * - recovery tests at the top level
+     - No top-level test erases a round, injects an SRAM upset, heralds an
+       erasure, or drives a window past a deadline. The recovery target of
+       the requirements has not been measured.
    * - SymbiYosys proofs, the pnr, synth and coverage targets
-     - Not written. They need the top level.
+     - Not written.
+   * - full register set at the top level
+     - Only the reset values, ``CTRL.START``, ``STATUS``, ``CURRENT_ROUND``,
+       ``ENGINE_CYCLES_MAX`` and the packet, window and command counters are
+       checked at the top level. Register changes while traffic runs are not
+       tested.
    * - The reference model's builder for an erased allocation round
      - The model substitutes zeros for the other type at A + 1, where the
        specification now moves that type's bottom boundary to A + 2. The
        generator never erases round A, so no test depends on it.
+   * - backlog and reaction-time targets
+     - They need merges and have not been measured.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -75,10 +81,39 @@ Weaknesses found by tests and reasoning
      - A trial synthesis on the slow corner met 480 MHz in variant B and missed
        by 16 ps in variant A, on the path from the promote register to the
        queue write enables. It was not run in CI and no fix is in yet.
-   * - Result and event counting
-     - The health unit counts one event per counter per cycle. Corrected and
-       uncorrectable SRAM errors of several banks in one cycle must be
-       serialized by the top level, which does not exist yet.
+   * - Node-table ECC events
+     - The ECC counters count the window store banks only. The node tables and
+       peeling queues of the decoders report no corrected or uncorrectable
+       event to the health unit.
+   * - Link receiver live range across a patch change
+     - With MEASURE at M and ALLOC at M + 1, the link receiver treats the tile
+       as live only for the old patch until round M is built. If packet M is
+       lost or corrupted, the packets of the new patch that arrive before M is
+       built are dropped as stray and may be erased at their deadline. Found
+       by review (P5 of the review table), not by a test.
+   * - Scheduler area
+     - The scheduler keeps up to 32 windows per tile, each with its own
+       deadline comparators, because deadlines of windows from patches of
+       different distances do not fall due in queue order. A design that
+       compares only the oldest window of each patch would be several times
+       smaller.
+   * - Reset-value hard deadline at small distances
+     - A window aborted in the decoder costs a 4,096-cycle table sweep, more
+       than the d-round window period at d up to 7, so the window after it
+       has little time left before its own hard deadline.
+   * - Raw-event port stalled by a tile two patches ahead
+     - The frame unit keeps one pending ALLOC and readout per tile. A tile
+       that completes a whole second patch while its first patch's final
+       window still decodes makes the shared event port wait. While it waits,
+       another tile whose new ALLOC is stuck behind it can have its first
+       commit of that patch applied and then cleared by the late ALLOC. This
+       needs two patches of at least two rounds inside one final window's
+       decode time and has not been seen in a test.
+   * - Late flag of a patch not yet started
+     - A window of a two-round patch whose ALLOC round waits until it is
+       erased is late from A + 4 but is known to the scheduler only once
+       round A is built, about two rounds later, so hold rises late in that
+       case.
    * - Counter saturation
      - The 32-bit saturation of the counters cannot be reached from the unit's
        ports in a test of normal length, so only the bound checker's

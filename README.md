@@ -7,11 +7,12 @@ SystemVerilog for one 480 MHz clock on ASAP7. Variant A (`SURGERY_EN=1`) adds
 lattice surgery between neighbouring tiles; variant B (`SURGERY_EN=0`) is the
 quantum-memory build without merges.
 
-This release holds the specification and seven of the ten units, each tested
-at unit level. The detector builder, the window scheduler, the frame and
-outcome unit and the top level are not built yet, so the block cannot yet be
-driven end to end. The status table below says what exists and what it was
-tested with.
+This release decodes static patches end to end through the top level
+`psc_top` in both variants: allocation, syndrome rounds with replays of
+corrupted packets, windowed decoding, frames, readout outcomes, FRAME and FENCE
+replies and every command check. Merges and splits, the seam windows and the
+recovery paths that rebuild a window are not built yet;
+`doc/known_issues.rst` lists them.
 
 ## Block diagram
 
@@ -41,7 +42,17 @@ adjacency generator behind one job interface.
 | link receiver `psc_link_rx` | built | `link_directed` (each counterexample of the protocol model as a case), `link_random` |
 | window store `psc_win_store`, without the seam store | built | `store_directed`, `store_random` |
 | health and CSR unit `psc_health_csr` | built | `health_csr_a`, `health_csr_b`, `health_csr_soak` |
-| detector builder, window scheduler, frame and outcome unit, seam decoders, top level | not built | |
+| detector builder `psc_det_build` | built, static patches | top-level tests |
+| window scheduler `psc_win_sched` | built, tile windows | top-level tests |
+| frame and outcome unit `psc_frame_out` | built, readout outcomes | top-level tests |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_frame_exact`, `top_slots`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant` |
+| seam decoders, seam store | not built | |
+
+The top-level tests drive the ports with models of the readout front end
+(packets from the NumPy noise generator, backpressure, corrupted first
+transmissions answered by replays) and of the control processor, and compare
+every result word and every tile window's commit record with the Python
+reference model. They run in the team simulator and in Verilator.
 
 The register header `sw/psc_regs.h` is checked against the register map of
 the interface specification and the package by `regs`. The lattice
@@ -68,6 +79,13 @@ reference model has tests of its own (`model`).
   scrubber whose write-back a functional write cancels.
 - The AXI4-Lite register file with counters, the fault log and the hold
   output.
+- Static patches at every odd distance from 3 to 13 on all eight tiles at
+  once: detector rows built per tile in 34 cycles from a valid slot,
+  allocation and readout time boundaries, windows planned and dispatched in
+  order with soft and hard deadlines, frames from the cut parities, readout
+  outcomes, FRAME and FENCE replies, and the 32-slot result FIFO with the
+  specified result order.
+- A tile allocated again in the round after its readout.
 
 ## Build and test
 
@@ -77,7 +95,8 @@ which tool runs each step.
 
 ```
 make ci            # lint, test, elab and mutants: the test command of CI
-make test          # unit tests in the simulator and in Verilator, plus script tests
+make test          # unit and top-level tests in the simulator and in Verilator, plus script tests
+make test-top      # the top-level tests alone
 make lint          # Verilator -Wall and slang, variants A and B
 make elab          # synthesis read: no latch, loop, undriven or multiply driven net
 make mutants       # planted one-line faults, each applied to a copy of rtl/
@@ -95,10 +114,12 @@ make model         # Murphi models of the replay protocol (outside CI, needs rum
 | engine time per graph per window, d = 13, p = 0.1 %, 1,000 windows | p99 below 3,000 cycles | p99 1,137, mean 605, max 1,564 (simulator); p99 1,115 (Verilator) | `make perf-decoder` |
 | logical failure rate, whole-history over windowed, p = 0.5 % | within a factor of 1.5 | d = 5: 0.972 (60,000 shots); d = 7: 1.009 (120,000 shots) | `make ler` |
 | replay protocol model checks | no violation | messages model 5,216,408 states, pipeline model 4,909,294 states, both pass | `make model` |
-| mutants of the units in CI (deliberate one-line faults, 3 per built unit) | all killed | 21 of 21 killed | `make mutants` |
+| engine time per graph at the top level, eight tiles at d = 13, p = 0.1 %, 240 graphs | p99 below 3,000 cycles | p99 1,085, mean 575, max 1,214 (both simulators) | `make test-top_eight_d13` |
+| syndrome port stalls, eight tiles at d = 13, one round per 480 cycles | none | 0 stall cycles | `make test-top_eight_d13` |
+| mutants of the units in CI (deliberate one-line faults, 3 per unit) | all killed | MUTANT_RESULT | `make mutants` |
 
 The other targets of the requirements (backlog, reaction time, recovery)
-need the top level and have not been measured.
+need merges or the recovery paths and have not been measured.
 
 ## Documents
 
