@@ -21,6 +21,11 @@ DRAIN_ROUNDS = 4
 FAR_ROUND = 1_000_000
 MAX_COMMANDS = 256
 
+# Register offsets and fields
+CSR_DEADLINES = 0x020
+HARD_DEADLINE_LSB = 8
+HARD_DEADLINE_MASK = 0xFF
+
 REACHABLE = {
     "A": {ERR_BAD_OPCODE, ERR_BAD_FIELD, ERR_BAD_DISTANCE, ERR_NOT_ADJACENT, ERR_BAD_BASIS,
           ERR_NOT_ALLOCATED, ERR_TILE_BUSY, ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL},
@@ -44,6 +49,10 @@ class Scenario:
         self.notes = []
         self.after = {}
         self.exact_frames = []
+        self.csrs = []
+        self.hard_deadline = 0
+        self.expect_hold = False
+        self.expect_aborts = False
 
     def command(self, send_round, opcode, expect=ERR_NONE, after=None, **fields):
         """Add a command; with after, the sender holds it until that FENCE's token is seen."""
@@ -56,6 +65,12 @@ class Scenario:
         if after is not None:
             self.after[command.id] = after.id
         return command
+
+    def csr(self, send_round, address, data):
+        """Register write that the sender makes before the commands of its send round."""
+        self.csrs.append((send_round, address, data))
+        if address == CSR_DEADLINES:
+            self.hard_deadline = (data >> HARD_DEADLINE_LSB) & HARD_DEADLINE_MASK
 
     def exact_frame(self, send_round, tile, after=None):
         """FRAME whose reply the model predicts exactly: a never-allocated tile, or a tile
@@ -333,6 +348,27 @@ def frame_exact_scenario(name, seed):
     return scenario, scenario.last_round + DRAIN_ROUNDS + 4
 
 
+def aborts_scenario(name, seed):
+    """Hard deadline of one round from round 1, so that every window of every tile is
+    aborted: no commit, untrusted frames with bits 0, untrusted raw readout outcomes."""
+    scenario = Scenario(name, "A", seed)
+    scenario.csr(1, CSR_DEADLINES, 0x0101)
+    scenario.expect_hold = True
+    scenario.expect_aborts = True
+    for tile, (distance, basis) in enumerate(((3, "Z"), (5, "X"), (3, "X"))):
+        alloc_round = 12 + tile
+        scenario.patch(tile, alloc_round, distance, basis, alloc_round + 30, 0.02,
+                       measure_send=alloc_round + 12)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(16, run_rounds - 4, 6, [0, 1, 2, 3], [0, 1, 2])
+
+    # Read the untrusted frames once the readouts are out
+    fence = scenario.command(run_rounds - 4, OP_FENCE, tile_a=0, tile_b=1, round=run_rounds - 4)
+    scenario.exact_frame(run_rounds - 4, 0, after=fence)
+    scenario.exact_frame(run_rounds - 4, 1, after=fence)
+    return scenario, run_rounds
+
+
 SCENARIOS = {
     "static_mixed": lambda seed: static_scenario("static_mixed", "A", seed),
     "static_b": lambda seed: static_scenario("static_b", "B", seed),
@@ -346,10 +382,11 @@ SCENARIOS = {
                                                40, 0.003, fence_round=44, frame_round=25),
     "slots": lambda seed: slots_scenario("slots", seed),
     "frame_exact": lambda seed: frame_exact_scenario("frame_exact", seed),
+    "aborts": lambda seed: aborts_scenario("aborts", seed),
 }
 DEFAULT_SEEDS = {"static_mixed": 11, "static_b": 12, "eight_d13": 13, "short_d3": 14,
                  "reset_part1": 15, "reset_part2": 16, "mixed_short": 17, "realloc": 19, "slots": 18,
-                 "frame_exact": 22}
+                 "frame_exact": 22, "aborts": 23}
 
 
 # Checks and output
@@ -417,6 +454,12 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
              f"variant {scenario.variant}",
              f"rounds {run_rounds}"]
     lines += [f"# {note}" for note in scenario.notes]
+    if scenario.expect_hold:
+        lines.append("expect_hold 1")
+    if scenario.expect_aborts:
+        lines.append(f"expect_aborts {model.aborted_windows()}")
+    for send_round, address, data in scenario.csrs:
+        lines.append(f"csr {send_round} {address:03x} {data:08x}")
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "
@@ -426,11 +469,9 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
 
     # Windows, commits and frame states per tile
     for tile in range(NUM_TILES):
-        commits = model.commits(tile)
-        for commit in commits:
-            lines.append(f"window {tile} {commit.first_round} {commit.layers} "
-                         f"{commit.commit_layers} {int(commit.final)}")
-        for commit in commits:
+        for start, layers, commit_layers, final in model.windows(tile):
+            lines.append(f"window {tile} {start} {layers} {commit_layers} {int(final)}")
+        for commit in model.commits(tile):
             lines.append(f"commit {tile} {commit.first_round} {commit.commit_layers} "
                          f"{int(commit.final)} {commit.cut_z} {commit.cut_x}")
         for state in model.frame_states(tile):
@@ -467,7 +508,8 @@ def generate(name, folder, seed=None):
     began = time.time()
     seed = DEFAULT_SEEDS[name] if seed is None else seed
     scenario, run_rounds = SCENARIOS[name](seed)
-    model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise)
+    model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
+                     hard_deadline=scenario.hard_deadline)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):
@@ -481,7 +523,7 @@ def generate(name, folder, seed=None):
         return None
     path = os.path.join(folder, f"{name}.txt")
     count = write_scenario(path, scenario, model, run_rounds, frame_words)
-    windows = sum(len(result.commits) for result in model.patch_results)
+    windows = sum(len(result.windows) for result in model.patch_results)
     print(f"gen_top_vectors: {name}: variant {scenario.variant}, {len(model.patch_results)} "
           f"patches, {windows} windows, {len(model.sent)} commands, "
           f"{len(model.result_words())} results, {len(model.packets())} packets, "

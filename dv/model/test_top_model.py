@@ -450,6 +450,21 @@ class PatchTest(unittest.TestCase):
         self.assertEqual(len(result.packets), 61)
         self.assertEqual(parse_packet(result.packets[-1][1])["kind"], PKT_READOUT)
 
+    def test_every_window_aborted(self):
+        patch = Patch(4, 100, 5, "X", 160, "X", 0.02, 21)
+        decoded = PatchResult(patch)
+        aborted = PatchResult(patch, abort_all=True)
+        self.assertEqual(aborted.commits, [])
+        self.assertEqual(aborted.windows, decoded.windows)
+        self.assertEqual(aborted.packets, decoded.packets)
+        self.assertEqual(aborted.frames[0], FrameState(99, 1, 0, 0, 0))
+        for (start, _, commit, _), state in zip(aborted.windows, aborted.frames[1:]):
+            self.assertEqual(state, FrameState(start + commit - 1, 1, 1, 0, 0))
+        self.assertEqual(aborted.frames[-1], FrameState(160, 0, 1, 0, 0))
+        self.assertEqual(aborted.untrusted, 1)
+        self.assertEqual(aborted.value, aborted.raw_parity)
+        self.assertEqual(decoded.untrusted, 0)
+
 
 class TopModelTest(unittest.TestCase):
 
@@ -482,6 +497,19 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(states[-1].live, 0)
         self.assertEqual(len(model.packets()), 31)
 
+    def test_aborted_outcome_is_untrusted(self):
+        commands = [(1, Command(OP_ALLOC, id=1, tile_a=2, distance=3, round=10)),
+                    (5, Command(OP_MEASURE, id=2, tile_a=2, round=30))]
+        noise = {(2, 10): (0.02, 5)}
+        model = TopModel("A", 40, commands, noise, hard_deadline=1)
+        result = model.patch_results[0]
+        word = decode_result(model.result_words()[0])
+        self.assertEqual(word["info"], result.raw_parity << 19 | 1 << 18 | 1 << 17)
+        self.assertEqual(model.commits(2), [])
+        self.assertEqual(model.aborted_windows(), len(model.windows(2)))
+        with self.assertRaises(NotImplementedError):
+            TopModel("A", 40, commands, noise, hard_deadline=2)
+
     def test_timing_dependent_verdict_is_refused(self):
         commands = [(10, OP_ALLOC, dict(tile_a=0, distance=3, round=15))]
         with self.assertRaises(ValueError):
@@ -512,7 +540,7 @@ class GeneratorTest(unittest.TestCase):
             names = sorted(os.listdir(folder))
             self.assertEqual(names, sorted(f"{name}.txt" for name in (
                 "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
-                "reset_part2", "mixed_short", "slots", "frame_exact", "realloc")))
+                "reset_part2", "mixed_short", "slots", "frame_exact", "realloc", "aborts")))
             for name in names:
                 with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
                     self.check_file(handle.read().splitlines())
@@ -525,6 +553,9 @@ class GeneratorTest(unittest.TestCase):
         frames = {}
         fences = []
         exact = []
+        outcomes = []
+        csrs = []
+        flags = {}
         last_send = 0
         for line in lines:
             if line.startswith("#"):
@@ -556,6 +587,18 @@ class GeneratorTest(unittest.TestCase):
             elif kind == "result":
                 self.assertEqual(len(fields[1]), 16)
                 self.assertIn(int(fields[1], 16) >> 60, (1, 3, 4))
+                if int(fields[1], 16) >> 60 == 1:
+                    outcomes.append(decode_result(int(fields[1], 16)))
+            elif kind == "csr":
+                self.assertEqual(len(fields), 4)
+                self.assertEqual(len(fields[2]), 3)
+                self.assertEqual(len(fields[3]), 8)
+                self.assertEqual(int(fields[2], 16) % 4, 0)
+                csrs.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16)))
+            elif kind in ("expect_hold", "expect_aborts"):
+                self.assertEqual(len(fields), 2)
+                self.assertNotIn(kind, flags)
+                flags[kind] = int(fields[1])
             elif kind == "pkt":
                 self.assertEqual(len(fields), 7)
                 self.assertTrue(all(len(beat) == 32 for beat in fields[3:]))
@@ -579,6 +622,10 @@ class GeneratorTest(unittest.TestCase):
         self.assertTrue(set(exact) <= set(ids))
         self.assertGreater(counts["result"], 0)
         self.assertGreater(counts["pkt"], 0)
+        self.assertEqual([c[0] for c in csrs], sorted(c[0] for c in csrs))
+        if "expect_aborts" in flags:
+            self.check_aborts(flags, csrs, windows, commits, frames, outcomes)
+            return
         for tile, plan in windows.items():
             self.assertEqual([w[0] for w in plan], [c[0] for c in commits[tile]])
             self.assertEqual(sum(w[3] for w in plan), sum(c[2] for c in commits[tile]))
@@ -586,6 +633,25 @@ class GeneratorTest(unittest.TestCase):
             self.assertEqual(states[0], [0, 0, 0, 0, 0])
             rounds = [state[0] for state in states]
             self.assertEqual(rounds[1:], sorted(rounds[1:]))
+
+    def check_aborts(self, flags, csrs, windows, commits, frames, outcomes):
+        """A run at a hard deadline of one round: every window aborted, nothing committed."""
+        self.assertIn((0x020, 0x0101), [(c[1], c[2]) for c in csrs])
+        self.assertEqual(flags.get("expect_hold"), 1)
+        self.assertEqual(commits, {})
+        self.assertEqual(flags["expect_aborts"], sum(len(plan) for plan in windows.values()))
+        for tile, plan in windows.items():
+            states = frames[tile]
+            self.assertEqual(states[0], [0, 0, 0, 0, 0])
+            self.assertEqual(states[1][1:], [1, 0, 0, 0])
+            self.assertEqual(states[1][0] + 1, plan[0][0])
+            self.assertEqual(len(states), len(plan) + 3)
+            for window, state in zip(plan, states[2:]):
+                self.assertEqual(state, [window[0] + window[2] - 1, 1, 1, 0, 0])
+            self.assertEqual(states[-1], [states[-2][0], 0, 1, 0, 0])
+        self.assertEqual(len(outcomes), len(windows))
+        for outcome in outcomes:
+            self.assertEqual((outcome["info"] >> 17) & 3, 3)
 
 
 if __name__ == "__main__":

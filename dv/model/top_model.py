@@ -423,10 +423,15 @@ class CommitRecord:
 
 
 class PatchResult:
-    """Packets, windows, frame states and readout outcome of one static patch."""
+    """Packets, windows, frame states and readout outcome of one static patch.
 
-    def __init__(self, patch):
+    With abort_all every window misses its hard deadline: nothing commits, each window's
+    rounds still count as committed, and the frame turns untrusted with its bits at 0.
+    """
+
+    def __init__(self, patch, abort_all=False):
         self.patch = patch
+        self.abort_all = abort_all
         lattice = Lattice(patch.distance)
         rounds = patch.measure_round - patch.alloc_round
         rng = np.random.default_rng(patch.seed)
@@ -437,12 +442,20 @@ class PatchResult:
         self.packets = self._packets()
         self.commits = []
         self.frames = [FrameState(patch.alloc_round - 1, 1, 0, 0, 0)]
-        self._decode()
+        self.windows = list(plan_windows(patch.alloc_round, patch.distance, patch.measure_round,
+                                         patch.measure_round))
+        if not self.windows or not self.windows[-1][3]:
+            raise RuntimeError(f"tile {patch.tile}: window plan does not end at the readout")
+        if abort_all:
+            self._abort()
+        else:
+            self._decode()
         frame = self.frames[-1]
+        self.untrusted = frame.untrusted
         self.raw_parity = self.noise.readout_parity()
         frame_bit = frame.x if patch.measure_basis == "Z" else frame.z
         self.value = self.raw_parity ^ frame_bit
-        self.frames.append(FrameState(frame.through, 0, 0, frame.z, frame.x))
+        self.frames.append(FrameState(frame.through, 0, frame.untrusted, frame.z, frame.x))
 
     def _packets(self):
         noise = self.noise
@@ -465,10 +478,6 @@ class PatchResult:
         carry = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
         frame_z = 0
         frame_x = 0
-        self.windows = list(plan_windows(patch.alloc_round, patch.distance, patch.measure_round,
-                                         patch.measure_round))
-        if not self.windows or not self.windows[-1][3]:
-            raise RuntimeError(f"tile {patch.tile}: window plan does not end at the readout")
         for start, layers, commit, final in self.windows:
             window = Window.from_rows(self.rows, start - patch.alloc_round, layers, commit,
                                       final, carry)
@@ -480,6 +489,11 @@ class PatchResult:
                                              result.cut[GRAPH_Z], result.cut[GRAPH_X],
                                              len(result.corrections)))
             self.frames.append(FrameState(start + commit - 1, 1, 0, frame_z, frame_x))
+
+
+    def _abort(self):
+        for start, _, commit, _ in self.windows:
+            self.frames.append(FrameState(start + commit - 1, 1, 1, 0, 0))
 
 
 # Whole block
@@ -501,13 +515,22 @@ class TopModel:
     them. noise maps (tile, ALLOC round) to (p, seed) for every patch that starts within the
     run. Timed commands whose rounds lie at or past the end of the run are checked and
     queued, but nothing of them is expected.
+
+    hard_deadline is the DEADLINES.HARD_DEADLINE value of the whole run. At 0 every window
+    commits. At 1 every window is aborted: its last layer L is built only after the packet
+    of round L, which anchors the current round to L + 1 at the latest, and the window is
+    aborted when the current round reaches L + 1. Other values depend on the decode timing
+    and are not modelled.
     """
 
     # Spread of the block's round against the sender's, and of the builder behind it
     ROUND_SPREAD = (-1, 0, 1)
     BUILDER_LAG = (0, 3)
 
-    def __init__(self, variant, run_rounds, commands, noise):
+    def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0):
+        if hard_deadline not in (0, 1):
+            raise NotImplementedError(f"hard deadline {hard_deadline} depends on decode timing")
+        self.hard_deadline = hard_deadline
         self.variant = variant
         self.run_rounds = run_rounds
         self.checker = CommandChecker(surgery_en=(variant == "A"))
@@ -589,7 +612,8 @@ class TopModel:
         for tile, alloc in self._open_allocs.items():
             if not alloc.beyond_run:
                 raise ValueError(f"tile {tile}: patch at {alloc.command.round} is not measured")
-        self.patch_results = [PatchResult(patch) for patch in self.patches]
+        self.patch_results = [PatchResult(patch, abort_all=self.hard_deadline == 1)
+                              for patch in self.patches]
         self.by_measure = {(r.patch.tile, r.patch.measure_round): r for r in self.patch_results}
 
     def frame_states(self, tile):
@@ -615,7 +639,7 @@ class TopModel:
                     continue
                 result = self.by_measure[(command.tile_a, command.round)]
                 word = outcome_word(command.id, command.tile_a, command.round,
-                                    command.basis, result.value)
+                                    command.basis, result.value, untrusted=result.untrusted)
                 sent.results.append(word)
                 outstanding[command.tile_a].append(word)
             elif command.opcode == OP_FENCE:
@@ -638,3 +662,12 @@ class TopModel:
         return [commit for result in sorted(self.patch_results,
                                             key=lambda r: r.patch.alloc_round)
                 if result.patch.tile == tile for commit in result.commits]
+
+    def windows(self, tile):
+        """Window plan of a tile as (start round, layers, commit layers, final)."""
+        return [window for result in sorted(self.patch_results,
+                                            key=lambda r: r.patch.alloc_round)
+                if result.patch.tile == tile for window in result.windows]
+
+    def aborted_windows(self):
+        return sum(len(result.windows) for result in self.patch_results if result.abort_all)

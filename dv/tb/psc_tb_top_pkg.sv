@@ -10,6 +10,7 @@ package psc_tb_top_pkg;
   localparam int unsigned RoundCycles = 480;
   localparam int unsigned DrainRounds = 20;
   localparam int unsigned FailureLimit = 30;
+  localparam int unsigned FaultLogDepth = 16;
 
   // A FRAME sent this soon after a commit handshake may still see the frame before that commit
   localparam longint FrameCommitMargin = 32;
@@ -55,6 +56,20 @@ package psc_tb_top_pkg;
     packet_bits_t bits;
   } pkt_rec_t;
 
+  // Register write that goes out before the commands of its send round
+  typedef struct {
+    int unsigned send_round;
+    logic [CSR_ADDR_W-1:0] addr;
+    logic [CSR_DATA_W-1:0] data;
+  } csr_rec_t;
+
+  typedef struct {
+    round_t first_round;
+    int unsigned layers;
+    int unsigned commit_layers;
+    bit final_window;
+  } window_rec_t;
+
   typedef struct {
     round_t through;
     bit live;
@@ -90,7 +105,10 @@ package psc_tb_top_pkg;
     logic [RESULT_W-1:0] frame_words[$];
     frame_state_t frames[NUM_TILES][$];
     commit_rec_t commits[NUM_TILES][$];
+    window_rec_t window_plan[NUM_TILES][$];
     int unsigned windows;
+    csr_rec_t csrs[$];
+    int expect_aborts;
 
     function new(string path);
       this.path = path;
@@ -100,6 +118,7 @@ package psc_tb_top_pkg;
       rounds_seen = 1'b0;
       expect_hold = 1'b0;
       windows = 0;
+      expect_aborts = -1;
     endfunction
 
     function void bad_line(int number, string line, string why);
@@ -205,6 +224,34 @@ package psc_tb_top_pkg;
             return;
           end
           expect_hold = value == 1;
+        end
+        "expect_aborts": begin
+          int value;
+          if (fields.size() != 2 || $sscanf(fields[1], "%d", value) != 1 || value < 0) begin
+            bad_line(number, line, "expected 'expect_aborts N'");
+            return;
+          end
+          expect_aborts = value;
+        end
+        "csr": begin
+          csr_rec_t record;
+          if (fields.size() != 4 || fields[2].len() > CSR_ADDR_W / 4 ||
+              fields[3].len() > CSR_DATA_W / 4) begin
+            bad_line(number, line, "expected 'csr send_round address data'");
+            return;
+          end
+          count = $sscanf(fields[1], "%d", record.send_round);
+          count += $sscanf(fields[2], "%h", record.addr);
+          count += $sscanf(fields[3], "%h", record.data);
+          if (count != 3 || record.addr[1:0] != 2'b00) begin
+            bad_line(number, line, "unreadable field");
+            return;
+          end
+          if (csrs.size() != 0 && csrs[$].send_round > record.send_round) begin
+            bad_line(number, line, "csr send rounds go backwards");
+            return;
+          end
+          csrs.push_back(record);
         end
         "cmd": begin
           cmd_rec_t record;
@@ -334,6 +381,7 @@ package psc_tb_top_pkg;
           commits[value[0]].push_back(record);
         end
         "window": begin
+          window_rec_t record;
           int unsigned value[5];
           if (fields.size() != 6) begin
             bad_line(number, line, "expected 'window tile first_round layers commit_layers final'");
@@ -343,10 +391,15 @@ package psc_tb_top_pkg;
           for (int i = 0; i < 5; i++) begin
             count += $sscanf(fields[1+i], "%d", value[i]);
           end
-          if (count != 5 || value[0] >= NUM_TILES) begin
+          if (count != 5 || value[0] >= NUM_TILES || value[2] == 0 || value[4] > 1) begin
             bad_line(number, line, "unreadable field");
             return;
           end
+          record.first_round = round_t'(value[1]);
+          record.layers = value[2];
+          record.commit_layers = value[3];
+          record.final_window = value[4][0];
+          window_plan[value[0]].push_back(record);
           windows++;
         end
         default: bad_line(number, line, "unknown record");
@@ -364,9 +417,9 @@ package psc_tb_top_pkg;
 
     function string summary();
       return $sformatf(
-          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d results, %0d exact frames, %0d commits, %0d windows",
-          path, surgery_en ? "A" : "B", rounds, pkts.size(), cmds.size(), results.size(),
-          frame_words.size(), commit_count(), windows);
+          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d register writes, %0d results, %0d exact frames, %0d commits, %0d windows",
+          path, surgery_en ? "A" : "B", rounds, pkts.size(), cmds.size(), csrs.size(),
+          results.size(), frame_words.size(), commit_count(), windows);
     endfunction
   endclass
 

@@ -50,6 +50,7 @@ module psc_top_cpu
   bit running;
   longint start_cycle;
   int unsigned next_cmd;
+  int unsigned next_csr;
   int unsigned res_ready_permille;
   bit res_ready_force;
   int unsigned res_block_until_round;
@@ -63,6 +64,7 @@ module psc_top_cpu
   int unsigned commands_sent;
   int unsigned results_taken;
   int unsigned slot_commands;
+  int unsigned csr_writes;
 
   // Register channels, one transaction each
   bit write_busy;
@@ -71,6 +73,8 @@ module psc_top_cpu
   function automatic void flush();
     running = 1'b0;
     next_cmd = 0;
+    next_csr = 0;
+    csr_writes = 0;
     injected.delete();
     commands_sent = 0;
     results_taken = 0;
@@ -82,6 +86,7 @@ module psc_top_cpu
     sb = scoreboard;
     start_cycle = start_at;
     next_cmd = 0;
+    next_csr = 0;
     running = 1'b1;
   endfunction
 
@@ -95,13 +100,26 @@ module psc_top_cpu
   endfunction
 
   function automatic bit done();
-    return !running || (next_cmd == sc.cmds.size() && injected.size() == 0 && !active);
+    return !running || (next_cmd == sc.cmds.size() && next_csr == sc.csrs.size() &&
+                        injected.size() == 0 && !active);
+  endfunction
+
+  // Test whether the next register write of the scenario is due
+  function automatic bit csr_due(longint now);
+    return running && next_csr < sc.csrs.size() &&
+        round_now(now) >= longint'(sc.csrs[next_csr].send_round);
   endfunction
 
   // Test whether the next scenario command may go: its round has come and its token is in
   function automatic bit next_due(longint now);
     if (!running || next_cmd >= sc.cmds.size() ||
         round_now(now) < longint'(sc.cmds[next_cmd].send_round)) begin
+      return 1'b0;
+    end
+
+    // Hold the commands of a round until its register writes are done
+    if (next_csr < sc.csrs.size() && sc.csrs[next_csr].send_round <= sc.cmds[next_cmd].send_round)
+    begin
       return 1'b0;
     end
     return sc.cmds[next_cmd].after_id < 0 || sb.token_seen(sc.cmds[next_cmd].after_id);
@@ -162,6 +180,24 @@ module psc_top_cpu
       cmd_tvalid_o <= active;
       if (active) begin
         cmd_tdata_o <= current;
+      end
+    end
+  end
+
+  // Scenario register writes, all strobes, in file order
+  initial begin
+    logic [1:0] resp;
+    longint handshake;
+    forever begin
+      @(posedge clk_i);
+      if (rst_ni && csr_due(cycle_i)) begin
+        csr_write(sc.csrs[next_csr].addr, sc.csrs[next_csr].data, 4'hF, resp, handshake);
+        report_c::check(resp == 2'b00, $sformatf("scenario write of %03h: response %0d",
+                                                 sc.csrs[next_csr].addr, resp));
+        $display("register %03h written with %08h at round %0d", sc.csrs[next_csr].addr,
+                 sc.csrs[next_csr].data, round_now(handshake));
+        next_csr++;
+        csr_writes++;
       end
     end
   end

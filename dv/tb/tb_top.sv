@@ -476,6 +476,92 @@ module tb_top;
                           sb.error_words);
   endtask
 
+  // Every window aborted at its hard deadline: counters, untrusted flags and the fault log
+  task automatic check_aborts(scenario_c sc);
+    logic [CSR_DATA_W-1:0] data;
+    logic [CSR_DATA_W-1:0] untrusted_mask;
+    logic [CSR_DATA_W-1:0] status;
+    longint handshake;
+    fault_record_t record;
+    int unsigned level;
+    int unsigned kept[NUM_TILES];
+    round_t last_layer;
+    longint kept_last_max;
+    longint lost_last_min;
+
+    $display("checking %0d aborted windows", sc.expect_aborts);
+    report_c::check_equal("windows in the plan against expect_aborts", sc.windows,
+                          sc.expect_aborts);
+    report_c::check_equal("commit records of a run without commits", sb.commits_total(), 0);
+    read_register(CSR_COUNTER_BASE + CSR_ADDR_W'(4 * CNT_WINDOW_ABORT), data, handshake);
+    report_c::check_equal("WINDOW_ABORT counter", data, sc.expect_aborts);
+    read_register(CSR_COUNTER_BASE + CSR_ADDR_W'(4 * CNT_WINDOW_DONE), data, handshake);
+    report_c::check_equal("WINDOW_DONE counter", data, 0);
+
+    // Check the untrusted flag of every tile with a window
+    untrusted_mask = '0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (sc.window_plan[t].size() != 0) begin
+        untrusted_mask[t] = 1'b1;
+      end
+    end
+    check_register(CSR_UNTRUSTED, untrusted_mask, "UNTRUSTED after the aborts");
+
+    // Level and overflow of the log, which nothing has read yet
+    level = sc.expect_aborts > FaultLogDepth ? FaultLogDepth : sc.expect_aborts;
+    status = level;
+    status[8] = sc.expect_aborts > FaultLogDepth;
+    check_register(CSR_FAULT_STATUS, status, "FAULT_STATUS after the aborts");
+
+    // Pop the records: per tile a prefix of its windows, in round order
+    for (int t = 0; t < NUM_TILES; t++) begin
+      kept[t] = 0;
+    end
+    for (int i = 0; i < level; i++) begin
+      read_register(CSR_FAULT_DATA, data, handshake);
+      record = fault_record_t'(data);
+      report_c::check_equal($sformatf("fault record %0d kind", i), record.kind,
+                            FAULT_WINDOW_ABORT);
+      if (record.tile >= NUM_TILES || kept[record.tile] >= sc.window_plan[record.tile].size())
+      begin
+        report_c::fail($sformatf("fault record %0d (%08h) names tile %0d, which has no window left",
+                                 i, data, record.tile));
+        continue;
+      end
+      report_c::check_equal($sformatf("fault record %0d of tile %0d: first round of window %0d", i,
+                                      record.tile, kept[record.tile]), record.round,
+                            sc.window_plan[record.tile][kept[record.tile]].first_round);
+      kept[record.tile]++;
+    end
+
+    // Check that the log lost the windows aborted last: no lost window ends before a kept one
+    kept_last_max = -1;
+    lost_last_min = -1;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int j = 0; j < sc.window_plan[t].size(); j++) begin
+        last_layer = sc.window_plan[t][j].first_round + round_t'(sc.window_plan[t][j].layers) - 1;
+        if (j < kept[t]) begin
+          if (longint'(last_layer) > kept_last_max) begin
+            kept_last_max = longint'(last_layer);
+          end
+        end else if (lost_last_min < 0 || longint'(last_layer) < lost_last_min) begin
+          lost_last_min = longint'(last_layer);
+        end
+      end
+    end
+    if (lost_last_min >= 0) begin
+      report_c::check(kept_last_max <= lost_last_min, $sformatf(
+                      "fault log kept a window with last layer %0d and lost one with last layer %0d",
+                      kept_last_max, lost_last_min));
+    end
+    $display("fault log: %0d records of tiles 0 to %0d: %0d %0d %0d %0d %0d %0d %0d %0d", level,
+             NUM_TILES - 1, kept[0], kept[1], kept[2], kept[3], kept[4], kept[5], kept[6],
+             kept[7]);
+    check_register(CSR_FAULT_DATA, 32'h0, "FAULT_DATA of the emptied log");
+    status[4:0] = '0;
+    check_register(CSR_FAULT_STATUS, status, "FAULT_STATUS of the emptied log");
+  endtask
+
   // Slot stall of a run with the result port held, and the exact FRAME replies
   task automatic check_slots_and_frames(scenario_c sc);
     report_c::check_equal("exact FRAME replies checked", sb.exact_checked,
@@ -572,6 +658,10 @@ module tb_top;
     check_status();
     check_round_advanced();
     check_counters();
+    report_c::check_equal("scenario register writes made", u_cpu.csr_writes, sc.csrs.size());
+    if (sc.expect_aborts >= 0) begin
+      check_aborts(sc);
+    end
     check_slots_and_frames(sc);
     report_engine_cycles();
     $display("syndrome port: %0d stall cycles, longest stall %0d cycles", syn_stall_cycles,

@@ -5,7 +5,7 @@ TOP_TB_FILES := rtl/psc_top.f dv/tb/psc_frontend_model.sv dv/tb/psc_tb_top_pkg.s
 TOP_GENERATOR := dv/model/gen_top_vectors.py
 TOP_VECTOR_DIR := $(BUILD)/vectors/top
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short realloc \
-  slots frame_exact
+  slots frame_exact aborts
 
 # Write one scenario with the reference model; the generator names its file NAME.txt
 # $(1): scenario name
@@ -65,13 +65,16 @@ $(eval $(call top_test,top_frame_exact,1,$(call top_vec,frame_exact),,1))
 # Tiles allocated again in the round after their readout, at changing distances
 $(eval $(call top_test,top_realloc,1,$(call top_vec,realloc),+corrupt_permille=10,1))
 
+# Hard deadline of one round from round 1: every window aborted, untrusted outcomes, fault log
+$(eval $(call top_test,top_aborts,1,$(call top_vec,aborts),,1))
+
 # Tests of variant A run the Verilator build of top_static_a
 TOP_VL_SHARED := top_smoke top_eight_d13 top_reset top_random_init top_mutant top_slots \
-  top_frame_exact top_realloc
+  top_frame_exact top_realloc top_aborts
 $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
-  top_mutant top_slots top_frame_exact top_realloc
+  top_mutant top_slots top_frame_exact top_realloc top_aborts
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(TOP_SCENARIOS))
