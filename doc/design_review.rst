@@ -275,9 +275,9 @@ cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
      - hang
      - A window whose hard deadline passes before it is dispatched is
        retired by the scheduler alone, and the next job clears the carry row.
-     - the scheduler's checker assertions in every top-level test; no test
-       reaches a hard deadline yet (planned with the recovery work:
-       ``deadline_cascade``)
+     - ``top_aborts``, every window past a hard deadline of one round before
+       dispatch; no test yet aborts a window in the decoder (planned with the
+       recovery work: ``deadline_cascade``)
    * - P3
      - A tile whose window queue is full waits with a patch start, and a
        third patch start overwrote the waiting one, whose OUTCOME never came.

@@ -29,14 +29,17 @@ Features not built yet
        an aborted window, its frame is untrusted, and
        ``FAULT_RING_UNCORRECTABLE`` and ``FAULT_WINDOW_ABORT`` are logged.
    * - recovery tests at the top level
-     - No top-level test erases a round, injects an SRAM upset, heralds an
-       erasure, or drives a window past a deadline. The recovery target of
-       the requirements has not been measured.
+     - No top-level test erases a round, injects an SRAM upset or heralds an
+       erasure. ``top_aborts`` drives every window past a hard deadline of one
+       round, but no test aborts a window in the decoder or checks the timing
+       of the hold output. The recovery target of the requirements has not
+       been measured.
    * - SymbiYosys proofs, the pnr, synth and coverage targets
      - Not written.
    * - full register set at the top level
      - Only the reset values, ``CTRL.START``, ``STATUS``, ``CURRENT_ROUND``,
-       ``ENGINE_CYCLES_MAX`` and the packet, window and command counters are
+       ``ENGINE_CYCLES_MAX``, the packet, window and command counters, and in
+       ``top_aborts`` ``DEADLINES``, ``UNTRUSTED`` and the fault log are
        checked at the top level. Register changes while traffic runs are not
        tested.
    * - The reference model's builder for an erased allocation round

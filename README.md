@@ -45,7 +45,7 @@ adjacency generator behind one job interface.
 | detector builder `psc_det_build` | built, static patches | top-level tests |
 | window scheduler `psc_win_sched` | built, tile windows | top-level tests |
 | frame and outcome unit `psc_frame_out` | built, readout outcomes | top-level tests |
-| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_frame_exact`, `top_slots`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant` |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant` |
 | seam decoders, seam store | not built | |
 
 The top-level tests drive the ports with models of the readout front end
