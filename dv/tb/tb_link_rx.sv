@@ -48,6 +48,7 @@ module tb_link_rx;
   round_t [NUM_TILES-1:0] layout_measure_round;
   round_t [NUM_TILES-1:0] build_released;
   round_t [NUM_TILES-1:0] sched_released;
+  round_t [NUM_TILES-1:0] link_released;
   logic [NUM_TILES-1:0] sched_abort;
   round_t [NUM_TILES-1:0] sched_abort_round;
 
@@ -144,6 +145,7 @@ module tb_link_rx;
       .link_store_write_data_o     (write_data),
       .link_build_valid_o          (build_valid),
       .link_build_erased_o         (build_erased),
+      .link_build_released_round_o (link_released),
       .link_health_pkt_good_o      (pkt_good),
       .link_health_pkt_crc_o       (pkt_crc),
       .link_health_pkt_stray_o     (pkt_stray),
