@@ -80,7 +80,8 @@ reference model has tests of its own (`model`).
 - The AXI4-Lite register file with counters, the fault log and the hold
   output.
 - Static patches at every odd distance from 3 to 13 on all eight tiles at
-  once: detector rows built per tile in 34 cycles from a valid slot,
+  once: detector rows built by one lane per tile in a single pass of 12 reads
+  and 17 writes,
   allocation and readout time boundaries, windows planned and dispatched in
   order with soft and hard deadlines, frames from the cut parities, readout
   outcomes, FRAME and FENCE replies, and the 32-slot result FIFO with the
