@@ -15,7 +15,7 @@ psc_uf_clear.sv
 psc_uf_reader.sv
 psc_uf_graph.sv
 psc_uf_engine.sv
-psc_peel_fifo.sv
+psc_reg_fifo.sv
 psc_peel.sv
 psc_tile_decoder.sv
 psc_peel_checker.sv

@@ -297,7 +297,7 @@ module psc_peel
   //--------------------------------------------------------------------------------------------
 
   // Mark writes waiting for the port, and tags of the reads in flight
-  psc_peel_fifo #(
+  psc_reg_fifo #(
       .DATA_W($bits(table_write_t)),
       .DEPTH (MaxReads)
   ) u_write_fifo (
@@ -312,7 +312,7 @@ module psc_peel
       .count_o(write_count_q)
   );
 
-  psc_peel_fifo #(
+  psc_reg_fifo #(
       .DATA_W($bits(read_tag_t)),
       .DEPTH (MaxReads)
   ) u_tag_fifo (

@@ -26,7 +26,7 @@ psc_uf_clear.sv
 psc_uf_reader.sv
 psc_uf_graph.sv
 psc_uf_engine.sv
-psc_peel_fifo.sv
+psc_reg_fifo.sv
 psc_peel.sv
 psc_tile_decoder.sv
 psc_csr_counters.sv
@@ -38,7 +38,6 @@ psc_det_lane.sv
 psc_det_build.sv
 psc_sched_deadline.sv
 psc_sched_tile.sv
-psc_sched_fifo.sv
 psc_sched_events.sv
 psc_win_sched.sv
 psc_result_queue.sv

@@ -292,34 +292,41 @@ module psc_win_sched
           final_window: record_final_q
       };
 
-  psc_sched_fifo #(
+  logic fault_empty;
+  logic end_empty;
+
+  psc_reg_fifo #(
       .DATA_W(FaultW),
       .DEPTH (FaultDepth)
   ) u_fault_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .clear_i(1'b0),
       .push_i (fault_push),
       .data_i (fault_push_record),
-      .valid_o(sched_health_fault_valid_o),
-      .ready_i(health_sched_fault_ready_i),
+      .pop_i  (sched_health_fault_valid_o && health_sched_fault_ready_i),
       .data_o (fault_word),
+      .empty_o(fault_empty),
       .count_o(fault_count)
   );
 
-  psc_sched_fifo #(
+  psc_reg_fifo #(
       .DATA_W(EndW),
       .DEPTH (EndDepth)
   ) u_end_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .clear_i(1'b0),
       .push_i (window_abort),
       .data_i (end_push_record),
-      .valid_o(sched_frame_end_valid_o),
-      .ready_i(frame_sched_end_ready_i),
+      .pop_i  (sched_frame_end_valid_o && frame_sched_end_ready_i),
       .data_o (end_word),
+      .empty_o(end_empty),
       .count_o(end_count)
   );
 
+  assign sched_health_fault_valid_o = !fault_empty;
+  assign sched_frame_end_valid_o = !end_empty;
   assign sched_health_fault_o = fault_record_t'(fault_word);
   assign sched_frame_end_o = window_end_t'(end_word);
 

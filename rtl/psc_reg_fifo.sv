@@ -1,22 +1,19 @@
-// Window scheduler register FIFO
+// Register FIFO
 
-module psc_sched_fifo #(
+module psc_reg_fifo #(
     parameter  int unsigned DATA_W = 8,
-    parameter  int unsigned DEPTH  = 4,
+    parameter  int unsigned DEPTH  = 8,
     localparam int unsigned PtrW   = $clog2(DEPTH),
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-
-    // Write side, with room checked by the writer
-    input logic              push_i,
-    input logic [DATA_W-1:0] data_i,
-
-    // Read side
-    output logic              valid_o,
-    input  logic              ready_i,
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              clear_i,
+    input  logic              push_i,
+    input  logic [DATA_W-1:0] data_i,
+    input  logic              pop_i,
     output logic [DATA_W-1:0] data_o,
+    output logic              empty_o,
     output logic [CountW-1:0] count_o
 );
 
@@ -24,9 +21,6 @@ module psc_sched_fifo #(
   logic [PtrW-1:0] read_ptr_q;
   logic [PtrW-1:0] write_ptr_q;
   logic [CountW-1:0] count_q;
-  logic pop;
-
-  assign pop = valid_o && ready_i;
 
   // Move the pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -34,14 +28,18 @@ module psc_sched_fifo #(
       read_ptr_q <= '0;
       write_ptr_q <= '0;
       count_q <= '0;
+    end else if (clear_i) begin
+      read_ptr_q <= '0;
+      write_ptr_q <= '0;
+      count_q <= '0;
     end else begin
       if (push_i) begin
         write_ptr_q <= (write_ptr_q == PtrW'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
       end
-      if (pop) begin
+      if (pop_i) begin
         read_ptr_q <= (read_ptr_q == PtrW'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
       end
-      count_q <= count_q + CountW'(push_i) - CountW'(pop);
+      count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
     end
   end
 
@@ -52,8 +50,8 @@ module psc_sched_fifo #(
     end
   end
 
-  assign valid_o = (count_q != '0);
   assign data_o  = slots_q[read_ptr_q];
+  assign empty_o = (count_q == '0);
   assign count_o = count_q;
 
 endmodule
