@@ -319,9 +319,13 @@ selection from the node address with no multiply.
      - data-qubit erasure flags of the round, qubit (i, j) at bit 13i + j of
        the 192-bit field (word 9 holds bits 31:0)
    * - 15
-     - seam field, written only in the seam owner's rows during a merge:
-       seam-stabilizer detectors in bits 13:0 and seam-qubit erasure flags in
-       bits 26:14, zero in every other row
+     - seam word of a round from S to E of a merge, zero in every other row:
+       in the seam owner's rows the seam-stabilizer detectors of rounds
+       S + 1 to E - 1 (zero in round S) or the raw seam readouts of round E
+       in bits 13:0 and the seam erasure flags of the round in bits 26:14;
+       in the rows of both tiles, bit 27 is the erasure flag of the tile's
+       own qubit on the seam's boundary edge (chapter "Lattice and decoding
+       rules", section Seam windows)
 
 An erased round has every detector bit zero and the erased flag of its tag
 set. Tile windows ignore word 15. The seam decoders read it together with the
@@ -453,7 +457,9 @@ The builder also sends raw parities to the frame unit as events
 
 * the product of each graph's stabilizers at the allocation round A;
 * the product of the seam stabilizers at S;
-* the parity of the seam readouts at E;
+* the seam readout parity at E, which is the readout of seam qubit 0, the
+  qubit where the seam meets the logical of the split basis (the north row
+  for an X readout, the west column for a Z readout);
 * the parity of the logical's data readouts at M.
 
 An event of an erased round carries the erased flag and a parity of 0, and the

@@ -258,3 +258,170 @@ starts at round s has a commit region of d rounds and a buffer of d rounds, so
 it spans s to s + 2d - 1, and the next window starts at s + d. When a readout
 round M lies in s to s + 2d - 1, the window is final: it spans s to M and
 commits all its layers.
+
+Windows of a patch with merges
+------------------------------
+
+A tile's commit regions must end exactly at every split round E of the tile,
+so the windows of a patch are planned in spans. The first span starts at the
+allocation round A and each later span at E + 1 of the split before it. A span
+that ends at a split round E is covered by windows planned from its start. Let
+s be the start of the next window and n = E - s + 1 the rounds left in the
+span. The window at s has a commit region of
+
+* d rounds when n >= 2d;
+* n rounds when n < 2d and n <= 32 - d, which makes it the last window of
+  the span;
+* n - d rounds otherwise, which leaves exactly d rounds for the last window.
+
+Every window has a buffer of d rounds, so the window at s spans s to
+s + c + d - 1, and the next window starts at s + c. The span after the last
+split of a patch follows the rule for a static patch. The rule gives c = d
+whenever n >= 2d, so a window that the scheduler fixes before it learns of a
+merge is the same window that the rule gives after it: ``CMD_LEAD`` of at
+least ``AHEAD_ROUNDS`` + 2 keeps E at least 2d + 3 rounds after the start of
+every window that has been fixed. A span has at least d + 1 rounds, because a
+merge lasts at least d rounds and starts after the tile's previous command.
+
+Seam region
+-----------
+
+A merge of length L starts at round S and splits at E = S + L. The merge
+joins the facing edges of its two tiles: the east edge of the west tile and
+the west edge of the east tile for a ZZ merge, the south edge of the north
+tile and the north edge of the south tile for an XX merge. The measured graph
+is the Z graph of a ZZ merge and the X graph of an XX merge. The other graph
+is the X graph of a ZZ merge and the Z graph of an XX merge. The facing row of
+a tile's other graph is plaquette row d when the tile merges on its east or
+south edge and row 0 when it merges on its west or north edge. Position p
+along the seam is the lattice row of a ZZ seam and the lattice column of an
+XX seam.
+
+The seam region of a merge holds these nodes, which tile windows exclude:
+
+* in the measured graph, seam node k (k from 0 to d) for each round S + 1 to
+  E - 1. Its detector is the seam-stabilizer detector of the round, which the
+  builder writes into the seam owner's detector row;
+* in the other graph, the facing-row nodes of both tiles for each round S to
+  E. The facing node at position p along the seam gets chain index
+  k' = p - 1, so the nodes of the two tiles alternate along the seam, k' from
+  0 to d - 2. A node with even k' belongs to the west tile of a ZZ merge and
+  to the south tile of an XX merge, and its h is k' / 2 rounded down. The
+  same holds for odd k' with the east and the north tile.
+
+Seam qubit q (q from 0 to d - 1) is one spacelike edge of each seam graph. In
+the measured graph it joins seam nodes q and q + 1. In the other graph it
+joins chain nodes q - 1 and q, and q = 0 and q = d - 1 end on the low and the
+high boundary. A seam-qubit edge weighs zero in a round whose seam erasure
+flag for q is set.
+
+A tile data qubit on the merged edge at position p lies on the facing edge of
+its tile. In the measured graph of rounds S + 1 to E - 1 its edge joins the
+tile node to seam node k = p + ((p + t) mod 2), where t is 0 for the west
+tile of a ZZ merge and the south tile of an XX merge and 1 for the other tile
+of the pair. Seam stabilizer k therefore covers the tile qubits at positions
+k - 1 and k of one tile, as the interface specification states.
+
+Tile windows during a merge
+---------------------------
+
+In a tile window an edge whose far end lies in the seam region is a seam
+edge. It behaves as a boundary edge in growth and peeling, and a committed
+flip of it is a crossing: an artificial defect on the far seam node, which the
+tile decoder XORs into the seam store. These edges are seam edges:
+
+* in the measured graph, the spacelike edges of a round from S + 1 to E - 1
+  that would end on the boundary of the merged edge (far h = (d - 1) / 2 for
+  an east or south edge, far h = -1 for a west or north edge). Their seam node
+  is k of the tile qubit, as above;
+* in the other graph, the spacelike edges of a round from S to E from the row
+  next to the facing row (row d - 1 or row 1) into a facing-row node that
+  exists, the TU edges of facing-row nodes of round S - 1 and the TD edges of
+  facing-row nodes of round E + 1. The far node is the facing node of the same
+  h in round S, or E.
+
+In the measured graph of round S, the same edges of the merged edge end on
+the outcome cut instead, because the seam stabilizers have no detector in
+round S. They are boundary edges, and the parity of their committed flips is
+the window's facing parity. In round E they are boundary edges again.
+
+Facing-row nodes of rounds S to E do not exist in tile windows, and the edges
+between them belong to the seam window. The TD edge of a layer that follows a
+facing-row node which does not exist therefore ends on that seam node, and
+not on a time boundary.
+
+Crossings are committed by the commit rules above, with one addition. The
+window whose commit region ends at a split round E also commits each flipped
+TD seam edge of round E + 1, its first buffer layer. Such an edge raises both
+the artificial defect of the facing node of round E and a carry bit on the
+node of round E + 1, because no later tile window may change a seam row that
+the seam window has read.
+
+The cut parity counts every committed spacelike flip whose data qubit lies on
+the tile's west column (Z graph) or north row (X graph), also where the edge
+now ends on a seam node or on the outcome cut. A commit region that contains
+a merge start S gives two cut parities per graph: one for its layers below
+round S and one for round S and later. This lets the frame unit sample the
+frame through round S - 1.
+
+Seam windows
+------------
+
+The seam windows of a merge are planned as the windows of a static patch of
+distance d that starts at round S and is read out at round E. For the usual
+merge of length d this is one final window of d + 1 layers, S to E. Layer 0
+of a seam window is its first round. A seam window is ready when both tiles
+have committed, or aborted, every round through its last layer, so every
+crossing into its rounds is in the seam store.
+
+Both seam graphs of a window are decoded at once by a seam decoder, with the
+rules of this chapter and these graphs:
+
+* The measured graph has seam nodes in rounds S + 1 to E - 1 only. The TD
+  edges of round S + 1 end on the outcome cut, a time boundary. The TU edges
+  of round E - 1 end on a time boundary. Tile-qubit edges of the seam nodes do
+  not exist here, because the tile windows own them.
+* The other graph has the chain nodes in rounds S to E. The first chain node
+  (k' = 0) also has a low-boundary edge and the last (k' = d - 2) a
+  high-boundary edge, each over a tile qubit of its own tile: qubit (0, d - 1)
+  of the west tile and (d - 1, 0) of the east tile of a ZZ merge, qubit (0, 0)
+  of the south tile and (d - 1, d - 1) of the north tile of an XX merge. Such
+  an edge weighs zero in a round whose tile marks that qubit erased. The TD
+  edges of round S and the TU edges of round E do not exist, because tile
+  windows own the timelike edges to rounds S - 1 and E + 1.
+
+A node's detector is its detector bit XOR the artificial defect in the seam
+store, and in layer 0 also the carry bit of the previous seam window of the
+merge. In round E, the detector of chain node k' is the facing detector of
+its tile XOR the seam readouts k' and k' + 1, which close the weight-4 facing
+stabilizers. A timelike edge weighs zero when one of its rounds is erased in
+the stream of either tile of the merge.
+
+The canonical edge order of a seam node or chain node k is TD, the seam-qubit
+edge to k - 1, the low tile-qubit boundary edge, the seam-qubit edge to
+k + 1, the high tile-qubit boundary edge and TU, in the index positions of TD,
+UL, UR, DL, DR and TU. A node address is {layer, row = k, h = 0}.
+
+A seam decoder reads, for each layer, word 15 and the facing detector word of
+both tiles' detector rows and the seam store word. The tile rows of an erased
+round hold zero detector bits, and the seam owner's word 15 of an erased round
+is zero as well.
+
+The seam windows of a merge report:
+
+* the outcome-cut parity: the committed flips of the measured graph's TD
+  edges of round S + 1;
+* the byproduct parity: the committed flips of the other graph's low-boundary
+  edges, over every seam window of the merge.
+
+An aborted seam window reports both as 0 and marks both tiles' frames
+untrusted.
+
+Offsets
+-------
+
+A window also reports, for each graph, the parity of its committed flips of
+TD edges that end on a time boundary in a layer whose BOTTOM flag is set. The
+frame unit adds the parity of the graph other than the allocation basis to
+that graph's offset bit, which makes the offset the corrected product of the
+graph's stabilizers in round A.

@@ -1316,7 +1316,11 @@ Split byproducts
 ~~~~~~~~~~~~~~~~
 
 A split at E folds its byproduct, the seam readout parity XOR the byproduct
-parity of the seam window, into the frame of the seam owner: its Z frame bit
+parity of the seam windows, into the frame of the seam owner. The seam readout
+parity is the readout of seam qubit 0 in round E, where the seam crosses the
+logical that the split basis reads. The byproduct parity and the outcome-cut
+parity are defined in the chapter "Lattice and decoding rules", section Seam
+windows. The byproduct goes into the frame of the seam owner: its Z frame bit
 after a ZZ merge and its X frame bit after an XX merge. Until then the split
 is pending on both tiles. A frame sample for a merge that starts at S waits
 only for the pending splits of the tile with E before S and includes only

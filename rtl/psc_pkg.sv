@@ -334,14 +334,71 @@ package psc_pkg;
     logic [CYCLE_W-1:0] cycles_x;
   } dec_done_t;
 
-  // Commit record of one window
+  // Commit record of one window; the late cut parity and the facing parity
+  // belong to a commit region that holds a merge start S at segment_layer
   typedef struct packed {
     tile_t tile;
     round_t first_round;
     logic [LAYER_COUNT_W-1:0] commit_layers;
     logic final_window;
     logic [NUM_GRAPHS-1:0] cut_parity;
+    logic segment_valid;
+    logic [LAYER_W-1:0] segment_layer;
+    logic [NUM_GRAPHS-1:0] cut_parity_late;
+    logic facing_parity;
+    logic [NUM_GRAPHS-1:0] offset_parity;
   } commit_rec_t;
+
+  // Seam store word: artificial defects of one merged round
+  localparam int unsigned SEAM_STORE_WORDS = NUM_MERGE_SLOTS * RING_SLOTS;
+  localparam int unsigned SEAM_STORE_ADDR_W = 8;
+  localparam int unsigned SEAM_DEFECT_W = 26;
+  localparam int unsigned SEAM_FIELD_MEASURED = 0;
+  localparam int unsigned SEAM_FIELD_FACING_LOW = 14;
+  localparam int unsigned SEAM_FIELD_FACING_HIGH = 20;
+  localparam int unsigned FACING_NODES = MAX_HCOLS;
+
+  // Detector row word 15 of a merged round
+  localparam int unsigned SEAM_ROW_DET = 0;
+  localparam int unsigned SEAM_ROW_ERASURE = 14;
+  localparam int unsigned SEAM_ROW_EDGE_ERASURE = 27;
+
+  // Crossings of one merged round, XORed into the seam store by a tile decoder
+  typedef struct packed {
+    logic [1:0] merge_slot;
+    logic [SLOT_W-1:0] round_slot;
+    logic [SEAM_DEFECT_W-1:0] defects;
+  } seam_xor_t;
+
+  // Seam window job from the scheduler to a seam decoder; window.tile is the seam owner
+  typedef struct packed {
+    dec_job_t window;
+    tile_t partner;
+    logic vertical;
+    logic [1:0] merge_slot;
+    round_t merge_start;
+  } seam_job_t;
+
+  // Read of a seam decoder: a tile bank row word, or a seam store word
+  typedef struct packed {
+    logic seam_store;
+    tile_t tile;
+    logic [1:0] merge_slot;
+    logic [SLOT_W-1:0] slot;
+    logic [ROW_WORD_W-1:0] word;
+  } seam_req_t;
+
+  // Result of one seam window, from the scheduler to the frame unit
+  typedef struct packed {
+    tile_t owner;
+    tile_t partner;
+    logic vertical;
+    round_t merge_start;
+    logic final_window;
+    logic aborted;
+    logic outcome_cut;
+    logic byproduct;
+  } seam_result_t;
 
   // Committed correction, one flipped edge
   typedef struct packed {

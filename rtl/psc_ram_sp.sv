@@ -21,41 +21,51 @@ module psc_ram_sp #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  // Read data is defined in the cycle after a read; the model branch also holds it later.
   if (UseMacro) begin : g_macro
 `ifdef PSC_ASAP7_MACROS
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Banks = DEPTH / MacroDepth;
-    localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
 
     logic [Banks-1:0][WIDTH-1:0] bank_rdata;
-    logic [BankW-1:0] bank_select_q;
-    logic [BankW-1:0] bank_select;
+    logic [Banks-1:0] bank_req;
 
-    // Select a macro by the high address bits
-    if (Banks > 1) begin : g_select
+    if (Banks > 1) begin : g_banks
+      localparam int unsigned BankW = $clog2(Banks);
+
+      logic [BankW-1:0] bank_select;
+      logic [BankW-1:0] bank_select_q;
+
+      // Select a macro by the high address bits
       assign bank_select = addr_i[AddrW-1-:BankW];
+
+      for (genvar bank = 0; bank < Banks; bank++) begin : g_req
+        assign bank_req[bank] = req_i && (bank_select == BankW'(bank));
+      end
+
+      // Remember the bank for the read data mux
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          bank_select_q <= bank_select;
+        end
+      end
+
+      assign rdata_o = bank_rdata[bank_select_q];
     end else begin : g_single
-      assign bank_select = '0;
+      assign bank_req = req_i;
+      assign rdata_o  = bank_rdata[0];
     end
 
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       fakeram7_2048x39 u_macro (
-          .clk   (clk_i),
-          .ce_in (req_i && (bank_select == BankW'(bank))),
-          .we_in (we_i),
-          .addr_in(addr_i[10:0]),
-          .wd_in (wdata_i),
-          .rd_out(bank_rdata[bank])
+          .clk    (clk_i),
+          .ce_in  (bank_req[bank]),
+          .we_in  (we_i),
+          .addr_in(addr_i[MacroAddrW-1:0]),
+          .wd_in  (wdata_i),
+          .rd_out (bank_rdata[bank])
       );
     end
-
-    // Remember the bank for the read data mux
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        bank_select_q <= bank_select;
-      end
-    end
-
-    assign rdata_o = bank_rdata[bank_select_q];
 `endif
   end else begin : g_model
     logic [WIDTH-1:0] mem[DEPTH];

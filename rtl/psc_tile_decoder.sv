@@ -264,7 +264,12 @@ module psc_tile_decoder
           first_round: job_q.first_round,
           commit_layers: job_q.commit_layers,
           final_window: job_q.final_window,
-          cut_parity: cut_parity_q
+          cut_parity: cut_parity_q,
+          segment_valid: 1'b0,
+          segment_layer: '0,
+          cut_parity_late: '0,
+          facing_parity: 1'b0,
+          offset_parity: '0
       };
   assign dec_sched_done_valid_o = done_pending_q && !commit_pending_q;
   assign dec_sched_done_o = '{status: status_q, cycles_z: cycles_q[0], cycles_x: cycles_q[1]};

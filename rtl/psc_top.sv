@@ -479,6 +479,18 @@ module psc_top
       .sched_health_fault_o         (fault[FAULT_SOURCE_SCHED])
   );
 
+  // Seam crossings from the tile decoders into the seam store
+  logic      [NUM_TILES-1:0] seam_xor_valid;
+  logic      [NUM_TILES-1:0] seam_xor_ready;
+  seam_xor_t [NUM_TILES-1:0] seam_xor;
+
+  assign seam_xor_valid = '0;
+  assign seam_xor = '0;
+  assign seam_xor_ready = '1;
+
+  logic unused_seam_xor;
+  assign unused_seam_xor = ^{seam_xor_valid, seam_xor, seam_xor_ready};
+
   // Tile decoders, one per tile; the correction trace is for checking only and is always taken
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     logic        trace_valid;

@@ -358,7 +358,7 @@ package psc_tb_top_pkg;
           frames[value[0]].push_back(state);
         end
         "commit": begin
-          commit_rec_t record;
+          commit_rec_t record = '0;
           int unsigned value[6];
           if (fields.size() != 7) begin
             bad_line(number, line, "expected 'commit tile first_round commit_layers final cut_z cut_x'");

@@ -303,7 +303,7 @@ module tb_tile_decoder;
 
   // Compare a finished DEC_OK attempt with the window's expected values
   task automatic compare_window(input window_c w);
-    commit_rec_t expected_commit;
+    commit_rec_t expected_commit = '0;
     carry_row_t expected_carry;
     int unsigned missing;
     int unsigned extra;
