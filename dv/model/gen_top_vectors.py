@@ -1,5 +1,28 @@
 #!/usr/bin/env python3
 # Top-level scenario writer
+#
+# Records, one a line, fields separated by single spaces, '#' starts a comment:
+#   variant A|B
+#   rounds N
+#   expect_hold 1, expect_aborts N
+#   csr send_round address data
+#   cmd send_round word, cmd_after send_round fence_id word
+#   pkt tile round beat0 beat1 beat2 beat3
+#   corrupt tile round: corrupt the first transmission of this packet (the block must
+#     request a replay; the replay carries the listed packet with REPLAY set)
+#   drop tile round: the packet is neither sent nor replayed (no pkt line); the block
+#     erases the round
+#   result word, frame_exact word
+#   window tile first_round layers commit_layers final
+#   commit tile first_round commit_layers final cut_z cut_x segment_valid segment_layer
+#     cut_late_z cut_late_x facing offset_z offset_x
+#   seam owner first_round commit_layers final outcome_cut byproduct: one per seam window,
+#     in the order the seam windows end (last layer, then owner)
+#   merge id owner partner vertical S E: one per merge of the run
+#   byproduct owner E z x: what the split at E folds into the owner's frame; a frame
+#     state with through >= E lists it folded in, and a FRAME reply sent before the seam
+#     record of that merge has been seen may still lack it
+#   frame tile through live untrusted z x
 
 import argparse
 import os
@@ -13,9 +36,11 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
                        SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
                        result_word)
+from surgery import Planted
 
 # Rounds between a command's send round and the round it names
 SEND_LEAD = 9
+MERGE_LEAD = 7
 MEASURE_NOTICE = 30
 DRAIN_ROUNDS = 4
 FAR_ROUND = 1_000_000
@@ -53,6 +78,23 @@ class Scenario:
         self.hard_deadline = 0
         self.expect_hold = False
         self.expect_aborts = False
+        self.planted = []
+        self.dropped = []
+        self.corrupted = []
+        self.abort_seams = []
+
+    def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
+        """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
+        vertical = abs(tile_a - tile_b) == NUM_TILES // 2
+        send = start - MERGE_LEAD if send is None else send
+        split_send = max(send, start + length - MERGE_LEAD) if split_send is None else split_send
+        merge = self.command(send, OP_MERGE, tile_a=tile_a, tile_b=tile_b,
+                             basis=BASIS_VALUES["X" if vertical else "Z"], length=length,
+                             round=start)
+        self.command(split_send, OP_SPLIT, tile_a=tile_b, tile_b=tile_a,
+                     basis=BASIS_VALUES["Z" if vertical else "X"], round=start + length)
+        self.last_round = max(self.last_round, start + length)
+        return merge
 
     def command(self, send_round, opcode, expect=ERR_NONE, after=None, **fields):
         """Add a command; with after, the sender holds it until that FENCE's token is seen."""
@@ -389,6 +431,203 @@ DEFAULT_SEEDS = {"static_mixed": 11, "static_b": 12, "eight_d13": 13, "short_d3"
                  "frame_exact": 22, "aborts": 23}
 
 
+
+# Merge scenarios
+
+def pair_patches(scenario, tiles, alloc, distance, bases, measure, p):
+    for tile, basis in zip(tiles, bases):
+        scenario.patch(tile, alloc + tile % 4, distance, basis, measure + tile % 4, p,
+                       measure_send=measure + tile % 4 - SEND_LEAD)
+
+
+def merge_noiseless_scenario(name, seed):
+    """Merges whose outcomes the prepared states fix: ZZ of two Z patches and XX of two X
+    patches give 0, at d = 3 and 5, on every kind of edge."""
+    scenario = Scenario(name, "A", seed)
+    pair_patches(scenario, (0, 1, 4, 5), 10, 3, "ZZZZ", 70, 0.0)
+    pair_patches(scenario, (2, 6, 3, 7), 10, 5, "XXXX", 70, 0.0)
+    scenario.merge(0, 1, 25, 3)
+    scenario.merge(5, 4, 25, 4)
+    scenario.merge(2, 6, 25, 5)
+    scenario.merge(7, 3, 40, 6)
+    scenario.merge(1, 0, 40, 3)
+    scenario.merge(6, 2, 50, 7)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 11, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    scenario.notes.append("every merge outcome is 0: both tiles hold the +1 eigenstate")
+    return scenario, run_rounds
+
+
+def merge_edges_scenario(name, seed, distance, mixed=False):
+    """Tile 1 merged on its west, east and south edges and tile 5 on its west and east
+    edges (its north edge is tile 1's south one), ZZ and XX, one after the other."""
+    scenario = Scenario(name, "A", seed)
+    d = distance
+    gap = 2 * d + 6
+    start = 20
+    plan = ((0, 1), (1, 2), (1, 5), (4, 5), (5, 6))
+    tiles = (0, 1, 2, 4, 5, 6)
+    measure = start + gap * len(plan) + 12
+    for tile in tiles:
+        scenario.patch(tile, 10 + tile % 4, d, "ZX"[tile % 2], measure + tile % 4, 0.003,
+                       measure_send=measure + tile % 4 - SEND_LEAD)
+    for count, (a, b) in enumerate(plan):
+        scenario.merge(b if count % 2 else a, a if count % 2 else b, start + gap * count,
+                       d + count % 2)
+    if mixed:
+        other = 3 if d != 3 else 5
+        scenario.patch(3, 12, other, "Z", measure, 0.003, measure_send=measure - SEND_LEAD)
+        scenario.patch(7, 13, other, "X", measure + 1, 0.003,
+                       measure_send=measure + 1 - SEND_LEAD)
+        scenario.merge(3, 7, start + 5, other)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 13, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+def merge_pair_scenario(name, seed, distance=5, bases="ZZ", tiles=(0, 1), start=30, length=None,
+                        measure_after=20, p=0.003, extra=None):
+    scenario = Scenario(name, "A", seed)
+    length = distance if length is None else length
+    end = start + length
+    for tile, basis in zip(tiles, bases):
+        measure = end + measure_after + tile % 4
+        scenario.patch(tile, 10 + tile % 4, distance, basis, measure, p,
+                       measure_send=max(measure - SEND_LEAD, end - MERGE_LEAD + 1))
+    scenario.merge(tiles[0], tiles[1], start, length)
+    if extra is not None:
+        extra(scenario, start, end)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    fence = scenario.command(run_rounds - 3, OP_FENCE, tile_a=tiles[0], tile_b=tiles[1],
+                             round=run_rounds - 3)
+    del fence
+    scenario.frames_and_fences(start - 6, run_rounds - 6, 7, list(tiles), list(tiles))
+    return scenario, run_rounds
+
+
+def back_to_back_scenario(name, seed, distance, partners, period, first, p):
+    """Tile 1 merged back to back with its neighbours in turn, each merge d rounds long."""
+    scenario = Scenario(name, "A", seed)
+    count = len(partners)
+    measure = first + period * count + 10
+    for tile in sorted({1, *partners}):
+        scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], measure + tile % 4, p,
+                       measure_send=measure + tile % 4 - SEND_LEAD)
+    for index, partner in enumerate(partners):
+        scenario.merge(1, partner, first + period * index, period - 1)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(first, run_rounds - 6, 9, [0, 1, 2, 5], [0, 1, 2, 5])
+    return scenario, run_rounds
+
+
+def r7_scenario(name, seed):
+    """Four ZZ merges split at E and four XX merges start at E + 1."""
+    scenario = Scenario(name, "A", seed)
+    d = 5
+    for tile in range(NUM_TILES):
+        scenario.patch(tile, 10 + tile % 4, d, "ZX"[tile % 2], 80 + tile % 4, 0.003,
+                       measure_send=80 + tile % 4 - SEND_LEAD)
+    for tile in (0, 2, 4, 6):
+        scenario.merge(tile, tile + 1, 30, d)
+    for tile in range(4):
+        scenario.merge(tile, tile + 4, 36, d)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 10, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+def seam_abort_scenario(name, seed):
+    """Hard and soft deadlines of d rounds: the seam window, ready only once both tiles
+    have committed through E with a buffer of d rounds, misses its deadline; the merge
+    outcome is untrusted and the pending split completes with a byproduct of 0."""
+    d = 7
+    scenario, run_rounds = merge_pair_scenario(name, seed, distance=d, start=30, p=0.002)
+    scenario.csr(1, CSR_DEADLINES, d << HARD_DEADLINE_LSB | d)
+    scenario.expect_hold = True
+    scenario.abort_seams.append((0, 30))
+    return scenario, run_rounds
+
+
+def backlog_scenario(name, seed, rounds):
+    """Eight tiles at d = 13, four overlapping merges at any time, for the whole run."""
+    scenario = Scenario(name, "A", seed)
+    d = 13
+    measure = rounds - 4
+    for tile in range(NUM_TILES):
+        scenario.patch(tile, 10 + tile % 4, d, "ZX"[tile % 2], measure + tile % 4 - 8, 0.001,
+                       measure_send=measure + tile % 4 - 8 - SEND_LEAD)
+    period = 2 * d + 2
+    start = 30
+    cycle = 0
+    while start + period + 2 < measure - 20:
+        pairs = ((0, 1), (2, 3), (4, 5), (6, 7)) if cycle % 2 == 0 else \
+            ((0, 4), (1, 5), (2, 6), (3, 7))
+        for a, b in pairs:
+            scenario.merge(a, b, start, period - 1)
+        start += period
+        cycle += 1
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 37, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+def plant(scenario, tile, round_number, kind, where):
+    scenario.planted.append(Planted(tile, round_number, kind, where))
+
+
+MERGE_SCENARIOS = {
+    "merge_noiseless": lambda seed: merge_noiseless_scenario("merge_noiseless", seed),
+    "merge_edges_d3": lambda seed: merge_edges_scenario("merge_edges_d3", seed, 3, True),
+    "merge_edges_d5": lambda seed: merge_edges_scenario("merge_edges_d5", seed, 5, True),
+    "merge_edges_d13": lambda seed: merge_edges_scenario("merge_edges_d13", seed, 13),
+    "merge_replay": lambda seed: merge_pair_scenario(
+        "merge_replay", seed, extra=lambda s, start, end: s.corrupted.extend(
+            [(0, start - 1), (1, start)])),
+    "merge_erased_first": lambda seed: merge_pair_scenario(
+        "merge_erased_first", seed, extra=lambda s, start, end: s.dropped.append((0, start))),
+    "split_at_d": lambda seed: merge_pair_scenario(
+        "split_at_d", seed, p=0.0, extra=lambda s, start, end: plant(
+            s, 0, end - 1, "X", (2, 4))),
+    "merge_back_to_back": lambda seed: back_to_back_scenario(
+        "merge_back_to_back", seed, 5, (0, 2, 5), 6, 30, 0.003),
+    "chain_commit_seam": lambda seed: merge_pair_scenario(
+        "chain_commit_seam", seed, distance=5, length=15, p=0.0,
+        extra=lambda s, start, end: (plant(s, 0, start + 4, "X", (1, 4)),
+                                     plant(s, 0, start + 5, "M", (0, 1, 1)))),
+    "review_r2": lambda seed: merge_pair_scenario(
+        "review_r2", seed, distance=13, p=0.001, extra=lambda s, start, end: plant(
+            s, 0, end, "SE", (12,))),
+    "review_r3": lambda seed: merge_pair_scenario(
+        "review_r3", seed, p=0.0, extra=lambda s, start, end: plant(s, 0, start - 1, "X",
+                                                                    (2, 4))),
+    "review_r4": lambda seed: merge_pair_scenario(
+        "review_r4", seed, p=0.0, extra=lambda s, start, end: plant(s, 1, end, "M",
+                                                                    (1, 0, 1))),
+    "review_r5": lambda seed: merge_pair_scenario("review_r5", seed, measure_after=2),
+    "review_r7": lambda seed: r7_scenario("review_r7", seed),
+    "review_r10": lambda seed: merge_pair_scenario("review_r10", seed, distance=13, start=40,
+                                                   length=20, p=0.001),
+    "review_r11": lambda seed: back_to_back_scenario("review_r11", seed, 13, (0, 5, 0, 2), 14,
+                                                     40, 0.001),
+    "merge_east_edge": lambda seed: back_to_back_scenario(
+        "merge_east_edge", seed, 5, (0, 2), 8, 30, 0.003),
+    "split_chain": lambda seed: back_to_back_scenario("split_chain", seed, 13, (2, 0, 2), 14,
+                                                      40, 0.001),
+    "seam_abort_pending": lambda seed: seam_abort_scenario("seam_abort_pending", seed),
+    "backlog_short": lambda seed: backlog_scenario("backlog_short", seed, 300),
+}
+SLOW_SCENARIOS = {
+    "backlog": lambda seed: backlog_scenario("backlog", seed, 2000),
+}
+SCENARIOS.update(MERGE_SCENARIOS)
+DEFAULT_SEEDS.update({name: 40 + index for index, name in enumerate(
+    sorted(MERGE_SCENARIOS) + sorted(SLOW_SCENARIOS))})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -398,7 +637,7 @@ def check_verdicts(scenario, model):
         if sent.verdict != expect:
             problems.append(f"{sent.command.text()} sent at {sent.send_round}: model gives "
                             f"{ERROR_NAMES[sent.verdict]}, scenario expects {ERROR_NAMES[expect]}")
-    if len(model.sent) > MAX_COMMANDS:
+    if len(model.sent) > MAX_COMMANDS and scenario.name not in SLOW_SCENARIOS:
         problems.append(f"{len(model.sent)} commands, more than {MAX_COMMANDS} distinct ids")
     words = model.result_words()
     if len(set(words)) != len(words):
@@ -460,6 +699,26 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         lines.append(f"expect_aborts {model.aborted_windows()}")
     for send_round, address, data in scenario.csrs:
         lines.append(f"csr {send_round} {address:03x} {data:08x}")
+    for tile, round_number in scenario.corrupted:
+        lines.append(f"corrupt {tile} {round_number}")
+    for tile, round_number in scenario.dropped:
+        lines.append(f"drop {tile} {round_number}")
+    if model.surgery is not None:
+        for merge in model.merges:
+            result = model.surgery.merge_results[merge.key]
+            lines.append(f"# merge {merge.owner}-{merge.partner} S {merge.start} E {merge.end}: "
+                         f"raw {result.raw_product} cut {result.outcome_cut} facing "
+                         f"{result.facing} frame terms {result.frame_terms} outcome "
+                         f"{result.value} untrusted {result.untrusted} byproduct "
+                         f"{result.byproduct} truth {result.truth}")
+            lines.append(f"merge {merge.command_id} {merge.owner} {merge.partner} "
+                         f"{int(merge.vertical)} {merge.start} {merge.end}")
+            z = 0 if merge.vertical else result.byproduct
+            x = result.byproduct if merge.vertical else 0
+            lines.append(f"byproduct {merge.owner} {merge.end} {z} {x}")
+        for record in model.seam_records():
+            lines.append(f"seam {record.tile} {record.first_round} {record.commit_layers} "
+                         f"{int(record.final)} {record.outcome_cut} {record.byproduct}")
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "
@@ -472,8 +731,8 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         for start, layers, commit_layers, final in model.windows(tile):
             lines.append(f"window {tile} {start} {layers} {commit_layers} {int(final)}")
         for commit in model.commits(tile):
-            lines.append(f"commit {tile} {commit.first_round} {commit.commit_layers} "
-                         f"{int(commit.final)} {commit.cut_z} {commit.cut_x}")
+            fields = " ".join(str(value) for value in commit.fields())
+            lines.append(f"commit {tile} {fields}")
         for state in model.frame_states(tile):
             lines.append(f"frame {tile} {state.through} {state.live} {state.untrusted} "
                          f"{state.z} {state.x}")
@@ -507,9 +766,11 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
 def generate(name, folder, seed=None):
     began = time.time()
     seed = DEFAULT_SEEDS[name] if seed is None else seed
-    scenario, run_rounds = SCENARIOS[name](seed)
+    scenario, run_rounds = {**SCENARIOS, **SLOW_SCENARIOS}[name](seed)
     model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
-                     hard_deadline=scenario.hard_deadline)
+                     hard_deadline=scenario.hard_deadline, seed=seed,
+                     planted=scenario.planted, dropped=scenario.dropped,
+                     abort_seams=scenario.abort_seams)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):
@@ -534,8 +795,11 @@ def generate(name, folder, seed=None):
 
 def parse_arguments(argv):
     parser = argparse.ArgumentParser(description="Write top-level scenario files.")
-    parser.add_argument("--scenario", action="append", choices=sorted(SCENARIOS) + ["all"],
-                        required=True, help="scenario name, repeatable, or all")
+    parser.add_argument("--scenario", action="append",
+                        choices=sorted(SCENARIOS) + sorted(SLOW_SCENARIOS) + ["all"],
+                        required=True,
+                        help="scenario name, repeatable, or all (every scenario but the slow "
+                             "backlog)")
     parser.add_argument("--seed", type=int, default=None, help="seed instead of the default")
     parser.add_argument("--out", required=True, help="folder for NAME.txt")
     return parser.parse_args(argv)

@@ -25,8 +25,12 @@ FAR_BOUNDARY_LOW = 2
 FAR_BOUNDARY_HIGH = 3
 FAR_TIME_BOUNDARY = 4
 FAR_OPEN_TOP = 5
-FAR_NAMES = ("none", "node", "boundary_low", "boundary_high", "time_boundary", "open_top")
-BOUNDARY_KINDS = (FAR_BOUNDARY_LOW, FAR_BOUNDARY_HIGH, FAR_TIME_BOUNDARY, FAR_OPEN_TOP)
+FAR_SEAM = 6
+FAR_OUTCOME_CUT = 7
+FAR_NAMES = ("none", "node", "boundary_low", "boundary_high", "time_boundary", "open_top", "seam",
+             "outcome_cut")
+BOUNDARY_KINDS = (FAR_BOUNDARY_LOW, FAR_BOUNDARY_HIGH, FAR_TIME_BOUNDARY, FAR_OPEN_TOP, FAR_SEAM,
+                  FAR_OUTCOME_CUT)
 
 LAYER_BITS = 5
 ROW_BITS = 4

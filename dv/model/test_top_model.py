@@ -525,7 +525,8 @@ class TopModelTest(unittest.TestCase):
         model = self.run_model(commands, noise, variant="B")
         self.assertEqual(model.sent[2].verdict, ERR_UNSUPPORTED)
         self.assertEqual(decode_result(model.sent[2].results[0])["info"], ERR_UNSUPPORTED << 16)
-        with self.assertRaises(NotImplementedError):
+        # Variant A accepts the MERGE, so both MEASUREs meet an open merge
+        with self.assertRaises(ValueError):
             self.run_model(commands, noise, variant="A")
 
 
@@ -540,7 +541,12 @@ class GeneratorTest(unittest.TestCase):
             names = sorted(os.listdir(folder))
             self.assertEqual(names, sorted(f"{name}.txt" for name in (
                 "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
-                "reset_part2", "mixed_short", "slots", "frame_exact", "realloc", "aborts")))
+                "reset_part2", "mixed_short", "slots", "frame_exact", "realloc", "aborts",
+                "merge_noiseless", "merge_edges_d3", "merge_edges_d5", "merge_edges_d13",
+                "merge_replay", "merge_erased_first", "split_at_d", "merge_back_to_back",
+                "chain_commit_seam", "review_r2", "review_r3", "review_r4", "review_r5",
+                "review_r7", "review_r10", "review_r11", "merge_east_edge", "split_chain",
+                "seam_abort_pending", "backlog_short")))
             for name in names:
                 with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
                     self.check_file(handle.read().splitlines())
@@ -610,7 +616,17 @@ class GeneratorTest(unittest.TestCase):
             elif kind == "window":
                 windows.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             elif kind == "commit":
+                self.assertEqual(len(fields), 14)
                 commits.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
+            elif kind == "seam":
+                self.assertEqual(len(fields), 7)
+            elif kind == "merge":
+                self.assertEqual(len(fields), 7)
+                self.assertEqual(int(fields[3]) - int(fields[2]), 4 if fields[4] == "1" else 1)
+            elif kind == "byproduct":
+                self.assertEqual(len(fields), 5)
+            elif kind in ("corrupt", "drop"):
+                self.assertEqual(len(fields), 3)
             elif kind == "frame":
                 frames.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             else:

@@ -5,10 +5,11 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from builder import build
+from builder import build, tag_bottom
 from decoder import Window, decode_window, plan_windows
-from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
+from lattice import EDGE_TD, GRAPH_X, GRAPH_Z, HCOL_BITS, NUM_GRAPHS, ROW_BITS, Lattice
 from noise import sample
+from surgery import MergeSpec, PatchSpec, SurgeryRun
 
 # Grid and rounds
 NUM_TILES = 8
@@ -420,6 +421,13 @@ class CommitRecord:
     cut_z: int
     cut_x: int
     corrections: int
+    offset_z: int = 0
+    offset_x: int = 0
+
+    def fields(self):
+        """Fields of the extended commit record; a static window has no merge segment."""
+        return (self.first_round, self.commit_layers, int(self.final), self.cut_z, self.cut_x,
+                0, 0, 0, 0, 0, self.offset_z, self.offset_x)
 
 
 class PatchResult:
@@ -485,15 +493,49 @@ class PatchResult:
             carry = result.carry
             frame_x ^= result.cut[GRAPH_Z]
             frame_z ^= result.cut[GRAPH_X]
+            offset = window_offsets(window, result)
             self.commits.append(CommitRecord(patch.tile, start, layers, commit, final,
                                              result.cut[GRAPH_Z], result.cut[GRAPH_X],
-                                             len(result.corrections)))
+                                             len(result.corrections), offset[GRAPH_Z],
+                                             offset[GRAPH_X]))
             self.frames.append(FrameState(start + commit - 1, 1, 0, frame_z, frame_x))
 
 
     def _abort(self):
         for start, _, commit, _ in self.windows:
             self.frames.append(FrameState(start + commit - 1, 1, 1, 0, 0))
+
+
+def window_offsets(window, result):
+    """Parity per graph of the committed TD flips in layers with the graph's BOTTOM flag."""
+    offset = [0, 0]
+    for g, address, index in result.corrections:
+        layer = address >> (ROW_BITS + HCOL_BITS)
+        if index == EDGE_TD and window.tags[layer] & tag_bottom(g):
+            offset[g] ^= 1
+    return offset
+
+
+class SurgeryPatchResult:
+    """One patch of a run with merges, in the shape of PatchResult."""
+
+    def __init__(self, patch, run):
+        self.patch = patch
+        self.abort_all = False
+        key = (patch.tile, patch.alloc_round)
+        self.windows = run.windows[key]
+        self.commits = run.commits[key]
+        self.frames = run.frame_states[key]
+        readout = run.readouts[key]
+        self.raw_parity = readout.raw_parity
+        self.value = readout.value
+        self.untrusted = readout.untrusted
+        self.truth = readout.truth
+        self.packets = []
+        for tile, round_number, kind, payload, erased in run.packet_payloads():
+            if tile == patch.tile and patch.alloc_round <= round_number <= patch.measure_round:
+                self.packets.append((round_number,
+                                     make_packet(tile, round_number, kind, payload)))
 
 
 # Whole block
@@ -527,8 +569,15 @@ class TopModel:
     ROUND_SPREAD = (-1, 0, 1)
     BUILDER_LAG = (0, 3)
 
-    def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0):
-        if hard_deadline not in (0, 1):
+    def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
+                 planted=(), dropped=(), abort_seams=()):
+        self.seed = seed
+        self.planted = tuple(planted)
+        self.dropped = tuple(dropped)
+        self.abort_seams = tuple(abort_seams)
+        self.merges = []
+        self._open_merges = {}
+        if hard_deadline not in (0, 1) and not abort_seams:
             raise NotImplementedError(f"hard deadline {hard_deadline} depends on decode timing")
         self.hard_deadline = hard_deadline
         self.variant = variant
@@ -581,7 +630,8 @@ class TopModel:
         command = sent.command
         op = command.opcode
         if op in SURGERY_OPCODES:
-            raise NotImplementedError("the static-patch model has no merges or splits")
+            self._track_merge(sent)
+            return
         if op in (OP_FRAME, OP_FENCE):
             return
         sent.beyond_run = command.round >= self.run_rounds
@@ -606,15 +656,49 @@ class TopModel:
                                   BASIS_NAMES[alloc.command.basis], command.round,
                                   BASIS_NAMES[command.basis], p, seed))
 
+    def _track_merge(self, sent):
+        command = sent.command
+        sent.beyond_run = command.round >= self.run_rounds
+        pair = (min(command.tile_a, command.tile_b), max(command.tile_a, command.tile_b))
+        if command.opcode == OP_MERGE:
+            self._open_merges[pair] = sent
+            return
+        merge = self._open_merges.pop(pair)
+        if merge.beyond_run:
+            return
+        if sent.beyond_run:
+            raise ValueError(f"the merge of tiles {pair} is not split within the run")
+        command = merge.command
+        self.merges.append(MergeSpec(pair[0], pair[1], command.round, command.length,
+                                     command.id, command.tile_a, command.tile_b))
+
     # Patches
 
     def _run_patches(self):
         for tile, alloc in self._open_allocs.items():
             if not alloc.beyond_run:
                 raise ValueError(f"tile {tile}: patch at {alloc.command.round} is not measured")
-        self.patch_results = [PatchResult(patch, abort_all=self.hard_deadline == 1)
-                              for patch in self.patches]
+        for pair, merge in self._open_merges.items():
+            if not merge.beyond_run:
+                raise ValueError(f"the merge of tiles {pair} is not split")
+        self.surgery = None
+        if self.merges or self.dropped or self.planted:
+            if self.hard_deadline == 1:
+                raise NotImplementedError("merges with every window aborted are not modelled")
+            self.surgery = SurgeryRun(
+                [PatchSpec(p.tile, p.alloc_round, p.distance, p.alloc_basis, p.measure_round,
+                           p.measure_basis, p.p, p.seed) for p in self.patches],
+                self.merges, self.seed, self.planted, self.dropped, self.abort_seams)
+            self.patch_results = [SurgeryPatchResult(patch, self.surgery)
+                                  for patch in self.patches]
+        else:
+            self.patch_results = [PatchResult(patch, abort_all=self.hard_deadline == 1)
+                                  for patch in self.patches]
         self.by_measure = {(r.patch.tile, r.patch.measure_round): r for r in self.patch_results}
+        self.by_merge = {}
+        if self.surgery is not None:
+            self.by_merge = {m.command_id: self.surgery.merge_results[m.key]
+                             for m in self.merges}
 
     def frame_states(self, tile):
         """Admissible FRAME states of a tile in the order the tile passes through them."""
@@ -633,7 +717,20 @@ class TopModel:
             if sent.verdict != ERR_NONE:
                 sent.results.append(error_word(command, sent.verdict))
                 continue
-            if command.opcode == OP_MEASURE:
+            if command.opcode == OP_MERGE:
+                pair = sorted((command.tile_a, command.tile_b))
+                if sent.beyond_run:
+                    for tile in pair:
+                        outstanding[tile].append(None)
+                    continue
+                result = self.by_merge[command.id]
+                word = outcome_word(command.id, command.tile_a, command.round, command.basis,
+                                    result.value, readout=0, untrusted=result.untrusted,
+                                    tile_b=command.tile_b)
+                sent.results.append(word)
+                for tile in pair:
+                    outstanding[tile].append(word)
+            elif command.opcode == OP_MEASURE:
                 if sent.beyond_run:
                     outstanding[command.tile_a].append(None)
                     continue
@@ -653,10 +750,22 @@ class TopModel:
         return [word for sent in self.sent for word in sent.results]
 
     def packets(self):
-        """Every packet of the run as (tile, round, packet), by round and then tile."""
+        """Every packet that the front end sends, as (tile, round, packet), by round and tile.
+
+        A dropped packet is neither sent nor replayed and is not listed.
+        """
         packets = [(result.patch.tile, round_number, packet)
-                   for result in self.patch_results for round_number, packet in result.packets]
+                   for result in self.patch_results for round_number, packet in result.packets
+                   if (result.patch.tile, round_number) not in self.dropped]
         return sorted(packets, key=lambda item: (item[1], item[0]))
+
+    def seam_records(self):
+        """Seam window commit records of every merge, in the order the windows end."""
+        if self.surgery is None:
+            return []
+        records = [record for merge in self.merges
+                   for record in self.surgery.merge_results[merge.key].seam_records]
+        return sorted(records, key=lambda record: (record.last_round, record.tile))
 
     def commits(self, tile):
         return [commit for result in sorted(self.patch_results,
