@@ -433,7 +433,8 @@ r is raw(r) XOR raw(r - 1), except at these time boundaries:
      - facing stabilizers continue across S
    * - SPLIT at E
      - seam stabilizers end at E - 1 with a top boundary
-     - facing stabilizers closed at E with the seam readouts
+     - facing stabilizers written as plain detectors at E; the seam decoder
+       closes them with the seam readouts
    * - MEASURE at M in basis B
      - type B closed at M with the data readouts
      - ends at M - 1 with a top boundary
@@ -557,22 +558,26 @@ Merges and seam windows
 -----------------------
 
 Variant A tracks a merge in one of four merge slots from its first round S to
-its split round E. At E the merge record moves into a seam job queue of eight
-entries, and the slot is free again at E + 1. Four merges can therefore split
-at E and four new ones start at E + 1 while the old seam windows still wait.
+its split round E, and the slot is free again at E + 1. The merge also enters
+a seam job queue of eight entries at S and stays there until its last seam
+window has ended. Four merges can therefore split at E and four new ones start
+at E + 1 while the old seam windows still wait.
 
-A seam window covers the merged rounds of one graph. It is ready when both
-tiles have committed through its last layer, which for a merge of d rounds
-means through E. A longer merge gets sliding seam windows with the same
-commit and buffer rule. A seam decoder takes the seam-region bits from the two
-tiles' detector rows and the artificial defects from the seam store.
+A seam window covers the merged rounds of both seam graphs, which the seam
+decoder decodes at once. It is ready when both tiles have committed through
+its last layer, which for a merge of d rounds means through E. A longer merge
+gets sliding seam windows with the same commit and buffer rule. A seam decoder
+takes the seam-region bits from the two tiles' detector rows and the
+artificial defects from the seam store. Its deadlines count from the last
+layer of the later tile window that commits its last round.
 
-The rows of a merge stay intact until the rows of round S + 64 replace them,
-because both the tile rings and the seam store are indexed by round[5:0]. A
-seam window that has not finished before then is aborted with
-``FAULT_SEAM_ABORT`` and both tiles' frames are marked untrusted. An assertion
-checks that no write reaches the seam rows of a merge whose seam windows have
-been retired.
+The rows of a seam window stay intact until the rows of its first round + 64
+replace them, because both the tile rings and the seam store are indexed by
+round[5:0]. A seam window that has not finished before then is aborted with
+``FAULT_SEAM_ABORT`` and both tiles' frames are marked untrusted. When the
+last seam window of a merge ends, the seam store words of the merge's rounds
+are cleared. An assertion checks that no write reaches the seam rows of a
+merge whose seam windows have been retired.
 
 Tile windows treat an edge into the seam region as a boundary edge. A
 committed correction on it becomes an artificial defect on the seam node.

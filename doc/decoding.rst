@@ -359,16 +359,30 @@ the seam window has read.
 
 The cut parity counts every committed spacelike flip whose data qubit lies on
 the tile's west column (Z graph) or north row (X graph), also where the edge
-now ends on a seam node or on the outcome cut. A commit region that contains
-a merge start S gives two cut parities per graph: one for its layers below
-round S and one for round S and later. This lets the frame unit sample the
-frame through round S - 1.
+now ends on a seam node or on the outcome cut. The high cut parity counts the
+same on the east column (Z graph) or south row (X graph). A commit region that
+contains a merge start S gives each of them twice per graph: once for its
+layers below round S and once for round S and later. This lets the frame unit
+sample the frame through round S - 1.
+
+Where rules meet, the seam edge wins: the TU edge of a facing-row node of round
+S - 1 in the last layer of a window is a seam edge, not an open top, and the
+TD edge of a facing-row node of round E + 1 in layer 0 of a window does not
+exist, as every TD edge of layer 0, because the window that ended at E has
+committed it.
+
+A tile window that is aborted, or ended by the scheduler without a decode,
+while one of its rounds lies in S - 1 to E + 1 of a merge loses crossings that
+the seam window needs, so it marks the frames of both tiles of that merge
+untrusted.
 
 Seam windows
 ------------
 
 The seam windows of a merge are planned as the windows of a static patch of
-distance d that starts at round S and is read out at round E. For the usual
+distance d that starts at round S and is read out at round E. The merge
+enters the seam job queue at S and leaves it when its last seam window has
+ended, so sliding seam windows of a long merge run before E. For the usual
 merge of length d this is one final window of d + 1 layers, S to E. Layer 0
 of a seam window is its first round. A seam window is ready when both tiles
 have committed, or aborted, every round through its last layer, so every
@@ -402,8 +416,10 @@ edge to k - 1, the low tile-qubit boundary edge, the seam-qubit edge to
 k + 1, the high tile-qubit boundary edge and TU, in the index positions of TD,
 UL, UR, DL, DR and TU. A node address is {layer, row = k, h = 0}.
 
-A seam decoder reads, for each layer, word 15 and the facing detector word of
-both tiles' detector rows and the seam store word. The tile rows of an erased
+A seam decoder reads, for each layer, the header (word 0), word 15 and the
+facing detector word of both tiles' detector rows and the seam store word. The
+builder writes plain detectors for the facing-row nodes in round E. The seam
+decoder alone closes them with the seam readouts. The tile rows of an erased
 round hold zero detector bits, and the seam owner's word 15 of an erased round
 is zero as well.
 
@@ -415,7 +431,18 @@ The seam windows of a merge report:
   edges, over every seam window of the merge.
 
 An aborted seam window reports both as 0 and marks both tiles' frames
-untrusted.
+untrusted. A seam window is late and aborted by the deadline rules counted from
+the last layer of the later of the two tile windows that commit its last
+round, because it cannot be ready before those windows. It is also aborted when
+the current round reaches its first round + 64 - ``AHEAD_ROUNDS`` - 1, before
+the link can overwrite its first round. When the last seam window of a merge
+ends, committed or aborted, the seam store words of rounds S to E of its merge
+slot are cleared, so the next merge in that slot starts from zero artificial
+defects.
+
+A merge ends at E = S + L whether or not its SPLIT command has been accepted.
+The SPLIT gives the basis of the seam readouts, which the BAD_BASIS rule
+already fixes, so a missing SPLIT changes no decoding.
 
 Offsets
 -------
@@ -424,4 +451,6 @@ A window also reports, for each graph, the parity of its committed flips of
 TD edges that end on a time boundary in a layer whose BOTTOM flag is set. The
 frame unit adds the parity of the graph other than the allocation basis to
 that graph's offset bit, which makes the offset the corrected product of the
-graph's stabilizers in round A.
+graph's stabilizers in round A. When round A is erased, the builder sends the
+allocation event with the stabilizer products of round A + 1, where the other
+type's bottom boundary then lies.

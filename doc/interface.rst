@@ -1307,10 +1307,18 @@ for a ZZ merge and X_L X_L for an XX merge. Its OUTCOME value is the XOR of:
   graph;
 * the frame term of each tile, sampled through round S - 1.
 
-The frame term of a tile in a ZZ merge is its X frame bit, XOR its Z-graph
-offset when the merge is on its east edge. The frame term of a tile in an XX
-merge is its Z frame bit, XOR its X-graph offset when the merge is on its
-south edge.
+The frame term of a tile in a ZZ merge is its X frame bit when the merge is
+on its west edge, and its east X frame bit XOR its Z-graph offset when the
+merge is on its east edge. The frame term of a tile in an XX merge is its Z
+frame bit when the merge is on its north edge, and its south Z frame bit XOR
+its X-graph offset when the merge is on its south edge. The east X frame bit
+and the south Z frame bit are kept like the frame bits from the high cut
+parities of the commit records (chapter "Lattice and decoding rules", section
+Tile windows during a merge), cleared at ALLOC. The tile's measured logical
+on its east column or south row differs from the one on its west column or
+north row by the product of that graph's stabilizers, which the offset holds,
+and by the corrections that cross one column and not the other, which the two
+frame bits hold.
 
 Split byproducts
 ~~~~~~~~~~~~~~~~
