@@ -106,6 +106,12 @@ def build(noise):
     tags = np.zeros(total, dtype=np.uint32)
     tags[0] |= tag_absent(other)
     tags[1] |= tag_bottom(other)
+
+    # Move the other type's bottom boundary to A + 2 when round A is erased
+    if rounds > 2 and noise.erased[0]:
+        det[other][1] = 0
+        tags[1] ^= tag_bottom(other) | tag_absent(other)
+        tags[2] |= tag_bottom(other)
     if noise.readout_round is not None:
         tags[rounds - 1] |= tag_top(unmeasured)
         tags[rounds] |= tag_absent(unmeasured) | TAG_READOUT

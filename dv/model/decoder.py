@@ -4,8 +4,8 @@ import numpy as np
 
 from builder import TAG_ERASED, tag_absent, tag_bottom, tag_top
 from lattice import (BOUNDARY_KINDS, EDGE_DL, EDGE_DR, EDGE_TD, EDGE_TU, EDGE_UL, EDGE_UR,
-                     FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP, FAR_TIME_BOUNDARY,
-                     NUM_GRAPHS, node_address)
+                     FAR_BOUNDARY_HIGH, FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP,
+                     FAR_TIME_BOUNDARY, NUM_GRAPHS, node_address)
 
 FULL = 2
 
@@ -76,6 +76,7 @@ class GraphResult:
         self.corrections = []
         self.carry = None
         self.cut = 0
+        self.cut_high = 0
         self.growth_steps = 0
         self.defects = 0
 
@@ -357,6 +358,8 @@ class GraphDecoder:
                 carry[row, hcol] ^= 1
             if kind == FAR_BOUNDARY_LOW:
                 result.cut ^= 1
+            if kind == FAR_BOUNDARY_HIGH:
+                result.cut_high ^= 1
         result.corrections.sort()
         result.carry = carry
         return result
@@ -369,10 +372,12 @@ class WindowResult:
         lattice = window.lattice
         self.carry = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
         self.cut = [0] * NUM_GRAPHS
+        self.cut_high = [0] * NUM_GRAPHS
         self.corrections = []
         for g, result in graphs.items():
             self.carry[g] = result.carry
             self.cut[g] = result.cut
+            self.cut_high[g] = result.cut_high
             self.corrections += [(g, address, index) for address, index in result.corrections]
 
 

@@ -15,7 +15,8 @@
 #   result word, frame_exact word
 #   window tile first_round layers commit_layers final
 #   commit tile first_round commit_layers final cut_z cut_x segment_valid segment_layer
-#     cut_late_z cut_late_x facing offset_z offset_x
+#     cut_late_z cut_late_x facing offset_z offset_x cut_high_z cut_high_x cut_high_late_z
+#     cut_high_late_x: one per committed tile window; an aborted window has none
 #   seam owner first_round commit_layers final outcome_cut byproduct: one per seam window,
 #     in the order the seam windows end (last layer, then owner)
 #   merge id owner partner vertical S E: one per merge of the run
@@ -81,7 +82,7 @@ class Scenario:
         self.planted = []
         self.dropped = []
         self.corrupted = []
-        self.abort_seams = []
+        self.deadline_pulses = []
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -113,6 +114,13 @@ class Scenario:
         self.csrs.append((send_round, address, data))
         if address == CSR_DEADLINES:
             self.hard_deadline = (data >> HARD_DEADLINE_LSB) & HARD_DEADLINE_MASK
+
+    def deadline_pulse(self, first, stop):
+        """Hold HARD_DEADLINE at 1 round from send round first until send round stop."""
+        self.csr(first, CSR_DEADLINES, 1 << HARD_DEADLINE_LSB)
+        self.csr(stop, CSR_DEADLINES, 0)
+        self.deadline_pulses.append((first, stop))
+        self.expect_hold = True
 
     def exact_frame(self, send_round, tile, after=None):
         """FRAME whose reply the model predicts exactly: a never-allocated tile, or a tile
@@ -540,14 +548,33 @@ def r7_scenario(name, seed):
 
 
 def seam_abort_scenario(name, seed):
-    """Hard and soft deadlines of d rounds: the seam window, ready only once both tiles
-    have committed through E with a buffer of d rounds, misses its deadline; the merge
-    outcome is untrusted and the pending split completes with a byproduct of 0."""
+    """A hard deadline of one round while both tile windows that commit E = 37 are built
+    (last layer 44): they are aborted, and with them the seam window, whose deadline counts
+    from the same last layer. The merge outcome is untrusted and the pending split completes
+    with a byproduct of 0."""
     d = 7
     scenario, run_rounds = merge_pair_scenario(name, seed, distance=d, start=30, p=0.002)
-    scenario.csr(1, CSR_DEADLINES, d << HARD_DEADLINE_LSB | d)
-    scenario.expect_hold = True
-    scenario.abort_seams.append((0, 30))
+    scenario.deadline_pulse(45, 47)
+    return scenario, run_rounds
+
+
+def tile_abort_scenario(name, seed):
+    """Tile 0's window 35..44, which commits rounds 35 to 39 of a merge from S = 40, is
+    aborted by a hard deadline of one round; tile 1 has no window ending near round 44.
+    The measurement error on tile 0's facing stabilizer at S - 1 would have been a
+    crossing of that window. Both tiles' frames turn untrusted."""
+    scenario = Scenario(name, "A", seed)
+    d = 5
+    start = 40
+    end = start + d
+    for tile, alloc_round in ((0, 10), (1, 12)):
+        scenario.patch(tile, alloc_round, d, "X", end + 24 + tile, 0.002,
+                       measure_send=end + 24 + tile - SEND_LEAD)
+    scenario.merge(0, 1, start, d)
+    plant(scenario, 0, start - 1, "M", (1, d, 1))
+    scenario.deadline_pulse(45, 47)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(start - 6, run_rounds - 6, 5, [0, 1], [0, 1])
     return scenario, run_rounds
 
 
@@ -627,6 +654,17 @@ SCENARIOS.update(MERGE_SCENARIOS)
 DEFAULT_SEEDS.update({name: 40 + index for index, name in enumerate(
     sorted(MERGE_SCENARIOS) + sorted(SLOW_SCENARIOS))})
 
+# Aborts inside a merge and an erased allocation round, seeded apart so that the seeds above
+# stay as they were
+ABORT_SCENARIOS = {
+    "tile_abort_in_merge": lambda seed: tile_abort_scenario("tile_abort_in_merge", seed),
+    "erased_alloc_merge": lambda seed: merge_pair_scenario(
+        "erased_alloc_merge", seed, bases="XZ", p=0.002,
+        extra=lambda s, start, end: s.dropped.append((0, 10))),
+}
+SCENARIOS.update(ABORT_SCENARIOS)
+DEFAULT_SEEDS.update({"tile_abort_in_merge": 70, "erased_alloc_merge": 71})
+
 
 # Checks and output
 
@@ -642,6 +680,24 @@ def check_verdicts(scenario, model):
     words = model.result_words()
     if len(set(words)) != len(words):
         problems.append("two expected result words are equal")
+    return problems
+
+
+def pulse_problems(scenario, model):
+    """Windows whose deadline round lies within a round of a deadline pulse's ends, where
+    the block's timing decides whether they are aborted."""
+    problems = []
+    if not scenario.deadline_pulses:
+        return problems
+    layers = [(f"tile {tile} window at {start}", start + layers - 1)
+              for tile in range(NUM_TILES) for start, layers, _, _ in model.windows(tile)]
+    layers += [(f"seam window of {key[0]} at {start}", layer)
+               for (key, start), layer in model.surgery.seam_deadline_layer.items()]
+    for first, stop in scenario.deadline_pulses:
+        for name, layer in layers:
+            if layer + 1 in (first - 2, first - 1, stop, stop + 1):
+                problems.append(f"{name}: last layer {layer} too close to the deadline pulse "
+                                f"{first}..{stop}")
     return problems
 
 
@@ -697,6 +753,13 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         lines.append("expect_hold 1")
     if scenario.expect_aborts:
         lines.append(f"expect_aborts {model.aborted_windows()}")
+    for first, stop in scenario.deadline_pulses:
+        lines.append(f"# HARD_DEADLINE is 1 round from round {first} to {stop - 1}")
+    if model.surgery is not None:
+        for (tile, alloc), records in sorted(model.surgery.commits.items()):
+            for record in records:
+                if record.aborted:
+                    lines.append(f"# tile {tile} window at {record.first_round} is aborted")
     for send_round, address, data in scenario.csrs:
         lines.append(f"csr {send_round} {address:03x} {data:08x}")
     for tile, round_number in scenario.corrupted:
@@ -710,7 +773,8 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
                          f"raw {result.raw_product} cut {result.outcome_cut} facing "
                          f"{result.facing} frame terms {result.frame_terms} outcome "
                          f"{result.value} untrusted {result.untrusted} byproduct "
-                         f"{result.byproduct} truth {result.truth}")
+                         f"{result.byproduct} truth {result.truth}"
+                         f"{' seam aborted' if result.seam_aborted else ''}")
             lines.append(f"merge {merge.command_id} {merge.owner} {merge.partner} "
                          f"{int(merge.vertical)} {merge.start} {merge.end}")
             z = 0 if merge.vertical else result.byproduct
@@ -770,14 +834,14 @@ def generate(name, folder, seed=None):
     model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
                      hard_deadline=scenario.hard_deadline, seed=seed,
                      planted=scenario.planted, dropped=scenario.dropped,
-                     abort_seams=scenario.abort_seams)
+                     deadline_pulses=scenario.deadline_pulses)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):
         missing = REACHABLE[scenario.variant] - codes
         problems += [f"no command gives {ERROR_NAMES[code]}" for code in sorted(missing)]
     frame_words, frame_problems = exact_frame_words(scenario, model)
-    problems += frame_problems
+    problems += frame_problems + pulse_problems(scenario, model)
     if problems:
         for problem in problems:
             print(f"gen_top_vectors: {name}: {problem}", file=sys.stderr)

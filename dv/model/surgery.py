@@ -577,6 +577,7 @@ class TileCommit:
         self.facing = 0
         self.offset = [0, 0]
         self.cut_high = [0, 0]
+        self.cut_high_late = [0, 0]
         self.crossings = []
         self.corrections = []
         self.aborted = False
@@ -588,7 +589,8 @@ class TileCommit:
     def fields(self):
         return (self.first_round, self.commit_layers, int(self.final), self.cut[0], self.cut[1],
                 self.segment_valid, self.segment_layer, self.cut_late[0], self.cut_late[1],
-                self.facing, self.offset[0], self.offset[1])
+                self.facing, self.offset[0], self.offset[1], self.cut_high[0], self.cut_high[1],
+                self.cut_high_late[0], self.cut_high_late[1])
 
 
 class MergeGraphDecoder(GraphDecoder):
@@ -611,7 +613,11 @@ class MergeGraphDecoder(GraphDecoder):
     def hidden(self, layer, row):
         if not 0 <= layer < self.window.num_layers:
             return None
-        geometry = self.merge_at(self.rounds[layer])
+        return self.hidden_round(self.rounds[layer], row)
+
+    def hidden_round(self, round_number, row):
+        """Merge whose seam region holds the facing-row node of this row and round."""
+        geometry = self.merge_at(round_number)
         if geometry is None or self.g != geometry.other or row != geometry.facing_row(self.tile):
             return None
         return geometry
@@ -687,10 +693,16 @@ class MergeGraphDecoder(GraphDecoder):
             self.info[key] = (qubit, None)
             edges.append((index, kind, -1, key, zero))
 
-        # Time up
+        # Time up; the TU edge of the last layer into a seam row is a seam edge, not an open top
         kind = self.tu_kind[layer]
         zero = self.tu_zero[layer]
         key = node * 8 + EDGE_TU
+        if kind == FAR_OPEN_TOP:
+            geometry = self.hidden_round(r + 1, row)
+            if geometry is not None:
+                self.info[key] = (None, self._seam_target(geometry, r + 1, row, hcol))
+                edges.append((EDGE_TU, FAR_SEAM, -1, key, zero))
+                kind = FAR_NONE
         if kind == FAR_NODE:
             geometry = self.hidden(layer + 1, row)
             if geometry is not None:
@@ -754,14 +766,14 @@ class MergeGraphDecoder(GraphDecoder):
             qubit, target = self.info[key]
             if qubit is not None:
                 i, j = divmod(qubit, d)
-                if (g == GRAPH_Z and j == 0) or (g == GRAPH_X and i == 0):
-                    if segment is not None and self.rounds[layer] >= segment:
-                        record.cut_late[g] ^= 1
-                    else:
-                        record.cut[g] ^= 1
-                early = segment is None or self.rounds[layer] < segment
-                if early and ((g == GRAPH_Z and j == d - 1) or (g == GRAPH_X and i == d - 1)):
-                    record.cut_high[g] ^= 1
+                across = j if g == GRAPH_Z else i
+                late = segment is not None and self.rounds[layer] >= segment
+                if across == 0:
+                    cut = record.cut_late if late else record.cut
+                    cut[g] ^= 1
+                if across == d - 1:
+                    cut = record.cut_high_late if late else record.cut_high
+                    cut[g] ^= 1
             if kind == FAR_OUTCOME_CUT:
                 record.facing ^= 1
             if (index == EDGE_TD and kind == FAR_TIME_BOUNDARY
@@ -772,15 +784,22 @@ class MergeGraphDecoder(GraphDecoder):
         return carry
 
 
-def decode_tile_window(rows, tile, start, layers, commit, final, carry):
-    """Decode one tile window with merges; returns the commit record and the carry row."""
-    window = rows.window(start, layers, commit, final, carry)
+def tile_record(rows, tile, start, layers, commit, final):
+    """Empty commit record of a tile window, with the merge segment of its commit region."""
     record = TileCommit(tile, start, layers, commit, final)
     last = start + commit - 1
     for geometry in rows.merges:
         if start <= geometry.merge.start <= last:
             record.segment_valid = 1
             record.segment_layer = geometry.merge.start - start
+    return record
+
+
+def decode_tile_window(rows, tile, start, layers, commit, final, carry):
+    """Decode one tile window with merges; returns the commit record and the carry row."""
+    window = rows.window(start, layers, commit, final, carry)
+    record = tile_record(rows, tile, start, layers, commit, final)
+    last = start + commit - 1
     r4 = not final and any(geometry.merge.end == last for geometry in rows.merges)
     lattice = rows.lattice
     carry_out = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
@@ -995,21 +1014,32 @@ class SeamContext:
         return bits
 
 
-def decode_seam(context):
-    """Seam windows of one merge, planned as a static patch from S read out at E."""
+def seam_plan(merge, distance):
+    """Seam windows of a merge, planned as a static patch from S read out at E."""
+    return list(plan_windows(merge.start, distance, merge.end, merge.end))
+
+
+def decode_seam(context, aborted=frozenset()):
+    """Seam windows of one merge; a window whose first round is in aborted commits nothing
+    and reports 0, and the next one starts from a zero carry row."""
     geometry = context.geometry
     merge = geometry.merge
     d = geometry.d
-    carry = {geometry.measured: np.zeros(d + 1, dtype=np.uint8),
-             geometry.other: np.zeros(d - 1, dtype=np.uint8)}
+    zero = {geometry.measured: np.zeros(d + 1, dtype=np.uint8),
+            geometry.other: np.zeros(d - 1, dtype=np.uint8)}
+    carry = dict(zero)
     records = []
-    for start, layers, commit, final in plan_windows(merge.start, d, merge.end, merge.end):
+    for start, layers, commit, final in seam_plan(merge, d):
         record = SeamCommit(merge.owner, start, layers, commit, final)
+        records.append(record)
+        if start in aborted:
+            record.aborted = True
+            carry = dict(zero)
+            continue
         for g in (GRAPH_Z, GRAPH_X):
             decoder = SeamGraphDecoder(context, g, start, layers, commit, final, carry[g])
             carry[g] = decoder.decode_commit(record)
         record.corrections.sort()
-        records.append(record)
     return records
 
 
@@ -1036,6 +1066,9 @@ class MergeResult:
     byproduct: int = 0
     seam_readout: int = 0
     truth: int = 0
+    seam_aborted: bool = False
+    split_erased: bool = False
+    formed: int = 0
     seam_records: list = field(default_factory=list)
 
 
@@ -1049,18 +1082,26 @@ class ReadoutResult:
     erased: bool = False
 
 
+# Rounds after a split round at which a missing packet of it is erased
+REPLAY_DEADLINE = 6
+
+
 class SurgeryRun:
     """Packets, windows, commit records, frames and outcomes of a run with merges.
 
-    abort_seams names merges (owner, S) whose seam windows are aborted: they commit
-    nothing, the byproduct is 0 and both tiles' frames turn untrusted.
+    deadline_pulses lists spans (X, Y) of current rounds in which DEADLINES.HARD_DEADLINE is
+    1 round. A window is aborted when its deadline round, one round after the last layer L
+    that the deadline counts from, lies in a span: a tile window at L + 1, as the last layer
+    is built only after the packet of round L has arrived, and a seam window one round after
+    the last layer of the later tile window that commits its last round. The caller keeps
+    every other window at least two rounds away from a span's ends.
     """
 
-    def __init__(self, patches, merges, seed, planted=(), dropped=(), abort_seams=()):
+    def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=()):
         self.patches = list(patches)
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
-        self.abort_seams = set(abort_seams)
+        self.deadline_pulses = list(deadline_pulses)
         self.history = RunHistory(self.patches, self.merges, seed, planted, dropped)
         self.rows = {}
         self.windows = {}
@@ -1076,19 +1117,25 @@ class SurgeryRun:
                                                    patch.measure_round)
             self.commits[key] = self._decode_patch(patch, rows, self.windows[key])
         self.seam_records = {}
+        self.seam_deadline_layer = {}
         for seam in self.history.seams:
             merge = seam.merge
             owner = self._rows_at(merge.owner, merge.start)
             partner = self._rows_at(merge.partner, merge.start)
+            aborted = set()
+            for start, layers, commit, final in seam_plan(merge, seam.geometry.d):
+                last = start + layers - 1
+                layer = max(self._committing_window(tile, last)[1]
+                            for tile in (merge.owner, merge.partner))
+                self.seam_deadline_layer[(merge.key, start)] = layer
+                if self.pulsed(layer):
+                    aborted.add(start)
             context = SeamContext(seam, owner, partner, self.store)
-            records = decode_seam(context)
-            if merge.key in self.abort_seams:
-                for record in records:
-                    record.aborted = True
-                    record.outcome_cut = 0
-                    record.byproduct = 0
-            self.seam_records[merge.key] = records
+            self.seam_records[merge.key] = decode_seam(context, aborted)
         self._frames()
+
+    def pulsed(self, last_layer):
+        return any(x <= last_layer + 1 < y for x, y in self.deadline_pulses)
 
     def _assign_slots(self):
         busy = {}
@@ -1101,17 +1148,27 @@ class SurgeryRun:
             busy[merge.slot] = merge.end
 
     def _rows_at(self, tile, round_number):
-        for (t, alloc), rows in self.rows.items():
-            patch = rows.history.patch
-            if t == tile and patch.alloc_round <= round_number <= patch.measure_round:
-                return rows
-        raise ValueError(f"tile {tile} is not live at {round_number}")
+        return self.rows[self._patch_key(tile, round_number)]
+
+    def _committing_window(self, tile, round_number):
+        """(first round, last layer round) of the tile window that commits a round."""
+        for start, layers, commit, final in self.windows[self._patch_key(tile, round_number)]:
+            if start <= round_number < start + commit:
+                return start, start + layers - 1
+        raise ValueError(f"no window of tile {tile} commits round {round_number}")
 
     def _decode_patch(self, patch, rows, windows):
         lattice = rows.lattice
-        carry = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
+        zero = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
+        carry = zero
         records = []
         for start, layers, commit, final in windows:
+            if self.pulsed(start + layers - 1):
+                record = tile_record(rows, patch.tile, start, layers, commit, final)
+                record.aborted = True
+                records.append(record)
+                carry = zero
+                continue
             record, carry = decode_tile_window(rows, patch.tile, start, layers, commit, final,
                                                carry)
             for target in record.crossings:
@@ -1123,6 +1180,34 @@ class SurgeryRun:
 
     # Frame unit
 
+    def _taints(self):
+        """Rounds at which each patch's frame turns untrusted through an event outside its
+        own windows, as {patch key: [round]}; the event comes after the windows whose last
+        layer lies before that round."""
+        taints = {key: [] for key in self.commits}
+        for merge in self.merges:
+            keys = [self._patch_key(tile, merge.start) for tile in (merge.owner, merge.partner)]
+            rounds = []
+
+            # Tile windows aborted with a round in S - 1 .. E + 1
+            for key in keys:
+                for record in self.commits[key]:
+                    last = record.first_round + record.layers - 1
+                    if (record.aborted and record.first_round <= merge.end + 1
+                            and last >= merge.start - 1):
+                        rounds.append((last, key))
+
+            # Seam windows aborted, and the split round erased in the owner's stream
+            for record in self.seam_records[merge.key]:
+                if record.aborted:
+                    rounds.append((self.seam_deadline_layer[(merge.key, record.first_round)],
+                                   None))
+            if self.rows[keys[0]].erased(merge.end):
+                rounds.append((merge.end + REPLAY_DEADLINE, None))
+            for key in keys:
+                taints[key] += [(r, source) for r, source in rounds if source != key]
+        return {key: sorted(r for r, source in rounds) for key, rounds in taints.items()}
+
     def _frames(self):
         self.merge_results = {}
         self.readouts = {}
@@ -1130,18 +1215,21 @@ class SurgeryRun:
         seams = {seam.merge.key: seam for seam in self.history.seams}
         by_patch = {(h.patch.tile, h.patch.alloc_round): h for h in self.history.tiles}
 
-        # Offsets: raw product at A corrected by the committed bottom flips
+        # Offsets: raw product at A, or at A + 1 when A is erased, and the committed bottom
+        # flips
         offsets = {}
         for key, records in self.commits.items():
             history = by_patch[key]
             patch = history.patch
             values = [0, 0]
             other = other_graph(basis_graph(patch.alloc_basis))
-            if not history.erased[0]:
-                values[other] = int(np.bitwise_xor.reduce(history.raw[other][0].reshape(-1)))
+            event = 1 if history.erased[0] else 0
+            if not history.erased[event]:
+                values[other] = int(np.bitwise_xor.reduce(history.raw[other][event].reshape(-1)))
             for record in records:
                 values[other] ^= record.offset[other]
             offsets[key] = values
+        self.offsets = offsets
 
         # Byproducts of splits, each into the owner's frame
         for merge in self.merges:
@@ -1164,9 +1252,13 @@ class SurgeryRun:
                 result.byproduct = 0
             result.seam_aborted = aborted
             result.split_erased = split_erased
+            first = result.seam_records[0]
+            result.formed = self.seam_deadline_layer[(merge.key, first.first_round)]
             self.merge_results[merge.key] = result
 
-        # Frame of each patch through every committed window
+        # Frame of each patch through every window, and the samples through S - 1
+        taints = self._taints()
+        self.taints = taints
         samples = {}
         for key, records in self.commits.items():
             history = by_patch[key]
@@ -1176,29 +1268,34 @@ class SurgeryRun:
                         if tile in (r.merge.owner, r.merge.partner)
                         and patch.alloc_round <= r.merge.start <= patch.measure_round]
             folds = sorted((r.merge.end, r) for r in in_patch if r.merge.owner == tile)
-            taints = [r.merge.end for r in in_patch if r.seam_aborted or r.split_erased]
+            pending = list(taints[key])
             frame = [0, 0]
             high = [0, 0]
             untrusted = 0
             states = [FrameState(patch.alloc_round - 1, 1, 0, 0, 0)]
             for record in records:
-                early = record.cut
+                last_layer = record.first_round + record.layers - 1
+                while pending and pending[0] <= last_layer:
+                    pending.pop(0)
+                    if not untrusted:
+                        untrusted = 1
+                        previous = states[-1]
+                        states.append(FrameState(previous.through, 1, 1, previous.z,
+                                                 previous.x))
                 if record.segment_valid:
                     start = record.first_round + record.segment_layer
-                    sample = self._folded([frame[0] ^ early[GRAPH_X], frame[1] ^ early[GRAPH_Z]],
-                                          folds, start - 1)
-                    samples[(tile, start)] = (sample, untrusted, record.facing,
+                    sample = self._folded([frame[0] ^ record.cut[GRAPH_X],
+                                           frame[1] ^ record.cut[GRAPH_Z]], folds, start - 1)
+                    samples[(tile, start)] = (sample, record.facing,
                                               [high[0] ^ record.cut_high[GRAPH_X],
                                                high[1] ^ record.cut_high[GRAPH_Z]])
-                high[0] ^= record.cut_high[GRAPH_X]
-                high[1] ^= record.cut_high[GRAPH_Z]
-                frame[0] ^= early[GRAPH_X] ^ record.cut_late[GRAPH_X]
-                frame[1] ^= early[GRAPH_Z] ^ record.cut_late[GRAPH_Z]
-                through = record.last_round
-                if record.aborted or any(end <= through for end in taints):
-                    untrusted = 1
-                z, x = self._folded(frame, folds, through)
-                states.append(FrameState(through, 1, untrusted, z, x))
+                for cut, bits in ((record.cut, frame), (record.cut_late, frame),
+                                  (record.cut_high, high), (record.cut_high_late, high)):
+                    bits[0] ^= cut[GRAPH_X]
+                    bits[1] ^= cut[GRAPH_Z]
+                untrusted |= int(record.aborted)
+                z, x = self._folded(frame, folds, record.last_round)
+                states.append(FrameState(record.last_round, 1, untrusted, z, x))
             self.frame_states[key] = states
 
             # Readout outcome after the final window
@@ -1216,29 +1313,31 @@ class SurgeryRun:
         # Merge outcomes from the samples through S - 1
         for merge in self.merges:
             result = self.merge_results[merge.key]
+            geometry = SeamGeometry(merge, self._rows_at(merge.owner, merge.start).lattice
+                                    .distance)
             frame_bit = 0 if merge.vertical else 1
+            measured = GRAPH_X if merge.vertical else GRAPH_Z
             untrusted = int(result.seam_aborted)
             terms = 0
-            east_terms = 0
             facing = 0
             for tile in (merge.owner, merge.partner):
                 key = self._patch_key(tile, merge.start)
-                sample, tile_untrusted, tile_facing, high = samples[(tile, merge.start)]
+                sample, tile_facing, high = samples[(tile, merge.start)]
                 facing ^= tile_facing
-                term = sample[frame_bit]
-                east = term
-                if tile == merge.owner:
-                    term ^= offsets[key][GRAPH_X if merge.vertical else GRAPH_Z]
-                    east = high[frame_bit] ^ offsets[key][GRAPH_X if merge.vertical else GRAPH_Z]
-                terms ^= term
-                east_terms ^= east
-                untrusted |= tile_untrusted
-            result.value_east = result.raw_product ^ result.outcome_cut ^ facing ^ east_terms
+
+                # Take the frame bit of the merged edge's column or row
+                if geometry.side(tile) in (SIDE_EAST, SIDE_SOUTH):
+                    terms ^= high[frame_bit] ^ offsets[key][measured]
+                else:
+                    terms ^= sample[frame_bit]
+                tainted = [r for r in taints[key] if r <= result.formed]
+                aborts = [record for record in self.commits[key] if record.aborted
+                          and record.first_round + record.layers - 1 <= result.formed]
+                untrusted |= int(bool(tainted or aborts))
             result.facing = facing
             result.frame_terms = terms
             result.value = result.raw_product ^ result.outcome_cut ^ facing ^ terms
             result.untrusted = untrusted
-        self.offsets = offsets
 
     def _folded(self, frame, folds, through):
         """Frame (z, x) with the byproducts of the splits at or before through."""

@@ -7,7 +7,12 @@ import sys
 import tempfile
 import unittest
 
-import numpy as np
+# Keep BLAS to one thread: the small products of the model only lose time to thread
+# start-up, which grows to minutes on a loaded machine
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 import check_lattice
 from builder import (TAG_ERASED, TAG_READOUT, build, tag_absent, tag_bottom,

@@ -1,14 +1,22 @@
 #!/usr/bin/env python3
 # Merge model tests
 
+import os
 import unittest
 
-import numpy as np
+# Keep BLAS to one thread: the small products of the model only lose time to thread
+# start-up, which grows to minutes on a loaded machine
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
 
+import numpy as np  # noqa: E402
+
+from builder import TAG_ERASED, tag_absent, tag_bottom
+from circuit import CircuitCheck, tile_frame_through
 from decoder import plan_windows
-from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS
-from surgery import (MergeSpec, PatchSpec, Planted, SeamGeometry, SurgeryRun,
-                     plan_patch_windows)
+from lattice import (EDGE_TU, FAR_OPEN_TOP, FAR_SEAM, GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice)
+from surgery import (MergeGraphDecoder, MergeSpec, PatchSpec, Planted, SeamGeometry,
+                     SurgeryRun, plan_patch_windows)
 from tableau import Tableau, pauli_on
 
 
@@ -259,17 +267,271 @@ class DecoderRuleTest(unittest.TestCase):
         raw = int(np.bitwise_xor.reduce(history.raw[GRAPH_Z][0].reshape(-1)))
         self.assertEqual(run.offsets[key][GRAPH_Z], raw ^ 1)
 
-    @unittest.expectedFailure
     def test_east_column_error_before_merge(self):
-        # Known issue: the frame term of the tile that merges on its east edge uses its X
-        # frame bit, the corrections on its west column; an X error on its east column
-        # before S is corrected there and the outcome comes out wrong
+        # The tile that merges on its east edge takes its east X frame bit and its Z offset
         run, result = single_fault("X", 0, 20, (2, 4))
         self.assertEqual(result.value, result.truth)
+        commits = [r for r in self.records(run, 0) if r.first_round <= 20 <= r.last_round]
+        self.assertEqual([r.cut_high[GRAPH_Z] for r in commits], [1])
 
-    def test_east_column_term_corrects_it(self):
-        run, result = single_fault("X", 0, 20, (2, 4))
-        self.assertEqual(result.value_east, result.truth)
+    def test_high_cut_parities_split_at_s(self):
+        run, result = single_fault("X", 0, 33, (1, 4))
+        for record in self.records(run, 0):
+            if record.segment_valid:
+                self.assertEqual(record.cut_high[GRAPH_Z], 0)
+        late = sum(r.cut_high_late[GRAPH_Z] for r in self.records(run, 0))
+        self.assertEqual(late % 2, 1)
+        self.assertEqual(len(self.records(run, 0)[0].fields()), 16)
+
+    def test_open_top_into_seam_row_is_seam_edge(self):
+        # Window 10..15 of tile 0 ends at S - 1 = 15: its facing-row TU edges reach the seam
+        d = 3
+        patches = [PatchSpec(0, 10, d, "X", 40, "X", 0.0, 1),
+                   PatchSpec(1, 10, d, "X", 40, "X", 0.0, 2)]
+        merge = MergeSpec(0, 1, 16, d)
+        run = SurgeryRun(patches, [merge], 1)
+        rows = run.rows[(0, 10)]
+        self.assertEqual(run.windows[(0, 10)][0], (10, 6, 3, False))
+        window = rows.window(10, 6, 3, False, None)
+        decoder = MergeGraphDecoder(window, GRAPH_X, 0, rows.merges)
+        lattice = rows.lattice
+        for hcol in range(lattice.hcols):
+            node = 5 * decoder.layer_nodes + lattice.node_index(d, hcol)
+            up = [edge for edge in decoder.incident(node) if edge[0] == EDGE_TU]
+            self.assertEqual([edge[1] for edge in up], [FAR_SEAM])
+            self.assertEqual(decoder.info[up[0][3]][1][1], 16)
+        inner = 5 * decoder.layer_nodes + lattice.node_index(d - 1, 0)
+        up = [edge for edge in decoder.incident(inner) if edge[0] == EDGE_TU]
+        self.assertEqual([edge[1] for edge in up], [FAR_OPEN_TOP])
+
+    @unittest.expectedFailure
+    def test_xx_on_south_edge_after_zz_merge(self):
+        # Known issue: a ZZ merge closes the tile's facing X stabilizers with the seam
+        # readouts, which changes the product of its X stabilizers; neither the X offset nor
+        # the south Z frame bit takes that change, so a later XX merge on the tile's south
+        # edge disagrees with the X readouts of both tiles right after it, without noise
+        d = 3
+        wrong = 0
+        for seed in range(6):
+            patches = [PatchSpec(1, 10, d, "Z", 37, "X", 0.0, 1),
+                       PatchSpec(2, 10, d, "Z", 60, "Z", 0.0, 2),
+                       PatchSpec(5, 10, d, "Z", 37, "X", 0.0, 3)]
+            merges = [MergeSpec(1, 2, 20, d), MergeSpec(1, 5, 30, d)]
+            run = SurgeryRun(patches, merges, seed)
+            check = CircuitCheck(run)
+            self.assertEqual(run.merge_results[merges[0].key].value,
+                             check.outcome[merges[0].key])
+            readouts = {key[0]: readout.value for key, readout in run.readouts.items()}
+            wrong += run.merge_results[merges[1].key].value != readouts[1] ^ readouts[5]
+        self.assertEqual(wrong, 0)
+
+
+class ErasedAllocationTest(unittest.TestCase):
+    """Round A of an X tile erased, then a ZZ merge on its east edge."""
+
+    def run_merge(self, seed):
+        d = 3
+        patches = [PatchSpec(0, 10, d, "X", 40, "X", 0.0, 1),
+                   PatchSpec(1, 10, d, "Z", 40, "Z", 0.0, 2)]
+        merge = MergeSpec(0, 1, 20, d)
+        run = SurgeryRun(patches, [merge], seed, dropped=[(0, 10)])
+        return run, merge
+
+    def test_bottom_boundary_moves_to_a_plus_2(self):
+        run, _ = self.run_merge(1)
+        rows = run.rows[(0, 10)]
+        tags = [int(tag) for tag in rows.tags[:3]]
+        self.assertTrue(tags[0] & TAG_ERASED)
+        self.assertEqual([bool(tag & tag_absent(GRAPH_Z)) for tag in tags], [True, True, False])
+        self.assertEqual([bool(tag & tag_bottom(GRAPH_Z)) for tag in tags],
+                         [False, False, True])
+        self.assertFalse(rows.det(GRAPH_Z, 11).any())
+
+    def test_offset_and_outcome(self):
+        for seed in range(6):
+            run, merge = self.run_merge(seed)
+            history = [h for h in run.history.tiles if h.patch.tile == 0][0]
+            raw = int(np.bitwise_xor.reduce(history.raw[GRAPH_Z][1].reshape(-1)))
+            self.assertEqual(run.offsets[(0, 10)][GRAPH_Z], raw)
+            result = run.merge_results[merge.key]
+            check = CircuitCheck(run)
+            self.assertEqual(result.value, check.outcome[merge.key])
+            self.assertEqual(result.value, result.truth)
+            self.assertEqual(result.untrusted, 0)
+
+
+class AbortTest(unittest.TestCase):
+    """Windows aborted by a hard deadline of one round around a merge of d = 5."""
+
+    def run_pair(self, allocs, start, pulses, planted=()):
+        d = 5
+        patches = [PatchSpec(tile, alloc, d, "X", start + d + 24 + tile, "X", 0.0, 1 + tile)
+                   for tile, alloc in zip((0, 1), allocs)]
+        merge = MergeSpec(0, 1, start, d)
+        run = SurgeryRun(patches, [merge], 4, planted=planted, deadline_pulses=pulses)
+        return run, run.merge_results[merge.key]
+
+    def test_tile_window_in_merge_taints_both_tiles(self):
+        run, result = self.run_pair((10, 12), 40, [(45, 47)],
+                                    [Planted(0, 39, "M", (GRAPH_X, 5, 1))])
+        aborted = [(key[0], r.first_round) for key, records in run.commits.items()
+                   for r in records if r.aborted]
+        self.assertEqual(aborted, [(0, 35)])
+        self.assertFalse(any(r.aborted for r in result.seam_records))
+        self.assertEqual(result.untrusted, 1)
+        states = run.frame_states[(1, 12)]
+        flags = [(s.through, s.untrusted) for s in states]
+        self.assertIn((36, 0), flags)
+        self.assertEqual(flags[flags.index((36, 0)) + 1], (36, 1))
+        self.assertTrue(all(s.untrusted for s in states if s.through > 36))
+        self.assertTrue(run.readouts[(0, 10)].untrusted and run.readouts[(1, 12)].untrusted)
+
+    def test_lost_crossing_stays_out_of_the_seam_store(self):
+        planted = [Planted(0, 39, "M", (GRAPH_X, 5, 1))]
+        kept, _ = self.run_pair((10, 12), 40, [], planted)
+        lost, _ = self.run_pair((10, 12), 40, [(45, 47)], planted)
+        self.assertNotEqual(kept.store, lost.store)
+        self.assertEqual(sum(len(r.crossings) for r in lost.commits[(0, 10)]), 0)
+
+    def test_seam_window_aborted_with_the_windows_that_commit_e(self):
+        run, result = self.run_pair((10, 11), 30, [(41, 43)])
+        aborted = sorted((key[0], r.first_round) for key, records in run.commits.items()
+                         for r in records if r.aborted)
+        self.assertEqual([r.first_round + r.layers - 1 for key, records in run.commits.items()
+                          for r in records if r.aborted], [40, 40])
+        self.assertEqual(len(aborted), 2)
+        self.assertTrue(result.seam_aborted)
+        self.assertEqual((result.byproduct, result.outcome_cut, result.untrusted), (0, 0, 1))
+
+    def test_abort_after_the_outcome_leaves_it_trusted(self):
+        run, result = self.run_pair((10, 12), 40, [(56, 58)])
+        aborted = [r.first_round + r.layers - 1 for records in run.commits.values()
+                   for r in records if r.aborted]
+        self.assertEqual(aborted, [55, 55])
+        self.assertEqual(result.formed, 50)
+        self.assertEqual(result.untrusted, 0)
+        self.assertEqual(result.value, result.truth)
+        self.assertTrue(all(r.untrusted for r in run.readouts.values()))
+
+
+# Single faults around one merge, checked against the circuit
+
+FULL = os.environ.get("PSC_MODEL_FULL") == "1"
+
+# Faults that the windowed decoders get wrong, found by the sweep below. A defect next to
+# both a seam edge and a boundary edge of its tile window is matched to the boundary by the
+# canonical order, and the seam window then matches the seam half of the fault to the
+# opposite boundary. A fault at E + 1 next to the seam can move the byproduct into a later
+# tile window instead, which leaves the readouts right.
+KNOWN_FAULTS = {
+    (3, "ZZ"): {(0, "Z", (1, 2), r) for r in range(14, 18)} |
+               {(1, "Z", (1, 0), r) for r in range(14, 18)} | {(0, "Z", (0, 2), 18)},
+    (5, "ZZ"): {(1, "Z", (1, 0), r) for r in (14, 15, 18, 19)} | {(0, "Z", (0, 4), 20)},
+    (5, "XX"): {(5, "M", (0, 0, 0), 13)} | {(5, "X", (0, 0), r) for r in (14, 15, 18, 19, 20)},
+    (3, "XX"): {(5, "M", (0, 0, 0), 13), (5, "X", (0, 0), 18)} |
+               {(tile, "X", where, r) for r in range(14, 18)
+                for tile, where in ((1, (2, 1)), (5, (0, 0)), (5, (0, 2)), (5, (1, 2)))},
+}
+
+
+def merge_faults(d, owner, partner, start, end, rounds):
+    """Every single data and measurement fault of both tiles and the seam in the rounds."""
+    lattice = Lattice(d)
+    for r in rounds:
+        for tile in (owner, partner):
+            for i in range(d):
+                for j in range(d):
+                    for kind in "XZ":
+                        yield Planted(tile, r, kind, (i, j))
+            for g in (GRAPH_Z, GRAPH_X):
+                for row, hcol in lattice.nodes():
+                    yield Planted(tile, r, "M", (g, row, hcol))
+        if start <= r <= end:
+            for q in range(d):
+                for kind in ("SX", "SZ"):
+                    yield Planted(owner, r, kind, (q,))
+        if start <= r < end:
+            for k in range(d + 1):
+                yield Planted(owner, r, "SM", (k,))
+
+
+def fault_run(d, owner, partner, bases, planted, start=14):
+    """A merge of length d from S = start; the patches are read out 2d + 3 rounds after E, so
+    that a tile window ends at E."""
+    end = start + d
+    measure = end + 2 * d + 3
+    patches = [PatchSpec(owner, 10, d, bases[0], measure, bases[0], 0.0, 1),
+               PatchSpec(partner, 10, d, bases[1], measure, bases[1], 0.0, 2)]
+    merge = MergeSpec(owner, partner, start, d)
+    run = SurgeryRun(patches, [merge], 3, planted=planted)
+    return run, merge, CircuitCheck(run, planted)
+
+
+def fault_problems(run, merge, check):
+    """What differs from the circuit: the outcome, the byproduct that corrects the preserved
+    joint logical at E together with both tiles' windows through E, and the readouts."""
+    result = run.merge_results[merge.key]
+    problems = []
+    if result.value != check.outcome[merge.key]:
+        problems.append("outcome")
+    tiles = 0
+    for tile in (merge.owner, merge.partner):
+        z, x = tile_frame_through(run, tile, merge.end)
+        tiles ^= x if merge.vertical else z
+    needed = (check.preserved_after[merge.key] ^ check.preserved_before[merge.key]) ^ tiles
+    if result.byproduct != needed:
+        problems.append("byproduct")
+    if any(readout.value != readout.truth for readout in run.readouts.values()):
+        problems.append("readout")
+    return problems
+
+
+class SingleFaultTest(unittest.TestCase):
+    """Every single fault in rounds S - 1, S, S + 1, E - 1, E and E + 1 of a ZZ merge of two X
+    patches (tiles 0 and 1) and an XX merge of two Z patches (tiles 1 and 5), decoded with
+    the windows of the model and replayed through the circuit. Outside PSC_MODEL_FULL=1
+    only rounds S and E at d = 3 run."""
+
+    CASES = (("ZZ", 0, 1, "XX"), ("XX", 1, 5, "ZZ"))
+
+    def sweep(self, d, kind, owner, partner, bases):
+        start = 14
+        end = start + d
+        rounds = (start - 1, start, start + 1, end - 1, end, end + 1) if FULL else (start, end)
+        found = {}
+        count = 0
+        for plant in merge_faults(d, owner, partner, start, end, rounds):
+            count += 1
+            run, merge, check = fault_run(d, owner, partner, bases, [plant], start)
+            problems = fault_problems(run, merge, check)
+            if problems:
+                found[(plant.tile, plant.kind, plant.where, plant.round)] = problems
+        known = {fault for fault in KNOWN_FAULTS.get((d, kind), set())
+                 if fault[3] in rounds}
+        print(f"\nsingle faults d = {d} {kind}: {count} faults, {len(found)} differ from the "
+              f"circuit, {len(known)} known", flush=True)
+        return found, known, count
+
+    def test_faults(self):
+        for d in ((3, 5) if FULL else (3,)):
+            for kind, owner, partner, bases in self.CASES:
+                with self.subTest(d=d, kind=kind):
+                    found, known, count = self.sweep(d, kind, owner, partner, bases)
+                    self.assertGreater(count, 0)
+                    unknown = {fault: problems for fault, problems in found.items()
+                               if fault not in known}
+                    self.assertEqual(unknown, {})
+                    self.assertFalse(any("outcome" in p for p in found.values()))
+
+    @unittest.expectedFailure
+    def test_known_faults(self):
+        # Known issue: the tie between a seam edge and a boundary edge, see KNOWN_FAULTS
+        for (d, kind), faults in KNOWN_FAULTS.items():
+            case = [c for c in self.CASES if c[0] == kind][0]
+            for tile, fault, where, round_number in sorted(faults):
+                plant = Planted(tile, round_number, fault, where)
+                run, merge, check = fault_run(d, case[1], case[2], case[3], [plant])
+                self.assertEqual(fault_problems(run, merge, check), [])
 
 
 if __name__ == "__main__":

@@ -7,7 +7,12 @@ import sys
 import tempfile
 import unittest
 
-import numpy as np
+# Keep BLAS to one thread: the small products of the model only lose time to thread
+# start-up, which grows to minutes on a loaded machine
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 from builder import build, raw_payload_words, unpack_readout, unpack_syndrome
 from decoder import decode_tile
@@ -546,7 +551,8 @@ class GeneratorTest(unittest.TestCase):
                 "merge_replay", "merge_erased_first", "split_at_d", "merge_back_to_back",
                 "chain_commit_seam", "review_r2", "review_r3", "review_r4", "review_r5",
                 "review_r7", "review_r10", "review_r11", "merge_east_edge", "split_chain",
-                "seam_abort_pending", "backlog_short")))
+                "seam_abort_pending", "backlog_short", "tile_abort_in_merge",
+                "erased_alloc_merge")))
             for name in names:
                 with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
                     self.check_file(handle.read().splitlines())
@@ -563,7 +569,11 @@ class GeneratorTest(unittest.TestCase):
         csrs = []
         flags = {}
         last_send = 0
+        aborted = set()
         for line in lines:
+            if line.startswith("# tile ") and line.endswith(" is aborted"):
+                fields = line.split(" ")
+                aborted.add((fields[2], int(fields[5])))
             if line.startswith("#"):
                 continue
             fields = line.split(" ")
@@ -616,7 +626,7 @@ class GeneratorTest(unittest.TestCase):
             elif kind == "window":
                 windows.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             elif kind == "commit":
-                self.assertEqual(len(fields), 14)
+                self.assertEqual(len(fields), 18)
                 commits.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             elif kind == "seam":
                 self.assertEqual(len(fields), 7)
@@ -643,8 +653,9 @@ class GeneratorTest(unittest.TestCase):
             self.check_aborts(flags, csrs, windows, commits, frames, outcomes)
             return
         for tile, plan in windows.items():
-            self.assertEqual([w[0] for w in plan], [c[0] for c in commits[tile]])
-            self.assertEqual(sum(w[3] for w in plan), sum(c[2] for c in commits[tile]))
+            plan = [w for w in plan if (tile, w[0]) not in aborted]
+            self.assertEqual([w[0] for w in plan], [c[0] for c in commits.get(tile, [])])
+            self.assertEqual(sum(w[3] for w in plan), sum(c[2] for c in commits.get(tile, [])))
         for tile, states in frames.items():
             self.assertEqual(states[0], [0, 0, 0, 0, 0])
             rounds = [state[0] for state in states]

@@ -423,11 +423,14 @@ class CommitRecord:
     corrections: int
     offset_z: int = 0
     offset_x: int = 0
+    cut_high_z: int = 0
+    cut_high_x: int = 0
 
     def fields(self):
         """Fields of the extended commit record; a static window has no merge segment."""
         return (self.first_round, self.commit_layers, int(self.final), self.cut_z, self.cut_x,
-                0, 0, 0, 0, 0, self.offset_z, self.offset_x)
+                0, 0, 0, 0, 0, self.offset_z, self.offset_x, self.cut_high_z, self.cut_high_x,
+                0, 0)
 
 
 class PatchResult:
@@ -497,7 +500,8 @@ class PatchResult:
             self.commits.append(CommitRecord(patch.tile, start, layers, commit, final,
                                              result.cut[GRAPH_Z], result.cut[GRAPH_X],
                                              len(result.corrections), offset[GRAPH_Z],
-                                             offset[GRAPH_X]))
+                                             offset[GRAPH_X], result.cut_high[GRAPH_Z],
+                                             result.cut_high[GRAPH_X]))
             self.frames.append(FrameState(start + commit - 1, 1, 0, frame_z, frame_x))
 
 
@@ -524,7 +528,7 @@ class SurgeryPatchResult:
         self.abort_all = False
         key = (patch.tile, patch.alloc_round)
         self.windows = run.windows[key]
-        self.commits = run.commits[key]
+        self.commits = [record for record in run.commits[key] if not record.aborted]
         self.frames = run.frame_states[key]
         readout = run.readouts[key]
         self.raw_parity = readout.raw_parity
@@ -562,7 +566,8 @@ class TopModel:
     commits. At 1 every window is aborted: its last layer L is built only after the packet
     of round L, which anchors the current round to L + 1 at the latest, and the window is
     aborted when the current round reaches L + 1. Other values depend on the decode timing
-    and are not modelled.
+    and are not modelled, except in deadline_pulses: spans (X, Y) of rounds in which the
+    scenario holds HARD_DEADLINE at 1 and outside which it is 0 (see SurgeryRun).
     """
 
     # Spread of the block's round against the sender's, and of the builder behind it
@@ -570,14 +575,14 @@ class TopModel:
     BUILDER_LAG = (0, 3)
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
-                 planted=(), dropped=(), abort_seams=()):
+                 planted=(), dropped=(), deadline_pulses=()):
         self.seed = seed
         self.planted = tuple(planted)
         self.dropped = tuple(dropped)
-        self.abort_seams = tuple(abort_seams)
+        self.deadline_pulses = tuple(deadline_pulses)
         self.merges = []
         self._open_merges = {}
-        if hard_deadline not in (0, 1) and not abort_seams:
+        if hard_deadline not in (0, 1):
             raise NotImplementedError(f"hard deadline {hard_deadline} depends on decode timing")
         self.hard_deadline = hard_deadline
         self.variant = variant
@@ -660,15 +665,16 @@ class TopModel:
         command = sent.command
         sent.beyond_run = command.round >= self.run_rounds
         pair = (min(command.tile_a, command.tile_b), max(command.tile_a, command.tile_b))
-        if command.opcode == OP_MERGE:
-            self._open_merges[pair] = sent
+        if command.opcode == OP_SPLIT:
+            self._open_merges.pop(pair)
             return
-        merge = self._open_merges.pop(pair)
-        if merge.beyond_run:
-            return
+
+        # Record the merge at its MERGE, as it ends at E whether or not a SPLIT follows
+        self._open_merges[pair] = sent
         if sent.beyond_run:
-            raise ValueError(f"the merge of tiles {pair} is not split within the run")
-        command = merge.command
+            return
+        if command.round + command.length >= self.run_rounds:
+            raise ValueError(f"the merge of tiles {pair} does not end within the run")
         self.merges.append(MergeSpec(pair[0], pair[1], command.round, command.length,
                                      command.id, command.tile_a, command.tile_b))
 
@@ -678,17 +684,14 @@ class TopModel:
         for tile, alloc in self._open_allocs.items():
             if not alloc.beyond_run:
                 raise ValueError(f"tile {tile}: patch at {alloc.command.round} is not measured")
-        for pair, merge in self._open_merges.items():
-            if not merge.beyond_run:
-                raise ValueError(f"the merge of tiles {pair} is not split")
         self.surgery = None
-        if self.merges or self.dropped or self.planted:
+        if self.merges or self.dropped or self.planted or self.deadline_pulses:
             if self.hard_deadline == 1:
                 raise NotImplementedError("merges with every window aborted are not modelled")
             self.surgery = SurgeryRun(
                 [PatchSpec(p.tile, p.alloc_round, p.distance, p.alloc_basis, p.measure_round,
                            p.measure_basis, p.p, p.seed) for p in self.patches],
-                self.merges, self.seed, self.planted, self.dropped, self.abort_seams)
+                self.merges, self.seed, self.planted, self.dropped, self.deadline_pulses)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:
@@ -779,4 +782,7 @@ class TopModel:
                 if result.patch.tile == tile for window in result.windows]
 
     def aborted_windows(self):
+        if self.surgery is not None:
+            return sum(record.aborted for records in self.surgery.commits.values()
+                       for record in records)
         return sum(len(result.windows) for result in self.patch_results if result.abort_all)
