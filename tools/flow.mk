@@ -145,3 +145,5 @@ endef
 $(foreach t,$(TESTS),$(eval $(call test_rules,$(t))))
 TEST_STAMPS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS), \
   $(BUILD)/test/sim/$(t)/s$(s).ok $(BUILD)/test/verilator/$(t)/s$(s).ok))
+
+include tools/synth.mk
