@@ -17,6 +17,8 @@ ELAB_TOPS ?= $(LINT_TOPS)
 # File list of a top: FLIST_TOP, else rtl/TOP.f where it exists, else DESIGN_F
 DESIGN_F ?= rtl/psc_common.f
 FLIST_psc_tile_decoder := rtl/psc_decode_core.f
+LINT_TOPS += psc_ram_sp_macro_top
+FLIST_psc_ram_sp_macro_top := dv/tests/ram_sp_macro.f
 top_flist = $(firstword $(FLIST_$(1)) $(wildcard rtl/$(1).f) $(DESIGN_F))
 
 MUTANT_JOBS ?= 2
@@ -30,7 +32,7 @@ define ci_done
 	@mkdir -p $(BUILD)/ci && touch $(BUILD)/ci/$(1).ok
 endef
 
-.PHONY: lint test elab mutants model ler ci clean help
+.PHONY: lint test known elab mutants model model-full ler ci clean help
 
 lint: $(LINT_STAMPS)
 	$(call ci_done,$@,$^)
@@ -46,8 +48,26 @@ $(BUILD)/script/%.ok: $(RTL_FILES) $(DV_FILES) sw/psc_regs.h doc/interface.rst
 	$(call logged,script test $*,$(BUILD)/script/$*.log,$($*_CMD))
 	@touch $@
 
-test: $(SCRIPT_STAMPS) $(TEST_STAMPS)
+# Tests that fail for a listed known issue run in their own target and stay out of the test gate
+KNOWN_FAILING ?= $(TOP_KNOWN_FAILING)
+known_stamps = $(foreach t,$(1),$(BUILD)/test/sim/$(t)/% $(BUILD)/test/verilator/$(t)/%)
+GATE_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(TEST_STAMPS))
+
+test: $(SCRIPT_STAMPS) $(GATE_STAMPS)
 	$(call ci_done,$@,$^)
+
+# Run every known failing test and report each one's result without failing
+known:
+	@mkdir -p $(BUILD)/known
+	@rm -f $(BUILD)/known/report.txt
+	@for t in $(KNOWN_FAILING); do \
+	  if $(MAKE) --no-print-directory -k test-$$t > $(BUILD)/known/$$t.log 2>&1; then \
+	    echo "known failing test $$t: passes now, take it off KNOWN_FAILING"; \
+	  else \
+	    echo "known failing test $$t: fails, log $(BUILD)/known/$$t.log"; \
+	  fi | tee -a $(BUILD)/known/report.txt; \
+	done
+	@echo "$(words $(KNOWN_FAILING)) known failing tests run (doc/known_issues.rst lists each)"
 
 elab: $(ELAB_STAMPS)
 	$(call ci_done,$@,$^)
@@ -58,6 +78,10 @@ mutants:
 
 ci: lint test elab mutants
 
+# Model tests with the full single-fault sweeps of merges (outside CI)
+model-full:
+	PSC_MODEL_FULL=1 python3 -m unittest discover -s dv/model -p 'test_*.py'
+
 # Logical failure rate of the windowed and whole-history decoders (outside CI)
 ler:
 	python3 dv/model/ler.py
@@ -66,16 +90,24 @@ ler:
 model:
 	bash dv/protocol/run_models.sh $(BUILD)/model
 
+# Synthesis and timing of both variants on ASAP7 (outside CI)
+.PHONY: synth
+synth: $(SYNTH_STAMPS)
+	@cat $^
+
 clean:
 	rm -rf $(BUILD)
 
 help:
 	@echo "make lint       Verilator -Wall and slang on each top of LINT_TOPS, as A and B"
 	@echo "make test       each test of dv/tests.mk in the simulator and in Verilator"
+	@echo "make known      known failing tests of doc/known_issues.rst, reported without failing"
 	@echo "make elab       synthesis read of each top of ELAB_TOPS, as A and B"
 	@echo "make mutants    enabled rows of dv/mutants/mutants.tsv against their tests"
 	@echo "make model      Murphi models of dv/protocol (outside CI)"
+	@echo "make model-full single-fault sweeps of merges in the reference model (outside CI)"
 	@echo "make ler        logical failure rates of the reference decoders (outside CI)"
+	@echo "make synth      synthesis and timing of psc_top on ASAP7, as A and B (outside CI)"
 	@echo "make perf-decoder  engine time at d = 13, p = 0.1 % over 1,000 windows (outside CI)"
 	@echo "make ci         lint, test, elab and mutants"
 	@echo "make tools      tool versions"

@@ -30,5 +30,6 @@ adj_gen_SEEDS := 1 2
 include dv/tests/cmd_tests.mk
 include dv/tests/csr_tests.mk
 include dv/tests/store_tests.mk
+include dv/tests/ram_tests.mk
 include dv/tests/link_tests.mk
 include dv/tests/top_tests.mk

@@ -1,0 +1,41 @@
+// RAM wrapper macro lint top
+
+module psc_ram_sp_macro_top #(
+    parameter int unsigned WIDTH = 39
+) (
+    input  logic             clk_i,
+    input  logic [      1:0] req_i,
+    input  logic             we_i,
+    input  logic [     11:0] addr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    output logic [WIDTH-1:0] single_rdata_o,
+    output logic [WIDTH-1:0] banked_rdata_o
+);
+
+  // One macro
+  psc_ram_sp #(
+      .DEPTH(2048),
+      .WIDTH(WIDTH)
+  ) u_single (
+      .clk_i  (clk_i),
+      .req_i  (req_i[0]),
+      .we_i   (we_i),
+      .addr_i (addr_i[10:0]),
+      .wdata_i(wdata_i),
+      .rdata_o(single_rdata_o)
+  );
+
+  // Two macros behind the bank select
+  psc_ram_sp #(
+      .DEPTH(4096),
+      .WIDTH(WIDTH)
+  ) u_banked (
+      .clk_i  (clk_i),
+      .req_i  (req_i[1]),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(banked_rdata_o)
+  );
+
+endmodule
