@@ -120,6 +120,7 @@ module psc_link_replay
   round_t [NUM_TILES-1:0] release_in_q;
   round_t [NUM_TILES-1:0] release_pending_q;
   round_t [NUM_TILES-1:0] release_q;
+  round_t [NUM_TILES-1:0] release_base_q;
   slot_mask_t [NUM_TILES-1:0] clear_mask_q;
   slot_mask_t [NUM_TILES-1:0] clear_mask_d;
   slot_mask_t [NUM_TILES-1:0] erase_apply;
@@ -159,10 +160,9 @@ module psc_link_replay
   logic scan2_requests_q;
   round_t [NUM_TILES-1:0] scan2_base_q;
   slot_mask_t [NUM_TILES-1:0] scan2_request_q;
-  slot_mask_t [NUM_TILES-1:0] scan2_erase_q;
+  slot_mask_t [NUM_TILES-1:0] scan2_erase_slots_q;
   slot_mask_t [NUM_TILES-1:0] scan2_request_d;
-  slot_mask_t [NUM_TILES-1:0] scan2_erase_d;
-  slot_mask_t [NUM_TILES-1:0] erase_slots;
+  slot_mask_t [NUM_TILES-1:0] scan2_erase_slots_d;
 
   // Request drain
   slot_mask_t [NUM_TILES-1:0] request_mask_q;
@@ -229,15 +229,20 @@ module psc_link_replay
     end
   end
 
-  // Move the pointer and clear its slots at the same edge
+  // Move the pointer and clear its slots at the same edge. The first round after the pointer has
+  // a register of its own, which keeps the increment off the scan's subtractions.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_pending_q <= '1;
       release_q <= '1;
+      release_base_q <= '0;
       clear_mask_q <= '0;
     end else begin
       release_pending_q <= release_in_q;
       release_q <= release_pending_q;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        release_base_q[t] <= release_pending_q[t] + ROUND_W'(1);
+      end
       clear_mask_q <= clear_mask_d;
     end
   end
@@ -253,7 +258,7 @@ module psc_link_replay
         logic reserving;
         reserving = link_replay_reserve_i && (link_replay_reserve_tile_i == tile_t'(t)) &&
             (link_replay_reserve_slot_i == SLOT_W'(s));
-        erase_apply[t][s] = scan2_valid_q && erase_slots[t][s] &&
+        erase_apply[t][s] = scan2_valid_q && scan2_erase_slots_q[t][s] &&
             (state_q[t][s] == SLOT_EMPTY) && !clear_mask_q[t][s] && !reserving;
       end
     end
@@ -387,7 +392,7 @@ module psc_link_replay
         round_t from;
         round_t to;
         slot_mask_t empty;
-        base = release_q[t] + ROUND_W'(1);
+        base = release_base_q[t];
         age  = scan_round_q - base;
         from = layout_replay_alloc_round_i[t] - base;
         to   = layout_replay_measure_round_i[t] - base;
@@ -414,7 +419,7 @@ module psc_link_replay
   end
 
   // ---------------------------------------------------------------------------
-  // Scan stage 2: request and erasure masks in round order
+  // Scan stage 2: request masks in round order, erasure masks by slot
   // ---------------------------------------------------------------------------
 
   always_comb begin
@@ -426,6 +431,8 @@ module psc_link_replay
     for (int t = 0; t < NUM_TILES; t++) begin
       slot_mask_t live;
       slot_mask_t due;
+      slot_mask_t erase;
+      logic [SLOT_W-1:0] shift;
       logic [AgeW:0] erase_limit;
       erase_limit = {1'b0, scan1_age_q[t]} - (AgeW + 1)'(scan1_deadline_q);
       for (int k = 0; k < RING_SLOTS; k++) begin
@@ -436,7 +443,11 @@ module psc_link_replay
       scan2_request_d[t] = scan1_request_none_q[t] ? '0 :
           RING_SLOTS'(window >> scan1_request_shift_q[t]);
       scan2_request_d[t] = scan2_request_d[t] & live & scan1_empty_q[t];
-      scan2_erase_d[t] = due & live & scan1_empty_q[t];
+
+      // Map erasures back to slots here, so that the rotation stays off the slot state's paths
+      erase = due & live & scan1_empty_q[t];
+      shift = scan1_base_q[t][SLOT_W-1:0];
+      scan2_erase_slots_d[t] = (erase << shift) | (erase >> (KW'(RING_SLOTS) - KW'(shift)));
     end
   end
 
@@ -454,17 +465,7 @@ module psc_link_replay
     if (scan1_valid_q) begin
       scan2_base_q <= scan1_base_q;
       scan2_request_q <= scan2_request_d;
-      scan2_erase_q <= scan2_erase_d;
-    end
-  end
-
-  // Map erasures back to slots
-  always_comb begin
-    for (int t = 0; t < NUM_TILES; t++) begin
-      logic [SLOT_W-1:0] shift;
-      shift = scan2_base_q[t][SLOT_W-1:0];
-      erase_slots[t] = (scan2_erase_q[t] << shift) |
-          (scan2_erase_q[t] >> (KW'(RING_SLOTS) - KW'(shift)));
+      scan2_erase_slots_q <= scan2_erase_slots_d;
     end
   end
 

@@ -19,6 +19,7 @@ module psc_link_rx_checker
     input logic                    replay_tready_i,
     input logic   [  REPLAY_W-1:0] replay_tdata_o,
     input round_t                  link_round_o,
+    input logic                    link_round_tick_o,
 
     // Buffers and writers
     input logic  [   POOL_ENTRIES-1:0]                           pool_busy_q,
@@ -48,6 +49,7 @@ module psc_link_rx_checker
     input logic   [NUM_TILES-1:0][RING_SLOTS-1:0]      clear_mask_q,
     input logic   [NUM_TILES-1:0][RING_SLOTS-1:0]      erase_apply,
     input round_t [NUM_TILES-1:0]                      release_q,
+    input round_t [NUM_TILES-1:0]                      release_base_q,
     input round_t [NUM_TILES-1:0]                      scan2_base_q,
     input logic                                        reserve,
     input tile_t                                       reserve_tile,
@@ -123,6 +125,11 @@ module psc_link_rx_checker
   a_round_forward :
   assert property (@(posedge clk_i) disable iff (checks_off) !round_step[ROUND_W-1]);
 
+  // A tick marks each cycle after the round moved
+  a_tick_on_move :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    link_round_tick_o == (link_round_o != round_q));
+
   // Buffers and queues never overflow
   a_pool_free :
   assert property (@(posedge clk_i) disable iff (checks_off) take_first |-> !(&pool_busy_q));
@@ -166,6 +173,13 @@ module psc_link_rx_checker
       reserve_round, release_q[reserve_tile]
   ));
 
+  // The register of the first unreleased round follows the release point
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_release
+    a_release_base :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      release_base_q[t] == release_q[t] + ROUND_W'(1));
+  end
+
   // Each tile-round ends received or erased, never both, until its slot is released
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     for (genvar s = 0; s < RING_SLOTS; s++) begin : g_slot
@@ -205,6 +219,7 @@ bind psc_link_rx psc_link_rx_checker u_checker (
     .replay_tready_i(replay_tready_i),
     .replay_tdata_o(replay_tdata_o),
     .link_round_o(link_round_o),
+    .link_round_tick_o(link_round_tick_o),
     .pool_busy_q(u_link_buffer.pool_busy_q),
     .pool_good_q(u_link_buffer.pool_good_q),
     .pool_tile_q(u_link_buffer.pool_tile_q),
@@ -228,6 +243,7 @@ bind psc_link_rx psc_link_rx_checker u_checker (
     .clear_mask_q(u_link_replay.clear_mask_q),
     .erase_apply(u_link_replay.erase_apply),
     .release_q(u_link_replay.release_q),
+    .release_base_q(u_link_replay.release_base_q),
     .scan2_base_q(u_link_replay.scan2_base_q),
     .reserve(check_done && checked_d.reserved),
     .reserve_tile(check_q.tile),

@@ -60,7 +60,8 @@ module psc_round_timer
   assign anchor_jump = running_q && link_timer_anchor_i && anchor_newer;
   assign anchor_restart = running_q && link_timer_anchor_i && anchor_equal && !anchored_q;
 
-  // An anchor wins over a period end in the same cycle
+  // An anchor wins over a period end in the same cycle. The round moves, and ticks, on a jump to a
+  // newer round or at a period end without a restart, so the tick needs no compare of rounds.
   always_comb begin
     round_d = round_q;
     phase_d = phase_q;
@@ -91,7 +92,7 @@ module psc_round_timer
       round_q <= round_d;
       phase_q <= phase_d;
       anchored_q <= anchored_d;
-      tick_q <= (round_d != round_q);
+      tick_q <= anchor_jump || (period_end && !anchor_restart);
     end
   end
 
