@@ -74,6 +74,8 @@ module psc_cmd_check
   endfunction
 
   // Number the tiles of odd row + column as merge slots
+  // Every pair of neighbours holds one such tile and a tile is in one merge at a time, so the
+  // merges that share a round never share a slot, and a tile's next merge may start at E + 1.
   function automatic slot_table_t odd_slots();
     slot_table_t table_out;
     int slot;

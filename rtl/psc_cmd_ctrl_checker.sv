@@ -19,18 +19,20 @@ module psc_cmd_ctrl_checker
     input logic             cmd_frame_valid_o,
 
     // Decision and queue pushes
-    input logic                                check_valid,
-    input logic                                check_accept,
-    input logic                                check_timed,
-    input logic                                commit,
-    input logic                                push_valid,
-    input logic                                push_two_tile,
-    input tile_t                               push_tile_a,
-    input tile_t                               push_tile_b,
-    input round_t                              push_round,
-    input logic   [NUM_TILES-1:0]              push,
-    input logic   [NUM_TILES-1:0]              pop,
-    input logic   [NUM_TILES-1:0][COUNT_W-1:0] count,
+    input logic                                 check_valid,
+    input logic                                 check_accept,
+    input logic                                 check_timed,
+    input logic                                 commit,
+    input logic                                 push_valid,
+    input logic                                 push_two_tile,
+    input tile_t                                push_tile_a,
+    input tile_t                                push_tile_b,
+    input round_t                               push_round,
+    input logic    [NUM_TILES-1:0]              push,
+    input logic    [NUM_TILES-1:0]              pop,
+    input logic    [NUM_TILES-1:0][COUNT_W-1:0] count,
+    input round_t  [NUM_TILES-1:0]              head_round,
+    input opcode_e [NUM_TILES-1:0]              head_op,
 
     // Projected state
     input logic      [NUM_TILES-1:0] live_q,
@@ -41,32 +43,10 @@ module psc_cmd_ctrl_checker
     input round_t    [NUM_TILES-1:0] last_q,
 
     // Promote handshake and records
-    input logic      [NUM_TILES-1:0]      build_cmd_promote_i,
-    input logic      [NUM_TILES-1:0]      cmd_build_promote_done_o,
-    input logic      [NUM_TILES-1:0]      cmd_build_shadow_valid_o,
-    input round_t    [NUM_TILES-1:0]      cmd_build_shadow_round_o,
-    input opcode_e   [NUM_TILES-1:0]      cmd_build_shadow_op_o,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_shadow_basis_o,
-    input distance_t [NUM_TILES-1:0]      cmd_build_shadow_distance_o,
-    input tile_t     [NUM_TILES-1:0]      cmd_build_shadow_partner_o,
-    input round_t    [NUM_TILES-1:0]      cmd_build_shadow_end_o,
-    input logic      [NUM_TILES-1:0]      cmd_build_live_o,
-    input distance_t [NUM_TILES-1:0]      cmd_build_distance_o,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_basis_o,
-    input round_t    [NUM_TILES-1:0]      cmd_build_first_round_o,
-    input logic      [NUM_TILES-1:0]      cmd_build_merge_valid_o,
-    input logic      [NUM_TILES-1:0]      cmd_build_split_valid_o,
-    input tile_t     [NUM_TILES-1:0]      cmd_build_partner_o,
-    input side_e     [NUM_TILES-1:0]      cmd_build_merged_side_o,
-    input logic      [NUM_TILES-1:0]      cmd_build_seam_owner_o,
-    input logic      [NUM_TILES-1:0][1:0] cmd_build_seam_slot_o,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_merge_basis_o,
-    input round_t    [NUM_TILES-1:0]      cmd_build_merge_start_o,
-    input round_t    [NUM_TILES-1:0]      cmd_build_merge_end_o,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_split_basis_o,
-    input logic      [NUM_TILES-1:0]      cmd_build_readout_valid_o,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_readout_basis_o,
-    input round_t    [NUM_TILES-1:0]      cmd_build_readout_round_o
+    input logic        [NUM_TILES-1:0] build_cmd_promote_i,
+    input logic        [NUM_TILES-1:0] cmd_build_promote_done_o,
+    input layout_rec_t [NUM_TILES-1:0] cmd_build_shadow_o,
+    input layout_rec_t [NUM_TILES-1:0] cmd_build_active_o
 );
 
   localparam int unsigned RoundMsb = ROUND_W - 1;
@@ -196,7 +176,7 @@ module psc_cmd_ctrl_checker
 
     assert_shadow_is_head :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      cmd_build_shadow_valid_o[t] == (count[t] != '0));
+      cmd_build_shadow_o[t].valid == (count[t] != '0));
 
     // One promote request in flight, answered two cycles later
     assert_one_request :
@@ -208,11 +188,9 @@ module psc_cmd_ctrl_checker
         build_cmd_promote_i[t], 2
     ));
 
-    // The active record changes only on a promote
-    logic [255:0] active;
-    logic [255:0] active_q;
-    logic [127:0] shadow;
-    logic [127:0] shadow_q;
+    // The active record changes only on a promote, and then to the shadow copy
+    layout_rec_t active_q;
+    layout_rec_t shadow_q;
 
     // Keep last cycle's records, since $stable of a wide bound net was unreliable in Verilator
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,48 +198,29 @@ module psc_cmd_ctrl_checker
         active_q <= '0;
         shadow_q <= '0;
       end else begin
-        active_q <= active;
-        shadow_q <= shadow;
+        active_q <= cmd_build_active_o[t];
+        shadow_q <= cmd_build_shadow_o[t];
       end
     end
 
-    assign active = 256'({
-      cmd_build_live_o[t],
-      cmd_build_distance_o[t],
-      cmd_build_basis_o[t],
-      cmd_build_first_round_o[t],
-      cmd_build_merge_valid_o[t],
-      cmd_build_split_valid_o[t],
-      cmd_build_partner_o[t],
-      cmd_build_merged_side_o[t],
-      cmd_build_seam_owner_o[t],
-      cmd_build_seam_slot_o[t],
-      cmd_build_merge_basis_o[t],
-      cmd_build_merge_start_o[t],
-      cmd_build_merge_end_o[t],
-      cmd_build_split_basis_o[t],
-      cmd_build_readout_valid_o[t],
-      cmd_build_readout_basis_o[t],
-      cmd_build_readout_round_o[t]
-    });
-
     assert_active_on_promote :
-    assert property (@(posedge clk_i) disable iff (checks_off) !pop[t] |=> (active == active_q));
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      !pop[t] |=> (cmd_build_active_o[t] == active_q));
+
+    assert_active_is_shadow :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      pop[t] |=> (cmd_build_active_o[t] == shadow_q));
 
     // The shadow record changes only on a promote or a push into an empty queue
-    assign shadow = 128'({
-      cmd_build_shadow_valid_o[t],
-      cmd_build_shadow_round_o[t],
-      cmd_build_shadow_op_o[t],
-      cmd_build_shadow_basis_o[t],
-      cmd_build_shadow_distance_o[t],
-      cmd_build_shadow_partner_o[t],
-      cmd_build_shadow_end_o[t]
-    });
-
     assert_shadow_on_promote :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      !pop[t] && !(push[t] && (count[t] == '0)) |=> (shadow == shadow_q));
+      !pop[t] && !(push[t] && (count[t] == '0)) |=> (cmd_build_shadow_o[t] == shadow_q));
+
+    // A shadow record names its queued command
+    assert_shadow_command :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      cmd_build_shadow_o[t].valid |-> (cmd_build_shadow_o[t].round == head_round[t])
+        && (cmd_build_shadow_o[t].op == head_op[t]));
   end
 
 endmodule
@@ -289,6 +248,8 @@ bind psc_cmd_ctrl psc_cmd_ctrl_checker u_checker (
     .push(u_table.push),
     .pop(u_table.pop),
     .count(u_table.count_q),
+    .head_round(u_table.head_round),
+    .head_op(u_table.head_op),
     .live_q(live_q),
     .distance_q(distance_q),
     .open_q(open_q),
@@ -297,28 +258,6 @@ bind psc_cmd_ctrl psc_cmd_ctrl_checker u_checker (
     .last_q(last_q),
     .build_cmd_promote_i(build_cmd_promote_i),
     .cmd_build_promote_done_o(cmd_build_promote_done_o),
-    .cmd_build_shadow_valid_o(cmd_build_shadow_valid_o),
-    .cmd_build_shadow_round_o(cmd_build_shadow_round_o),
-    .cmd_build_shadow_op_o(cmd_build_shadow_op_o),
-    .cmd_build_shadow_basis_o(cmd_build_shadow_basis_o),
-    .cmd_build_shadow_distance_o(cmd_build_shadow_distance_o),
-    .cmd_build_shadow_partner_o(cmd_build_shadow_partner_o),
-    .cmd_build_shadow_end_o(cmd_build_shadow_end_o),
-    .cmd_build_live_o(cmd_build_live_o),
-    .cmd_build_distance_o(cmd_build_distance_o),
-    .cmd_build_basis_o(cmd_build_basis_o),
-    .cmd_build_first_round_o(cmd_build_first_round_o),
-    .cmd_build_merge_valid_o(cmd_build_merge_valid_o),
-    .cmd_build_split_valid_o(cmd_build_split_valid_o),
-    .cmd_build_partner_o(cmd_build_partner_o),
-    .cmd_build_merged_side_o(cmd_build_merged_side_o),
-    .cmd_build_seam_owner_o(cmd_build_seam_owner_o),
-    .cmd_build_seam_slot_o(cmd_build_seam_slot_o),
-    .cmd_build_merge_basis_o(cmd_build_merge_basis_o),
-    .cmd_build_merge_start_o(cmd_build_merge_start_o),
-    .cmd_build_merge_end_o(cmd_build_merge_end_o),
-    .cmd_build_split_basis_o(cmd_build_split_basis_o),
-    .cmd_build_readout_valid_o(cmd_build_readout_valid_o),
-    .cmd_build_readout_basis_o(cmd_build_readout_basis_o),
-    .cmd_build_readout_round_o(cmd_build_readout_round_o)
+    .cmd_build_shadow_o(cmd_build_shadow_o),
+    .cmd_build_active_o(cmd_build_active_o)
 );

@@ -29,33 +29,9 @@ module psc_layout_table
     output logic   [NUM_TILES-1:0] cmd_build_promote_done_o,
     output logic   [NUM_TILES-1:0] cmd_build_promoted_o,
 
-    // Shadow records
-    output logic      [NUM_TILES-1:0] cmd_build_shadow_valid_o,
-    output opcode_e   [NUM_TILES-1:0] cmd_build_shadow_op_o,
-    output round_t    [NUM_TILES-1:0] cmd_build_shadow_round_o,
-    output basis_e    [NUM_TILES-1:0] cmd_build_shadow_basis_o,
-    output distance_t [NUM_TILES-1:0] cmd_build_shadow_distance_o,
-    output tile_t     [NUM_TILES-1:0] cmd_build_shadow_partner_o,
-    output round_t    [NUM_TILES-1:0] cmd_build_shadow_end_o,
-
-    // Active records
-    output logic      [NUM_TILES-1:0]      cmd_build_live_o,
-    output distance_t [NUM_TILES-1:0]      cmd_build_distance_o,
-    output basis_e    [NUM_TILES-1:0]      cmd_build_basis_o,
-    output round_t    [NUM_TILES-1:0]      cmd_build_first_round_o,
-    output logic      [NUM_TILES-1:0]      cmd_build_merge_valid_o,
-    output logic      [NUM_TILES-1:0]      cmd_build_split_valid_o,
-    output tile_t     [NUM_TILES-1:0]      cmd_build_partner_o,
-    output side_e     [NUM_TILES-1:0]      cmd_build_merged_side_o,
-    output logic      [NUM_TILES-1:0]      cmd_build_seam_owner_o,
-    output logic      [NUM_TILES-1:0][1:0] cmd_build_seam_slot_o,
-    output basis_e    [NUM_TILES-1:0]      cmd_build_merge_basis_o,
-    output round_t    [NUM_TILES-1:0]      cmd_build_merge_start_o,
-    output round_t    [NUM_TILES-1:0]      cmd_build_merge_end_o,
-    output basis_e    [NUM_TILES-1:0]      cmd_build_split_basis_o,
-    output logic      [NUM_TILES-1:0]      cmd_build_readout_valid_o,
-    output basis_e    [NUM_TILES-1:0]      cmd_build_readout_basis_o,
-    output round_t    [NUM_TILES-1:0]      cmd_build_readout_round_o,
+    // Shadow and active records
+    output layout_rec_t [NUM_TILES-1:0] cmd_build_shadow_o,
+    output layout_rec_t [NUM_TILES-1:0] cmd_build_active_o,
 
     // Live range of the patch that the link receives
     output logic   [NUM_TILES-1:0] layout_link_live_o,
@@ -79,26 +55,6 @@ module psc_layout_table
     logic [1:0] seam_slot;
   } entry_t;
 
-  typedef struct packed {
-    logic live;
-    distance_t distance;
-    basis_e basis;
-    round_t first_round;
-    logic merge_valid;
-    logic split_valid;
-    tile_t partner;
-    side_e merged_side;
-    logic seam_owner;
-    logic [1:0] seam_slot;
-    basis_e merge_basis;
-    round_t merge_start;
-    round_t merge_end;
-    basis_e split_basis;
-    logic readout_valid;
-    basis_e readout_basis;
-    round_t readout_round;
-  } active_t;
-
   // Round r has been reached by round x
   function automatic logic round_reached(input round_t r, input round_t x);
     round_t diff;
@@ -108,7 +64,8 @@ module psc_layout_table
 
   entry_t [NUM_TILES-1:0][QueueDepth-1:0] entry_q;
   logic [NUM_TILES-1:0][CountW-1:0] count_q;
-  active_t [NUM_TILES-1:0] active_q;
+  layout_rec_t [NUM_TILES-1:0] active_q;
+  layout_rec_t [NUM_TILES-1:0] shadow_q;
   logic [NUM_TILES-1:0] request_q;
   logic [NUM_TILES-1:0] pop_q;
   logic [NUM_TILES-1:0] done_q;
@@ -117,7 +74,6 @@ module psc_layout_table
   logic [NUM_TILES-1:0] push;
   logic [NUM_TILES-1:0] pop;
   entry_t [NUM_TILES-1:0] push_entry;
-  active_t [NUM_TILES-1:0] active_d;
 
   // Form the entry of each named tile
   always_comb begin
@@ -139,12 +95,16 @@ module psc_layout_table
   end
 
   // Decide the promote in the request cycle and apply it in the next, behind a flop of wide fanout
+  round_t [NUM_TILES-1:0] head_round;
+  opcode_e [NUM_TILES-1:0] head_op;
   logic [NUM_TILES-1:0] hit;
 
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
+      head_round[t] = entry_q[t][0].round;
+      head_op[t] = entry_q[t][0].op;
       hit[t] = build_cmd_promote_i[t] && (count_q[t] != '0) &&
-          round_reached(entry_q[t][0].round, build_cmd_promote_round_i[t]);
+          round_reached(head_round[t], build_cmd_promote_round_i[t]);
     end
   end
 
@@ -184,66 +144,99 @@ module psc_layout_table
     end
   end
 
-  // Apply the shadow to the active record
-  always_comb begin
-    for (int t = 0; t < NUM_TILES; t++) begin
-      entry_t shadow;
-      logic   owner;
-      shadow = entry_q[t][0];
-      owner = (tile_t'(t) < shadow.partner);
-      active_d[t] = active_q[t];
-      unique case (shadow.op)
+  // Apply a queued command to the record that it follows
+  function automatic layout_rec_t apply_entry(input layout_rec_t base, input entry_t entry,
+                                              input logic valid, input tile_t tile);
+    layout_rec_t record;
+    logic owner;
+    record = base;
+    record.valid = valid;
+    owner = (tile < entry.partner);
+    if (valid) begin
+      record.op = entry.op;
+      record.round = entry.round;
+      unique case (entry.op)
         OP_ALLOC: begin
-          active_d[t].live = 1'b1;
-          active_d[t].distance = shadow.distance;
-          active_d[t].basis = shadow.basis;
-          active_d[t].first_round = shadow.round;
-          active_d[t].merge_valid = 1'b0;
-          active_d[t].split_valid = 1'b0;
-          active_d[t].readout_valid = 1'b0;
+          record.live = 1'b1;
+          record.distance = entry.distance;
+          record.basis = entry.basis;
+          record.first_round = entry.round;
+          record.merge_valid = 1'b0;
+          record.split_valid = 1'b0;
+          record.readout_valid = 1'b0;
         end
         OP_MERGE: begin
           if (SURGERY_EN) begin
-            active_d[t].merge_valid = 1'b1;
-            active_d[t].split_valid = 1'b0;
-            active_d[t].partner = shadow.partner;
-            active_d[t].seam_owner = owner;
-            active_d[t].seam_slot = shadow.seam_slot;
-            active_d[t].merge_basis = shadow.basis;
-            active_d[t].merge_start = shadow.round;
-            active_d[t].merge_end = shadow.merge_end;
-            if (shadow.vertical) begin
-              active_d[t].merged_side = owner ? SIDE_SOUTH : SIDE_NORTH;
+            record.merge_valid = 1'b1;
+            record.split_valid = 1'b0;
+            record.partner = entry.partner;
+            record.vertical = entry.vertical;
+            record.seam_owner = owner;
+            record.seam_slot = entry.seam_slot;
+            record.merge_basis = entry.basis;
+            record.merge_start = entry.round;
+            record.merge_end = entry.merge_end;
+            if (entry.vertical) begin
+              record.merged_side = owner ? SIDE_SOUTH : SIDE_NORTH;
             end else begin
-              active_d[t].merged_side = owner ? SIDE_EAST : SIDE_WEST;
+              record.merged_side = owner ? SIDE_EAST : SIDE_WEST;
             end
           end
         end
         OP_SPLIT: begin
           if (SURGERY_EN) begin
-            active_d[t].split_valid = 1'b1;
-            active_d[t].split_basis = shadow.basis;
+            record.split_valid = 1'b1;
+            record.split_basis = entry.basis;
           end
         end
         OP_MEASURE: begin
-          active_d[t].readout_valid = 1'b1;
-          active_d[t].readout_basis = shadow.basis;
-          active_d[t].readout_round = shadow.round;
+          record.readout_valid = 1'b1;
+          record.readout_basis = entry.basis;
+          record.readout_round = entry.round;
         end
         default: begin
-          active_d[t] = active_q[t];
+          record = base;
+          record.valid = valid;
         end
       endcase
+    end
+    return record;
+  endfunction
+
+  // Keep the shadow as a copy of the active record with the head entry applied
+  // A promote then copies the shadow, and the next shadow builds on it in the same cycle.
+  logic [NUM_TILES-1:0] shadow_load;
+  layout_rec_t [NUM_TILES-1:0] shadow_d;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      layout_rec_t base;
+      entry_t head;
+      logic head_valid;
+      base = pop[t] ? shadow_q[t] : active_q[t];
+      head = entry_q[t][0];
+      if (pop[t]) begin
+        head = (count_q[t] > CountW'(1)) ? entry_q[t][1] : push_entry[t];
+      end else if (count_q[t] == '0) begin
+        head = push_entry[t];
+      end
+      head_valid = (count_q[t] - CountW'(pop[t]) + CountW'(push[t])) != '0;
+      shadow_load[t] = pop[t] || (push[t] && (count_q[t] == '0));
+      shadow_d[t] = apply_entry(base, head, head_valid, tile_t'(t));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
+      shadow_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TILES; t++) begin
         if (pop[t]) begin
-          active_q[t] <= active_d[t];
+          active_q[t] <= shadow_q[t];
+        end
+        if (shadow_load[t]) begin
+          shadow_q[t] <= shadow_d[t];
         end
       end
     end
@@ -300,33 +293,11 @@ module psc_layout_table
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
       table_ctrl_full_o[t] = (count_q[t] == CountW'(QueueDepth));
-      cmd_build_shadow_valid_o[t] = (count_q[t] != '0);
-      cmd_build_shadow_op_o[t] = entry_q[t][0].op;
-      cmd_build_shadow_round_o[t] = entry_q[t][0].round;
-      cmd_build_shadow_basis_o[t] = entry_q[t][0].basis;
-      cmd_build_shadow_distance_o[t] = entry_q[t][0].distance;
-      cmd_build_shadow_partner_o[t] = entry_q[t][0].partner;
-      cmd_build_shadow_end_o[t] = entry_q[t][0].merge_end;
-      cmd_build_live_o[t] = active_q[t].live;
-      cmd_build_distance_o[t] = active_q[t].distance;
-      cmd_build_basis_o[t] = active_q[t].basis;
-      cmd_build_first_round_o[t] = active_q[t].first_round;
-      cmd_build_merge_valid_o[t] = active_q[t].merge_valid;
-      cmd_build_split_valid_o[t] = active_q[t].split_valid;
-      cmd_build_partner_o[t] = active_q[t].partner;
-      cmd_build_merged_side_o[t] = active_q[t].merged_side;
-      cmd_build_seam_owner_o[t] = active_q[t].seam_owner;
-      cmd_build_seam_slot_o[t] = active_q[t].seam_slot;
-      cmd_build_merge_basis_o[t] = active_q[t].merge_basis;
-      cmd_build_merge_start_o[t] = active_q[t].merge_start;
-      cmd_build_merge_end_o[t] = active_q[t].merge_end;
-      cmd_build_split_basis_o[t] = active_q[t].split_basis;
-      cmd_build_readout_valid_o[t] = active_q[t].readout_valid;
-      cmd_build_readout_basis_o[t] = active_q[t].readout_basis;
-      cmd_build_readout_round_o[t] = active_q[t].readout_round;
     end
   end
 
+  assign cmd_build_shadow_o = shadow_q;
+  assign cmd_build_active_o = active_q;
   assign cmd_build_promote_done_o = done_q;
   assign cmd_build_promoted_o = promoted_q;
   assign layout_link_live_o = range_live_q;

@@ -226,6 +226,33 @@ package psc_pkg;
     round_t round;
   } cmd_word_t;
 
+  // Layout record of a tile, from the layout table to the builder. The shadow record is the
+  // active record as the first queued command leaves it; op and round name the command that
+  // made the record (the first queued one in a shadow, valid when the queue holds one).
+  typedef struct packed {
+    logic valid;
+    opcode_e op;
+    round_t round;
+    logic live;
+    distance_t distance;
+    basis_e basis;
+    round_t first_round;
+    logic merge_valid;
+    logic split_valid;
+    tile_t partner;
+    logic vertical;
+    side_e merged_side;
+    logic seam_owner;
+    logic [1:0] seam_slot;
+    basis_e merge_basis;
+    round_t merge_start;
+    round_t merge_end;
+    basis_e split_basis;
+    logic readout_valid;
+    basis_e readout_basis;
+    round_t readout_round;
+  } layout_rec_t;
+
   // Result word
   typedef enum logic [3:0] {
     RES_OUTCOME = 4'd1,
@@ -347,6 +374,8 @@ package psc_pkg;
     logic [NUM_GRAPHS-1:0] cut_parity_late;
     logic facing_parity;
     logic [NUM_GRAPHS-1:0] offset_parity;
+    logic [NUM_GRAPHS-1:0] cut_high;
+    logic [NUM_GRAPHS-1:0] cut_high_late;
   } commit_rec_t;
 
   // Seam store word: artificial defects of one merged round
@@ -390,14 +419,14 @@ package psc_pkg;
 
   // Result of one seam window, from the scheduler to the frame unit
   typedef struct packed {
-    tile_t owner;
-    tile_t partner;
-    logic vertical;
+    tile_t  owner;
+    tile_t  partner;
+    logic   vertical;
     round_t merge_start;
-    logic final_window;
-    logic aborted;
-    logic outcome_cut;
-    logic byproduct;
+    logic   final_window;
+    logic   aborted;
+    logic   outcome_cut;
+    logic   byproduct;
   } seam_result_t;
 
   // Committed correction, one flipped edge

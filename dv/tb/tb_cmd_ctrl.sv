@@ -41,30 +41,8 @@ module tb_cmd_ctrl
   round_t [NUM_TILES-1:0] promote_round;
   logic [NUM_TILES-1:0] promote_done;
   logic [NUM_TILES-1:0] promoted;
-  logic [NUM_TILES-1:0] shadow_valid;
-  logic [NUM_TILES-1:0][3:0] shadow_opcode;
-  round_t [NUM_TILES-1:0] shadow_round;
-  logic [NUM_TILES-1:0][1:0] shadow_basis;
-  logic [NUM_TILES-1:0][DIST_W-1:0] shadow_distance;
-  logic [NUM_TILES-1:0][TILE_W-1:0] shadow_partner;
-  round_t [NUM_TILES-1:0] shadow_end;
-  logic [NUM_TILES-1:0] build_live;
-  logic [NUM_TILES-1:0][DIST_W-1:0] build_distance;
-  logic [NUM_TILES-1:0][1:0] build_basis;
-  round_t [NUM_TILES-1:0] build_first_round;
-  logic [NUM_TILES-1:0] build_merge_valid;
-  logic [NUM_TILES-1:0] build_split_valid;
-  logic [NUM_TILES-1:0][TILE_W-1:0] build_partner;
-  logic [NUM_TILES-1:0][1:0] build_merged_side;
-  logic [NUM_TILES-1:0] build_seam_owner;
-  logic [NUM_TILES-1:0][1:0] build_seam_slot;
-  logic [NUM_TILES-1:0][1:0] build_merge_basis;
-  round_t [NUM_TILES-1:0] build_merge_start;
-  round_t [NUM_TILES-1:0] build_merge_end;
-  logic [NUM_TILES-1:0][1:0] build_split_basis;
-  logic [NUM_TILES-1:0] build_readout_valid;
-  logic [NUM_TILES-1:0][1:0] build_readout_basis;
-  round_t [NUM_TILES-1:0] build_readout_round;
+  layout_rec_t [NUM_TILES-1:0] shadow_record;
+  layout_rec_t [NUM_TILES-1:0] active_record;
   logic [NUM_TILES-1:0] link_live;
   round_t [NUM_TILES-1:0] link_alloc_round;
   logic [NUM_TILES-1:0] link_measure_valid;
@@ -98,30 +76,8 @@ module tb_cmd_ctrl
       .build_cmd_promote_round_i  (promote_round),
       .cmd_build_promote_done_o   (promote_done),
       .cmd_build_promoted_o       (promoted),
-      .cmd_build_shadow_valid_o   (shadow_valid),
-      .cmd_build_shadow_op_o      (shadow_opcode),
-      .cmd_build_shadow_round_o   (shadow_round),
-      .cmd_build_shadow_basis_o   (shadow_basis),
-      .cmd_build_shadow_distance_o(shadow_distance),
-      .cmd_build_shadow_partner_o (shadow_partner),
-      .cmd_build_shadow_end_o     (shadow_end),
-      .cmd_build_live_o           (build_live),
-      .cmd_build_distance_o       (build_distance),
-      .cmd_build_basis_o          (build_basis),
-      .cmd_build_first_round_o    (build_first_round),
-      .cmd_build_merge_valid_o    (build_merge_valid),
-      .cmd_build_split_valid_o    (build_split_valid),
-      .cmd_build_partner_o        (build_partner),
-      .cmd_build_merged_side_o    (build_merged_side),
-      .cmd_build_seam_owner_o     (build_seam_owner),
-      .cmd_build_seam_slot_o      (build_seam_slot),
-      .cmd_build_merge_basis_o    (build_merge_basis),
-      .cmd_build_merge_start_o    (build_merge_start),
-      .cmd_build_merge_end_o      (build_merge_end),
-      .cmd_build_split_basis_o    (build_split_basis),
-      .cmd_build_readout_valid_o  (build_readout_valid),
-      .cmd_build_readout_basis_o  (build_readout_basis),
-      .cmd_build_readout_round_o  (build_readout_round),
+      .cmd_build_shadow_o         (shadow_record),
+      .cmd_build_active_o         (active_record),
       .layout_link_live_o         (link_live),
       .layout_link_alloc_round_o  (link_alloc_round),
       .layout_link_measure_valid_o(link_measure_valid),
@@ -315,34 +271,52 @@ module tb_cmd_ctrl
 
   function automatic active_record_t seen_active(input int t);
     active_record_t record;
-    record.live = build_live[t];
-    record.distance = build_distance[t];
-    record.basis = build_basis[t];
-    record.first_round = build_first_round[t];
-    record.merge_valid = build_merge_valid[t];
-    record.split_valid = build_split_valid[t];
-    record.partner = build_partner[t];
-    record.merged_side = build_merged_side[t];
-    record.seam_owner = build_seam_owner[t];
-    record.seam_slot = build_seam_slot[t];
-    record.merge_basis = build_merge_basis[t];
-    record.merge_start = build_merge_start[t];
-    record.merge_end = build_merge_end[t];
-    record.split_basis = build_split_basis[t];
-    record.readout_valid = build_readout_valid[t];
-    record.readout_basis = build_readout_basis[t];
-    record.readout_round = build_readout_round[t];
+    record.live = active_record[t].live;
+    record.distance = active_record[t].distance;
+    record.basis = active_record[t].basis;
+    record.first_round = active_record[t].first_round;
+    record.merge_valid = active_record[t].merge_valid;
+    record.split_valid = active_record[t].split_valid;
+    record.partner = active_record[t].partner;
+    record.merged_side = active_record[t].merged_side;
+    record.seam_owner = active_record[t].seam_owner;
+    record.seam_slot = active_record[t].seam_slot;
+    record.merge_basis = active_record[t].merge_basis;
+    record.merge_start = active_record[t].merge_start;
+    record.merge_end = active_record[t].merge_end;
+    record.split_basis = active_record[t].split_basis;
+    record.readout_valid = active_record[t].readout_valid;
+    record.readout_basis = active_record[t].readout_basis;
+    record.readout_round = active_record[t].readout_round;
     return record;
   endfunction
 
+  // The shadow record shows its command's basis in the field that the command sets
   function automatic layout_entry_t seen_shadow(input int t);
     layout_entry_t entry;
-    entry.opcode = shadow_opcode[t];
-    entry.round = shadow_round[t];
-    entry.basis = shadow_basis[t];
-    entry.distance = shadow_distance[t];
-    entry.partner = shadow_partner[t];
-    entry.merge_end = shadow_end[t];
+    layout_rec_t   record;
+    record = shadow_record[t];
+    entry = '0;
+    entry.opcode = record.op;
+    entry.round = record.round;
+    unique case (record.op)
+      OP_ALLOC: begin
+        entry.basis = record.basis;
+        entry.distance = record.distance;
+      end
+      OP_MERGE: begin
+        entry.basis = record.merge_basis;
+        entry.partner = record.partner;
+        entry.merge_end = record.merge_end;
+      end
+      OP_SPLIT: begin
+        entry.basis   = record.split_basis;
+        entry.partner = record.partner;
+      end
+      default: begin
+        entry.basis = record.readout_basis;
+      end
+    endcase
     return entry;
   endfunction
 
@@ -371,18 +345,30 @@ module tb_cmd_ctrl
       end
       last_shadow_valid[t] = valid;
       last_shadow[t] = head;
-      if (shadow_valid[t] !== valid) begin
-        fail($sformatf("tile %0d shadow valid %b, expected %b", t, shadow_valid[t], valid));
+      if (shadow_record[t].valid !== valid) begin
+        fail($sformatf("tile %0d shadow valid %b, expected %b", t, shadow_record[t].valid, valid));
       end else if (valid && seen_shadow(t) !== head) begin
         fail($sformatf(
              "tile %0d shadow {op round basis d partner E} %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
              t,
-             shadow_opcode[t],
-             shadow_round[t],
-             shadow_basis[t],
-             shadow_distance[t],
-             shadow_partner[t],
-             shadow_end[t],
+             seen_shadow(
+                 t
+             ).opcode,
+             seen_shadow(
+                 t
+             ).round,
+             seen_shadow(
+                 t
+             ).basis,
+             seen_shadow(
+                 t
+             ).distance,
+             seen_shadow(
+                 t
+             ).partner,
+             seen_shadow(
+                 t
+             ).merge_end,
              head.opcode,
              head.round,
              head.basis,
@@ -1590,6 +1576,259 @@ module tb_cmd_ctrl
     wait_promotes();
   endtask
 
+  // Merge schedule: commands sent before the builder reaches a round, in the order sent
+  typedef struct {
+    round_t send_before;
+    cmd_word_t command;
+  } merge_step_t;
+
+  cmd_word_t merge_sent[$];
+
+  // Merge slot of a pair: the tile with odd row + column numbered 2 row + column / 2
+  function automatic logic [1:0] slot_of_pair(input int a, input int b);
+    int odd;
+    odd = ((a / GridCols + a % GridCols) % 2 == 1) ? a : b;
+    return 2'((odd / GridCols) * 2 + (odd % GridCols) / 2);
+  endfunction
+
+  // Record of a tile after every sent command up to a round, taken from the commands alone
+  function automatic layout_rec_t record_from_commands(input int tile, input round_t round);
+    layout_rec_t record;
+    int partner;
+    bit vertical;
+    record = '0;
+    foreach (merge_sent[i]) begin
+      cmd_word_t command;
+      command = merge_sent[i];
+      if (!(int'(command.tile_a) == tile || (int'(command.tile_b) == tile &&
+                                             (command.opcode == OP_MERGE || command.opcode == OP_SPLIT)))) begin
+        continue;
+      end
+      if (!round_reached(command.round, round)) begin
+        continue;
+      end
+      partner = (int'(command.tile_a) == tile) ? int'(command.tile_b) : int'(command.tile_a);
+      vertical = (partner % GridCols) == (tile % GridCols);
+      record.valid = 1'b1;
+      record.op = opcode_e'(command.opcode);
+      record.round = command.round;
+      case (command.opcode)
+        OP_ALLOC: begin
+          record.live = 1'b1;
+          record.distance = command.distance;
+          record.basis = basis_e'(command.basis);
+          record.first_round = command.round;
+          record.merge_valid = 1'b0;
+          record.split_valid = 1'b0;
+          record.readout_valid = 1'b0;
+        end
+        OP_MERGE: begin
+          record.merge_valid = 1'b1;
+          record.split_valid = 1'b0;
+          record.partner = tile_t'(partner);
+          record.vertical = vertical;
+          record.seam_owner = tile < partner;
+          record.seam_slot = slot_of_pair(tile, partner);
+          record.merge_basis = basis_e'(command.basis);
+          record.merge_start = command.round;
+          record.merge_end = command.round + round_t'(command.length);
+          if (vertical) begin
+            record.merged_side = (tile < partner) ? SIDE_SOUTH : SIDE_NORTH;
+          end else begin
+            record.merged_side = (tile < partner) ? SIDE_EAST : SIDE_WEST;
+          end
+        end
+        OP_SPLIT: begin
+          record.split_valid = 1'b1;
+          record.split_basis = basis_e'(command.basis);
+        end
+        default: begin
+          record.readout_valid = 1'b1;
+          record.readout_basis = basis_e'(command.basis);
+          record.readout_round = command.round;
+        end
+      endcase
+    end
+    return record;
+  endfunction
+
+  // First sent command round of a tile after a round, if any
+  function automatic bit next_command_round(input int tile, input round_t round,
+                                            output round_t next);
+    bit found;
+    found = 1'b0;
+    next  = '0;
+    foreach (merge_sent[i]) begin
+      cmd_word_t command;
+      command = merge_sent[i];
+      if (int'(command.tile_a) == tile || (int'(command.tile_b) == tile &&
+                                           (command.opcode == OP_MERGE || command.opcode == OP_SPLIT))) begin
+        if (round_after(command.round, round) && (!found || round_after(next, command.round))) begin
+          next  = command.round;
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // Zero the fields that a record's flags leave undefined
+  function automatic layout_rec_t mask_record(input layout_rec_t record,
+                                              input layout_rec_t reference);
+    layout_rec_t masked;
+    masked = record;
+    if (!reference.valid) begin
+      masked.op = opcode_e'(0);
+      masked.round = '0;
+    end
+    if (!reference.live) begin
+      masked.distance = '0;
+      masked.basis = BASIS_Z;
+      masked.first_round = '0;
+    end
+    if (!reference.merge_valid) begin
+      masked.partner = '0;
+      masked.vertical = 1'b0;
+      masked.merged_side = SIDE_WEST;
+      masked.seam_owner = 1'b0;
+      masked.seam_slot = '0;
+      masked.merge_basis = BASIS_Z;
+      masked.merge_start = '0;
+      masked.merge_end = '0;
+    end
+    if (!reference.split_valid) begin
+      masked.split_basis = BASIS_Z;
+    end
+    if (!reference.readout_valid) begin
+      masked.readout_basis = BASIS_Z;
+      masked.readout_round = '0;
+    end
+    return masked;
+  endfunction
+
+  // Merge phase of a round: 0 none, 1 first round S, 2 later merged round, 3 split round E
+  function automatic int phase_of(input layout_rec_t record, input round_t round);
+    round_t offset;
+    round_t length;
+    if (!record.merge_valid) begin
+      return 0;
+    end
+    offset = round - record.merge_start;
+    length = record.merge_end - record.merge_start;
+    if (offset == 0) return 1;
+    if (offset == length) return 3;
+    if (offset < length) return 2;
+    return 0;
+  endfunction
+
+  // Promote one round on every tile and compare both records with the commands
+  task automatic promote_and_compare(input round_t round, inout int live_merges_max);
+    layout_rec_t expected;
+    layout_rec_t seen;
+    round_t next;
+    int live_merges;
+    logic [NUM_MERGE_SLOTS-1:0] slots_used;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      expected = record_from_commands(t, round - 1);
+      manual_promote(t, round, (next_command_round(t, round - 1, next) && next == round) ? 1 : 0);
+    end
+    wait_promotes();
+    live_merges = 0;
+    slots_used  = '0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      expected = record_from_commands(t, round);
+      seen = active_record[t];
+      expect_value($sformatf("tile %0d active record at round %0d", t, round), 128'(mask_record(
+                   seen, expected)), 128'(mask_record(expected, expected)));
+      expect_value($sformatf("tile %0d merge phase at round %0d", t, round), 128'(phase_of(
+                   seen, round)), 128'(phase_of(expected, round)));
+      if (phase_of(expected, round) != 0 && expected.seam_owner) begin
+        live_merges++;
+        checks++;
+        if (slots_used[expected.seam_slot]) begin
+          fail($sformatf("merge slot %0d held twice at round %0d", expected.seam_slot, round));
+        end
+        slots_used[expected.seam_slot] = 1'b1;
+      end
+      if (next_command_round(t, round, next)) begin
+        expected = record_from_commands(t, next);
+      end else begin
+        expected = record_from_commands(t, round);
+        expected.valid = 1'b0;
+      end
+      seen = shadow_record[t];
+      expect_value($sformatf("tile %0d shadow valid after round %0d", t, round), 128'(seen.valid),
+                   128'(expected.valid));
+      if (expected.valid) begin
+        expect_value($sformatf("tile %0d shadow record after round %0d", t, round),
+                     128'(mask_record(seen, expected)), 128'(mask_record(expected, expected)));
+      end
+    end
+    if (live_merges > live_merges_max) begin
+      live_merges_max = live_merges;
+    end
+  endtask
+
+  // Merges promoted at their rounds: four at once, slot reuse at E + 1, a tile merged back to
+  // back with two neighbours, ZZ and XX, with each record compared round by round
+  task automatic test_merges();
+    merge_step_t steps[$];
+    merge_step_t step;
+    int live_merges_max;
+    error_e code;
+    start_test("merges", 1000, 4);
+    merge_sent.delete();
+
+    // Eight patches of d = 3 and four merges from 1013 to 1015
+    for (int t = 0; t < 8; t++) begin
+      steps.push_back('{1000, alloc_command(t, 3, basis_e'(t % 2), 1010)});
+    end
+    steps.push_back('{1000, merge_command(1, 0, BASIS_Z, 3, 1012)});
+    steps.push_back('{1000, merge_command(2, 3, BASIS_Z, 4, 1012)});
+    steps.push_back('{1000, merge_command(4, 5, BASIS_Z, 3, 1013)});
+    steps.push_back('{1000, merge_command(7, 6, BASIS_Z, 5, 1012)});
+    steps.push_back('{1000, split_command(0, 1, BASIS_X, 1015)});
+    steps.push_back('{1000, split_command(3, 2, BASIS_X, 1016)});
+    steps.push_back('{1000, split_command(5, 4, BASIS_X, 1016)});
+    steps.push_back('{1000, split_command(6, 7, BASIS_X, 1017)});
+
+    // Tile 2 merges again at E + 1 with tile 1, tile 4 at E + 1 with tile 0 in slot 2 again
+    steps.push_back('{1000, merge_command(2, 1, BASIS_Z, 3, 1017)});
+    steps.push_back('{1000, merge_command(4, 0, BASIS_X, 3, 1017)});
+
+    // Tile 1 merges a third time at E + 1, vertically, then every tile is read out
+    steps.push_back('{1014, split_command(1, 2, BASIS_X, 1020)});
+    steps.push_back('{1014, split_command(0, 4, BASIS_Z, 1020)});
+    steps.push_back('{1014, merge_command(5, 1, BASIS_X, 4, 1021)});
+    steps.push_back('{1018, split_command(1, 5, BASIS_Z, 1025)});
+    for (int t = 0; t < 8; t++) begin
+      steps.push_back('{1018, measure_command(t, basis_e'(t % 2), round_t'(1027 + t % 3))});
+    end
+
+    live_merges_max = 0;
+    for (round_t round = 1005; round <= 1032; round++) begin
+      target_round = round - 5;
+      wait_cycles(2);
+      while (steps.size() != 0 && !round_after(
+          steps[0].send_before, round
+      )) begin
+        step = steps.pop_front();
+        code = ERR_NONE;
+        if (SURGERY_EN == 0 && (step.command.opcode == OP_MERGE || step.command.opcode == OP_SPLIT)) begin
+          code = ERR_UNSUPPORTED;
+        end
+        send(step.command, code, "merge schedule");
+        if (code == ERR_NONE) begin
+          merge_sent.push_back(step.command);
+        end
+      end
+      wait_quiet();
+      promote_and_compare(round, live_merges_max);
+    end
+    $display("merges: at most %0d merges live in one round", live_merges_max);
+    expect_value("merges live at once", 128'(live_merges_max), 128'(SURGERY_EN != 0 ? 4 : 0));
+  endtask
+
   // TREADY with no free result slot
   task automatic test_result_slots();
     int transfers_before;
@@ -1857,6 +2096,7 @@ module tb_cmd_ctrl
       test_round_wrap();
       test_far_round();
       test_promote_boundary();
+      test_merges();
       test_result_slots();
       test_reset(1'b0);
       test_reset(1'b1);
@@ -1864,6 +2104,9 @@ module tb_cmd_ctrl
     end
     if (tests == "far_round") begin
       test_far_round();
+    end
+    if (tests == "merges") begin
+      test_merges();
     end
     if (tests == "all" || tests == "random") begin
       test_random(commands, reset_every);

@@ -23,3 +23,16 @@ cmd_far_round_TOP := tb_cmd_ctrl
 cmd_far_round_FILES := $(CMD_TB_FILES)
 cmd_far_round_PARAMS := SURGERY_EN=1
 cmd_far_round_ARGS := +tests=far_round
+
+# Merges promoted at their rounds, with the records compared round by round with the commands
+TESTS += cmd_merges_a
+cmd_merges_a_TOP := tb_cmd_ctrl
+cmd_merges_a_FILES := $(CMD_TB_FILES)
+cmd_merges_a_PARAMS := SURGERY_EN=1
+cmd_merges_a_ARGS := +tests=merges
+
+TESTS += cmd_merges_b
+cmd_merges_b_TOP := tb_cmd_ctrl
+cmd_merges_b_FILES := $(CMD_TB_FILES)
+cmd_merges_b_PARAMS := SURGERY_EN=0
+cmd_merges_b_ARGS := +tests=merges
