@@ -21,33 +21,9 @@ module psc_det_build
     input  logic   [NUM_TILES-1:0] cmd_build_promote_done_i,
     input  logic   [NUM_TILES-1:0] cmd_build_promoted_i,
 
-    // Shadow records (the first queued timed command of each tile)
-    input logic      [NUM_TILES-1:0] cmd_build_shadow_valid_i,
-    input opcode_e   [NUM_TILES-1:0] cmd_build_shadow_op_i,
-    input round_t    [NUM_TILES-1:0] cmd_build_shadow_round_i,
-    input basis_e    [NUM_TILES-1:0] cmd_build_shadow_basis_i,
-    input distance_t [NUM_TILES-1:0] cmd_build_shadow_distance_i,
-    input tile_t     [NUM_TILES-1:0] cmd_build_shadow_partner_i,
-    input round_t    [NUM_TILES-1:0] cmd_build_shadow_end_i,
-
-    // Active records
-    input logic      [NUM_TILES-1:0]      cmd_build_live_i,
-    input distance_t [NUM_TILES-1:0]      cmd_build_distance_i,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_basis_i,
-    input round_t    [NUM_TILES-1:0]      cmd_build_first_round_i,
-    input logic      [NUM_TILES-1:0]      cmd_build_merge_valid_i,
-    input logic      [NUM_TILES-1:0]      cmd_build_split_valid_i,
-    input tile_t     [NUM_TILES-1:0]      cmd_build_partner_i,
-    input side_e     [NUM_TILES-1:0]      cmd_build_merged_side_i,
-    input logic      [NUM_TILES-1:0]      cmd_build_seam_owner_i,
-    input logic      [NUM_TILES-1:0][1:0] cmd_build_seam_slot_i,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_merge_basis_i,
-    input round_t    [NUM_TILES-1:0]      cmd_build_merge_start_i,
-    input round_t    [NUM_TILES-1:0]      cmd_build_merge_end_i,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_split_basis_i,
-    input logic      [NUM_TILES-1:0]      cmd_build_readout_valid_i,
-    input basis_e    [NUM_TILES-1:0]      cmd_build_readout_basis_i,
-    input round_t    [NUM_TILES-1:0]      cmd_build_readout_round_i,
+    // Shadow and active records
+    input layout_rec_t [NUM_TILES-1:0] cmd_build_shadow_i,
+    input layout_rec_t [NUM_TILES-1:0] cmd_build_active_i,
 
     // Window store builder port, one per tile bank
     output logic [NUM_TILES-1:0]                  build_store_req_valid_o,
@@ -86,7 +62,8 @@ module psc_det_build
   // Tile lanes
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_lane
     psc_det_lane #(
-        .TILE(t)
+        .SURGERY_EN(SURGERY_EN),
+        .TILE      (t)
     ) u_lane (
         .clk_i                          (clk_i),
         .rst_ni                         (rst_ni),
@@ -98,15 +75,8 @@ module psc_det_build
         .build_cmd_promote_o            (build_cmd_promote_o[t]),
         .build_cmd_promote_round_o      (build_cmd_promote_round_o[t]),
         .cmd_build_promote_done_i       (cmd_build_promote_done_i[t]),
-        .cmd_build_shadow_valid_i       (cmd_build_shadow_valid_i[t]),
-        .cmd_build_shadow_op_i          (cmd_build_shadow_op_i[t]),
-        .cmd_build_shadow_round_i       (cmd_build_shadow_round_i[t]),
-        .cmd_build_shadow_basis_i       (cmd_build_shadow_basis_i[t]),
-        .cmd_build_distance_i           (cmd_build_distance_i[t]),
-        .cmd_build_basis_i              (cmd_build_basis_i[t]),
-        .cmd_build_readout_valid_i      (cmd_build_readout_valid_i[t]),
-        .cmd_build_readout_basis_i      (cmd_build_readout_basis_i[t]),
-        .cmd_build_readout_round_i      (cmd_build_readout_round_i[t]),
+        .cmd_build_shadow_i             (cmd_build_shadow_i[t]),
+        .cmd_build_active_i             (cmd_build_active_i[t]),
         .build_store_req_valid_o        (build_store_req_valid_o[t]),
         .store_build_req_ready_i        (store_build_req_ready_i[t]),
         .build_store_req_write_o        (build_store_req_write_o[t]),
@@ -159,27 +129,8 @@ module psc_det_build
   // Count each logged uncorrectable round once, when its record is taken
   assign build_health_round_erased_o = build_health_fault_valid_o && health_build_fault_ready_i;
 
-  // Merge and split fields wait for the surgery path
-  logic unused_record;
-  assign unused_record = ^{
-      SURGERY_EN,
-      cmd_build_promoted_i,
-      cmd_build_shadow_distance_i,
-      cmd_build_shadow_partner_i,
-      cmd_build_shadow_end_i,
-      cmd_build_live_i,
-      cmd_build_first_round_i,
-      cmd_build_merge_valid_i,
-      cmd_build_split_valid_i,
-      cmd_build_partner_i,
-      cmd_build_merged_side_i,
-      cmd_build_seam_owner_i,
-      cmd_build_seam_slot_i,
-      cmd_build_merge_basis_i,
-      cmd_build_merge_start_i,
-      cmd_build_merge_end_i,
-      cmd_build_split_basis_i,
-      store_build_rsp_corrected_i
-  };
+  // The lanes answer every promote by its done pulse, and no lane reads a corrected flag
+  logic unused_port;
+  assign unused_port = ^{cmd_build_promoted_i, store_build_rsp_corrected_i};
 
 endmodule

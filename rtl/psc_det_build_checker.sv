@@ -2,7 +2,9 @@
 
 module psc_det_build_checker
   import psc_pkg::*;
-(
+#(
+    parameter bit SURGERY_EN = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -55,6 +57,11 @@ module psc_det_build_checker
         $stable(
       build_frame_event_o
   ));
+
+  // An event of an erased round, or an allocation event whose products are lost, has parity 0
+  a_event_erased_parity :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    build_frame_event_valid_o && build_frame_event_o.erased |-> (build_frame_event_o.parity == '0));
 
   a_fault_stable :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -149,7 +156,21 @@ module psc_det_build_checker
     a_header_tag_reserved :
     assert property (@(posedge clk_i) disable iff (checks_off)
       det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER)) |->
-          !header.tag.reserved && (header.tag.seam_phase == SEAM_NONE));
+          !header.tag.reserved && (SURGERY_EN || (header.tag.seam_phase == SEAM_NONE)));
+
+    // Seam fields and the seam word belong to the rounds from S to E only
+    a_seam_fields_in_merge :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER))
+          && (header.tag.seam_phase == SEAM_NONE) |->
+          !header.tag.seam_owner && (header.tag.seam_slot == '0)
+          && (header.tag.merged_side == SIDE_WEST) && !header.summary[ROW_WORD_SEAM]);
+
+    // An erased round has no detector, erasure or seam bit
+    a_erased_row_zero :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      det_write && (write_word == ROW_WORD_W'(ROW_WORD_HEADER)) && header.tag.erased |->
+          (header.summary == '0));
 
     // Track the raw tag of the row being written
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,7 +231,9 @@ module psc_det_build_checker
 endmodule
 
 // Binding into every detector builder
-bind psc_det_build psc_det_build_checker u_checker (
+bind psc_det_build psc_det_build_checker #(
+    .SURGERY_EN(SURGERY_EN)
+) u_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .build_link_released_round_o(build_link_released_round_o),

@@ -3,6 +3,7 @@
 module psc_det_lane
   import psc_pkg::*;
 #(
+    parameter bit SURGERY_EN = 1'b1,
     parameter int unsigned TILE = 0
 ) (
     input logic clk_i,
@@ -20,18 +21,9 @@ module psc_det_lane
     output round_t build_cmd_promote_round_o,
     input  logic   cmd_build_promote_done_i,
 
-    // Shadow record
-    input logic    cmd_build_shadow_valid_i,
-    input opcode_e cmd_build_shadow_op_i,
-    input round_t  cmd_build_shadow_round_i,
-    input basis_e  cmd_build_shadow_basis_i,
-
-    // Active record
-    input distance_t cmd_build_distance_i,
-    input basis_e    cmd_build_basis_i,
-    input logic      cmd_build_readout_valid_i,
-    input basis_e    cmd_build_readout_basis_i,
-    input round_t    cmd_build_readout_round_i,
+    // Shadow and active records
+    input layout_rec_t cmd_build_shadow_i,
+    input layout_rec_t cmd_build_active_i,
 
     // Bank port
     output logic                   build_store_req_valid_o,
@@ -58,8 +50,8 @@ module psc_det_lane
     output fault_record_t lane_share_fault_o
 );
 
-  localparam int unsigned PayloadWords = RAW_PAYLOAD_WORDS - 1;
-  localparam int unsigned PayloadBits = PAY_READOUT_USED;
+  localparam int unsigned PayloadBits = SURGERY_EN ? PAY_SYNDROME_USED : PAY_READOUT_USED;
+  localparam int unsigned PayloadWords = (PayloadBits + WORD_W - 1) / WORD_W;
   localparam int unsigned RawFillBits = RAW_PAYLOAD_WORDS * WORD_W;
   localparam int unsigned ErasureBits = ERASURE_WORDS * WORD_W;
   localparam int unsigned StepW = 5;
@@ -148,6 +140,7 @@ module psc_det_lane
   // Form pipeline
   logic [FormStepW-1:0] form_step_q;
   logic form_c1;
+  logic form_capture;
   logic form_c2;
   logic form_c3;
   logic form_end;
@@ -169,10 +162,29 @@ module psc_det_lane
   logic [NUM_GRAPHS-1:0] parity_q;
   logic [ROW_WORDS-1:1] summary_q;
 
+  // Merge state of the round
+  logic seam_latch;
+  seam_phase_e seam_phase;
+  logic [1:0] seam_slot;
+  side_e merged_side;
+  logic seam_owner;
+  logic [WORD_W-1:0] seam_word;
+  logic [SEAM_STAB_BITS-1:0] fill_seam;
+  logic seam_event;
+  logic seam_event_start;
+  basis_e seam_event_basis;
+  logic seam_event_parity;
+
   // Tile history
   stab_t last_good_q;
   logic unref_q;
   logic bottom_next_q;
+
+  // Raw parity events of the round
+  logic alloc_defer_q;
+  logic alloc_due;
+  logic own_due;
+  logic event_issue;
 
   // Outputs held until taken
   logic event_valid_q;
@@ -222,9 +234,10 @@ module psc_det_lane
   // The last payload word's flag joins in the cycle it arrives, so the tag is final from form C1 on.
   assign erased = slot_erased_round_q || uncorrectable_q
       || (store_build_rsp_valid_i && store_build_rsp_uncorrectable_i);
-  assign event_needed = starting_q || readout_q;
+  assign event_needed = alloc_due || own_due;
   assign form_stall = (event_needed && event_valid_q) || (uncorrectable_q && fault_valid_q);
-  assign form_end = (form_step_q == FormEvent) && !form_stall;
+  assign event_issue = (form_step_q == FormEvent) && !form_stall && event_needed;
+  assign form_end = (form_step_q == FormEvent) && !form_stall && !(alloc_due && own_due);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,10 +253,10 @@ module psc_det_lane
       built_valid_q <= 1'b0;
       unique case (state_q)
         LANE_FREE: begin
-          if (init_done_i && cmd_build_shadow_valid_i && (cmd_build_shadow_op_i == OP_ALLOC)) begin
+          if (init_done_i && cmd_build_shadow_i.valid && (cmd_build_shadow_i.op == OP_ALLOC)) begin
             state_q <= LANE_WAIT;
-            round_q <= cmd_build_shadow_round_i;
-            released_q <= cmd_build_shadow_round_i - round_t'(1);
+            round_q <= cmd_build_shadow_i.round;
+            released_q <= cmd_build_shadow_i.round - round_t'(1);
             starting_q <= 1'b1;
           end
         end
@@ -289,21 +302,22 @@ module psc_det_lane
         promote_done_q <= 1'b0;
       end else if (cmd_build_promote_done_i && (state_q == LANE_BUILD)) begin
         promote_done_q <= 1'b1;
-        distance_q <= cmd_build_distance_i;
-        alloc_graph_q <= (cmd_build_basis_i == BASIS_X);
-        readout_q <= cmd_build_readout_valid_i && (cmd_build_readout_round_i == round_q);
-        readout_graph_q <= (cmd_build_readout_basis_i == BASIS_X);
-        top_q <= cmd_build_shadow_valid_i && (cmd_build_shadow_op_i == OP_MEASURE)
-            && (cmd_build_shadow_round_i == round_next_q);
-        top_graph_q <= !(cmd_build_shadow_basis_i == BASIS_X);
+        distance_q <= cmd_build_active_i.distance;
+        alloc_graph_q <= (cmd_build_active_i.basis == BASIS_X);
+        readout_q <= cmd_build_active_i.readout_valid
+            && (cmd_build_active_i.readout_round == round_q);
+        readout_graph_q <= (cmd_build_active_i.readout_basis == BASIS_X);
+        top_q <= cmd_build_shadow_i.valid && (cmd_build_shadow_i.op == OP_MEASURE)
+            && (cmd_build_shadow_i.round == round_next_q);
+        top_graph_q <= !(cmd_build_shadow_i.readout_basis == BASIS_X);
         for (int row = 0; row < MAX_ROWS; row++) begin
-          row_mask_q[row] <= ((DIST_W + 1)'(row) <= {1'b0, cmd_build_distance_i});
+          row_mask_q[row] <= ((DIST_W + 1)'(row) <= {1'b0, cmd_build_active_i.distance});
         end
         for (int h = 0; h < PKT_STAB_STRIDE; h++) begin
-          hcol_mask_q[h] <= ((DIST_W + 1)'(2 * h + 3) <= {1'b0, cmd_build_distance_i});
+          hcol_mask_q[h] <= ((DIST_W + 1)'(2 * h + 3) <= {1'b0, cmd_build_active_i.distance});
         end
         for (int k = 0; k < MAX_DISTANCE; k++) begin
-          qubit_mask_q[k] <= ((DIST_W + 1)'(k) < {1'b0, cmd_build_distance_i});
+          qubit_mask_q[k] <= ((DIST_W + 1)'(k) < {1'b0, cmd_build_active_i.distance});
         end
       end
     end
@@ -346,7 +360,14 @@ module psc_det_lane
 
   // Fill an erased round's raw words with the last good row
   // The history moves at the end of the round, so an erased allocation round selects zero here.
-  assign raw_fill = starting_q ? '0 : RawFillBits'(last_good_q);
+  logic [RawFillBits-1:0] fill_row;
+
+  always_comb begin
+    fill_row = RawFillBits'(last_good_q);
+    fill_row[PAY_SEAM_LSB+:SEAM_STAB_BITS] = fill_seam;
+  end
+
+  assign raw_fill = starting_q ? '0 : fill_row;
 
   // Order the writes: fill words, raw tag, detector words, detector header
   always_comb begin
@@ -457,6 +478,10 @@ module psc_det_lane
   assign build_store_req_wdata_o = req_wdata_q;
 
   // Form stages
+  // Capture the C1 words in every cycle that may be C1, so that the wide enable does not wait
+  // for the response flag of the last payload word, which arrives late from the bank
+  assign form_capture = (form_step_q == FormIdle) && (fetch_done_q || (rsp_count_q == RspLast));
+
   assign form_c1 = (state_q == LANE_BUILD) && (form_step_q == FormIdle) && promote_done_q
       && (fetch_done_q || rsp_last);
   assign form_c2 = (form_step_q == FormSummary);
@@ -525,12 +550,65 @@ module psc_det_lane
     // Keep time boundaries off absent layers, as when a MEASURE follows its ALLOC at once
     tag.bottom = tag.bottom & ~tag.absent;
     tag.top = tag.top & ~tag.absent;
+
+    // Mark the rounds from S to E of a merge
+    tag.seam_phase = seam_phase;
+    tag.seam_slot = seam_slot;
+    tag.merged_side = merged_side;
+    tag.seam_owner = seam_owner;
   end
 
-  // C1: select the stabilizer source, compare with the last good row and place the row words
+  // Seam fields, words and events of a merge
+  assign seam_latch = cmd_build_promote_done_i && (state_q == LANE_BUILD);
+
+  if (SURGERY_EN) begin : g_seam
+    psc_det_seam u_seam (
+        .clk_i                    (clk_i),
+        .rst_ni                   (rst_ni),
+        .lane_seam_round_i        (round_q),
+        .lane_seam_round_next_i   (round_next_q),
+        .lane_seam_latch_i        (seam_latch),
+        .lane_seam_active_i       (cmd_build_active_i),
+        .lane_seam_shadow_i       (cmd_build_shadow_i),
+        .lane_seam_field_i        (payload_q[PAY_SEAM_LSB+:SEAM_STAB_BITS]),
+        .lane_seam_erasure_i      (payload_q[PAY_SEAM_ERASURE_LSB+:SEAM_QUBITS]),
+        .lane_seam_qubit_erasure_i(erasure),
+        .lane_seam_row_mask_i     (row_mask_q),
+        .lane_seam_qubit_mask_i   (qubit_mask_q),
+        .lane_seam_capture_i      (form_capture),
+        .lane_seam_c2_i           (form_c2),
+        .lane_seam_round_done_i   (round_done),
+        .lane_seam_erased_i       (erased),
+        .lane_seam_starting_i     (starting_q),
+        .lane_seam_readout_i      (readout_q),
+        .seam_lane_phase_o        (seam_phase),
+        .seam_lane_slot_o         (seam_slot),
+        .seam_lane_side_o         (merged_side),
+        .seam_lane_owner_o        (seam_owner),
+        .seam_lane_word_o         (seam_word),
+        .seam_lane_fill_o         (fill_seam),
+        .seam_lane_event_o        (seam_event),
+        .seam_lane_event_start_o  (seam_event_start),
+        .seam_lane_event_basis_o  (seam_event_basis),
+        .seam_lane_event_parity_o (seam_event_parity)
+    );
+  end else begin : g_no_seam
+    logic unused_latch;
+    assign unused_latch = seam_latch;
+    assign seam_phase = SEAM_NONE;
+    assign seam_slot = '0;
+    assign merged_side = SIDE_WEST;
+    assign seam_owner = 1'b0;
+    assign seam_word = '0;
+    assign fill_seam = '0;
+    assign seam_event = 1'b0;
+    assign seam_event_start = 1'b0;
+    assign seam_event_basis = BASIS_Z;
+    assign seam_event_parity = 1'b0;
+  end
+
+  // C1: select the stabilizer source
   always_comb begin
-    logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] det;
-    logic [ErasureBits-1:0] erasure_field;
     if (readout_q) begin
       stab = closing;
       erasure = payload_q[PAY_READOUT_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
@@ -538,6 +616,12 @@ module psc_det_lane
       stab = payload_q[PAY_STAB_Z_LSB+:NUM_GRAPHS*STAB_BITS];
       erasure = payload_q[PAY_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
     end
+  end
+
+  // C1: compare with the last good row and place the row words
+  always_comb begin
+    logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] det;
+    logic [ErasureBits-1:0] erasure_field;
     for (int g = 0; g < NUM_GRAPHS; g++) begin
       det[g] = stab[g] & stab_mask;
       if (!starting_q) begin
@@ -570,10 +654,12 @@ module psc_det_lane
       stab_q <= '0;
       logical_q <= 1'b0;
       det_word_q <= '0;
-    end else if (form_c1) begin
+    end else if (form_capture) begin
       stab_q <= stab;
       logical_q <= logical;
       det_word_q <= det_word;
+    end else if (form_c2) begin
+      det_word_q[ROW_WORD_SEAM] <= seam_word;
     end
   end
 
@@ -583,9 +669,10 @@ module psc_det_lane
       summary_q <= '0;
       parity_part_q <= '0;
     end else if (form_c2) begin
-      for (int w = 1; w < ROW_WORDS; w++) begin
+      for (int w = 1; w < ROW_WORD_SEAM; w++) begin
         summary_q[w] <= |det_word_q[w];
       end
+      summary_q[ROW_WORD_SEAM] <= |seam_word;
       for (int g = 0; g < NUM_GRAPHS; g++) begin
         for (int row = 0; row < MAX_ROWS; row++) begin
           parity_part_q[g][row] <= ^(stab_q[g][row*PKT_STAB_STRIDE+:PKT_STAB_STRIDE]
@@ -627,25 +714,48 @@ module psc_det_lane
     end
   end
 
-  // Raise the raw parity event and the fault record
+  // Hold the allocation event of an erased round A for round A + 1
+  // The other type's bottom boundary then lies at A + 2, so the products of A + 1 give its
+  // offset. The event keeps round A and is flagged erased only when A + 1 is erased as well.
+  assign alloc_due = (starting_q && !erased) || alloc_defer_q;
+  assign own_due   = readout_q || seam_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_defer_q <= 1'b0;
+    end else begin
+      if (round_done) begin
+        alloc_defer_q <= starting_q && erased;
+      end else if (event_issue && alloc_due) begin
+        alloc_defer_q <= 1'b0;
+      end
+    end
+  end
+
+  // Raise the raw parity events and the fault record
+  // A round with a held allocation event and an event of its own sends the allocation first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_q <= 1'b0;
       event_q <= '0;
     end else begin
-      if (form_end && event_needed) begin
+      if (event_issue) begin
         event_valid_q  <= 1'b1;
         event_q.tile   <= tile_t'(TILE);
-        event_q.round  <= round_q;
+        event_q.round  <= alloc_defer_q ? released_q : round_q;
         event_q.erased <= erased;
-        if (readout_q) begin
+        if (alloc_due) begin
+          event_q.kind   <= RAW_ALLOC;
+          event_q.basis  <= alloc_graph_q ? BASIS_X : BASIS_Z;
+          event_q.parity <= erased ? '0 : parity_q;
+        end else if (readout_q) begin
           event_q.kind   <= RAW_READOUT;
           event_q.basis  <= readout_graph_q ? BASIS_X : BASIS_Z;
           event_q.parity <= {1'b0, logical_q && !erased};
         end else begin
-          event_q.kind   <= RAW_ALLOC;
-          event_q.basis  <= alloc_graph_q ? BASIS_X : BASIS_Z;
-          event_q.parity <= erased ? '0 : parity_q;
+          event_q.kind   <= seam_event_start ? RAW_SEAM_START : RAW_SEAM_SPLIT;
+          event_q.basis  <= seam_event_basis;
+          event_q.parity <= {1'b0, seam_event_parity && !erased};
         end
       end else if (share_lane_event_taken_i) begin
         event_valid_q <= 1'b0;
@@ -680,6 +790,10 @@ module psc_det_lane
       built_q.distance <= distance_q;
     end
   end
+
+  // Records carry fields for the link receiver and the merge checks that a lane does not read
+  logic unused_record;
+  assign unused_record = ^{cmd_build_shadow_i, cmd_build_active_i};
 
   assign build_link_released_round_o = released_q;
   assign build_cmd_promote_o = promote_q;
