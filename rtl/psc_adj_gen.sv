@@ -13,7 +13,7 @@ module psc_adj_gen
     input  logic       [LAYER_COUNT_W-1:0]             num_layers_i,
     input  logic       [LAYER_COUNT_W-1:0]             commit_layers_i,
     input  logic                                       final_window_i,
-    // Seam fields of the tags take effect once seam regions are built
+    // Slot, owner and readout fields of the tags belong to the seam store and the frame unit
     /* verilator lint_off UNUSEDSIGNAL */
     input  layer_tag_t                                 tag_below_i,
     input  layer_tag_t                                 tag_i,
@@ -66,6 +66,30 @@ module psc_adj_gen
   logic [NODE_EDGES-1:0] committed;
   logic [NODE_EDGES-1:0] cut;
   logic [NODE_EDGES-1:0] carry;
+  logic [NODE_EDGES-1:0] seam;
+  logic [NODE_EDGES-1:0] outcome_cut;
+  logic [NODE_EDGES-1:0] low_boundary;
+
+  // Merge state of the layer and of its neighbours
+  logic merge_here;
+  logic measured_here;
+  logic facing_here;
+  logic seam_space;
+  logic cut_space;
+  logic [ROW_W-1:0] facing_row;
+  logic seam_role;
+  logic facing_below;
+  logic facing_above;
+
+  // Measured graph of a merged side: Z for a west or east edge, X for a north or south edge
+  function automatic logic side_measures(input side_e side, input graph_e graph);
+    return (graph == GRAPH_X) == ((side == SIDE_NORTH) || (side == SIDE_SOUTH));
+  endfunction
+
+  // Facing plaquette row of the other graph: row d on an east or south edge, else row 0
+  function automatic logic [ROW_W-1:0] side_facing_row(input side_e side, input distance_t d);
+    return ((side == SIDE_EAST) || (side == SIDE_SOUTH)) ? ROW_W'(d) : '0;
+  endfunction
 
   // Unpack erasure flags of data qubit (i, j) at bit 13 * i + j
   always_comb begin
@@ -87,7 +111,30 @@ module psc_adj_gen
   assign layer_first = (node_i.layer == '0);
   assign layer_last = ({1'b0, node_i.layer} == num_layers_i - 1'b1);
   assign node_present = (node_i.row <= ROW_W'(distance_i)) && (node_i.hcol <= hcol_last)
-      && ({1'b0, node_i.layer} < num_layers_i) && !tag_i.absent[graph_i];
+      && ({1'b0, node_i.layer} < num_layers_i) && !tag_i.absent[graph_i] && !facing_here;
+
+  // Seam region of the layer: facing-row nodes of rounds S to E belong to the seam window
+  assign merge_here = (tag_i.seam_phase != SEAM_NONE);
+  assign measured_here = side_measures(tag_i.merged_side, graph_i);
+  assign facing_row = side_facing_row(tag_i.merged_side, distance_i);
+  assign facing_here = merge_here && !measured_here && (node_i.row == facing_row);
+  assign seam_space = (tag_i.seam_phase == SEAM_MERGED) && measured_here;
+  assign cut_space = (tag_i.seam_phase == SEAM_FIRST) && measured_here;
+
+  // Role t of seam node k = p + ((p + t) mod 2): 1 on the east tile of ZZ and the north tile of XX
+  assign seam_role = (tag_i.merged_side == SIDE_WEST) || (tag_i.merged_side == SIDE_SOUTH);
+
+  // Timelike edges into the facing row of round E below and round S above
+  assign facing_below = (tag_below_i.seam_phase == SEAM_SPLIT) && !side_measures(
+      tag_below_i.merged_side, graph_i
+  ) && (node_i.row == side_facing_row(
+      tag_below_i.merged_side, distance_i
+  ));
+  assign facing_above = (tag_above_i.seam_phase == SEAM_FIRST) && !side_measures(
+      tag_above_i.merged_side, graph_i
+  ) && (node_i.row == side_facing_row(
+      tag_above_i.merged_side, distance_i
+  ));
 
   // Time down
   always_comb begin
@@ -100,6 +147,8 @@ module psc_adj_gen
       far_kind[EDGE_TD] = FAR_NONE;
     end else if (tag_below_i.absent[graph_i]) begin
       far_kind[EDGE_TD] = FAR_TIME_BOUNDARY;
+    end else if (facing_below) begin
+      far_kind[EDGE_TD] = FAR_SEAM;
     end else begin
       far_kind[EDGE_TD] = FAR_NODE;
     end
@@ -116,6 +165,8 @@ module psc_adj_gen
       far_kind[EDGE_TU] = final_window_i ? FAR_NONE : FAR_OPEN_TOP;
     end else if (tag_above_i.absent[graph_i]) begin
       far_kind[EDGE_TU] = FAR_TIME_BOUNDARY;
+    end else if (facing_above) begin
+      far_kind[EDGE_TU] = FAR_SEAM;
     end else begin
       far_kind[EDGE_TU] = FAR_NODE;
     end
@@ -131,25 +182,46 @@ module psc_adj_gen
     logic row_exists;
     logic hcol_low;
     logic hcol_high;
+    logic merged_edge;
+    logic [ROW_W-1:0] far_row;
+    logic [ROW_W-1:0] seam_node;
 
     assign row_exists = Up ? !row_first : !row_last;
     assign hcol_low   = Left && hcol_first && !parity;
     assign hcol_high  = !Left && hcol_end && parity;
+    assign far_row    = Up ? node_i.row - 1'b1 : node_i.row + 1'b1;
+
+    // Boundary edge on the merged edge of the measured graph
+    assign merged_edge = (facing_row != '0) ? hcol_high : hcol_low;
+    assign seam_node = lattice_row + ROW_W'(lattice_row[0] ^ seam_role);
 
     always_comb begin
       far_node[k].layer = node_i.layer;
-      far_node[k].row   = Up ? node_i.row - 1'b1 : node_i.row + 1'b1;
-      far_node[k].hcol  = Left ? node_i.hcol - HCOL_W'(!parity) : node_i.hcol + HCOL_W'(parity);
+      far_node[k].row = far_row;
+      far_node[k].hcol = Left ? node_i.hcol - HCOL_W'(!parity) : node_i.hcol + HCOL_W'(parity);
+      seam[k] = 1'b0;
+      outcome_cut[k] = 1'b0;
       if (!node_present || !row_exists) begin
         far_kind[k] = FAR_NONE;
+      end else if (seam_space && merged_edge) begin
+        far_kind[k] = FAR_SEAM;
+        far_node[k].row = seam_node;
+        far_node[k].hcol = '0;
+        seam[k] = 1'b1;
       end else if (hcol_low) begin
         far_kind[k] = FAR_BOUNDARY_LOW;
+        outcome_cut[k] = cut_space && merged_edge;
       end else if (hcol_high) begin
         far_kind[k] = FAR_BOUNDARY_HIGH;
+        outcome_cut[k] = cut_space && merged_edge;
+      end else if (merge_here && !measured_here && (far_row == facing_row)) begin
+        far_kind[k] = FAR_SEAM;
+        seam[k] = 1'b1;
       end else begin
         far_kind[k] = FAR_NODE;
       end
     end
+    assign low_boundary[k] = node_present && row_exists && hcol_low;
 
     // Data qubit in lattice position, transposed for the X graph
     assign lattice_row = Up ? node_i.row - 1'b1 : node_i.row;
@@ -167,33 +239,43 @@ module psc_adj_gen
   assign qubit_row[EDGE_TD] = '0;
   assign qubit_col[EDGE_TD] = '0;
   assign owner[EDGE_TD] = (far_kind[EDGE_TD] != FAR_NODE);
-  assign zero_weight[EDGE_TD] = tag_i.erased
-      || ((far_kind[EDGE_TD] == FAR_NODE) && tag_below_i.erased);
+  assign zero_weight[EDGE_TD] = tag_i.erased || (((far_kind[EDGE_TD] == FAR_NODE)
+      || (far_kind[EDGE_TD] == FAR_SEAM)) && tag_below_i.erased);
   assign edge_layer[EDGE_TD] = {1'b0, far_node[EDGE_TD].layer};
 
   assign qubit_row[EDGE_TU] = '0;
   assign qubit_col[EDGE_TU] = '0;
   assign owner[EDGE_TU] = 1'b1;
-  assign zero_weight[EDGE_TU] = tag_i.erased
-      || ((far_kind[EDGE_TU] == FAR_NODE) && tag_above_i.erased);
+  assign zero_weight[EDGE_TU] = tag_i.erased || (((far_kind[EDGE_TU] == FAR_NODE)
+      || (far_kind[EDGE_TU] == FAR_SEAM)) && tag_above_i.erased);
   assign edge_layer[EDGE_TU] = {1'b0, node_i.layer};
+
+  assign seam[EDGE_TD] = (far_kind[EDGE_TD] == FAR_SEAM);
+  assign seam[EDGE_TU] = (far_kind[EDGE_TU] == FAR_SEAM);
+  assign outcome_cut[EDGE_TD] = 1'b0;
+  assign outcome_cut[EDGE_TU] = 1'b0;
+  assign low_boundary[EDGE_TD] = 1'b0;
+  assign low_boundary[EDGE_TU] = 1'b0;
 
   // Commit region, logical cut and carry row. The carry edge is flagged from both ends: as TU of
   // its layer c - 1 node and as TD of its layer c node.
   for (genvar k = 0; k < NODE_EDGES; k++) begin : g_commit
-    localparam bit Space = (k != int'(EDGE_TD)) && (k != int'(EDGE_TU));
-
     // A timelike edge down counts as the layer below only when it ends on a node
     logic [LAYER_COUNT_W-1:0] commit_layer;
+    logic split_edge;
+
+    // Commit a seam edge down from layer c too: its layer c - 1 is the split round E
+    assign split_edge = (k == int'(EDGE_TD)) && (far_kind[k] == FAR_SEAM)
+        && ({1'b0, node_i.layer} == commit_layers_i);
 
     assign exists[k] = (far_kind[k] != FAR_NONE);
     assign commit_layer = ((k == int'(EDGE_TD)) && (far_kind[k] != FAR_NODE)) ? {1'b0, node_i.layer}
         : edge_layer[k];
-    assign committed[k] = exists[k] && (commit_layer < commit_layers_i);
-    assign cut[k] = Space && committed[k] && (far_kind[k] == FAR_BOUNDARY_LOW);
-    assign carry[k] = committed[k] && (far_kind[k] == FAR_NODE)
+    assign committed[k] = exists[k] && ((commit_layer < commit_layers_i) || split_edge);
+    assign cut[k] = committed[k] && low_boundary[k];
+    assign carry[k] = (committed[k] && (far_kind[k] == FAR_NODE)
         && (((k == int'(EDGE_TU)) && ({1'b0, node_i.layer} == commit_layers_i - 1'b1))
-        || ((k == int'(EDGE_TD)) && ({1'b0, node_i.layer} == commit_layers_i)));
+        || ((k == int'(EDGE_TD)) && ({1'b0, node_i.layer} == commit_layers_i)))) || split_edge;
   end
 
   // Register the outputs
@@ -218,12 +300,9 @@ module psc_adj_gen
       committed_o <= committed;
       cut_o <= cut;
       carry_o <= carry;
+      seam_o <= seam;
+      outcome_cut_o <= outcome_cut;
     end
   end
-
-  // Seam-region edges are not generated for tile windows, so no edge crosses a seam or the
-  // outcome cut.
-  assign seam_o = '0;
-  assign outcome_cut_o = '0;
 
 endmodule

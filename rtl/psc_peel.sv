@@ -3,7 +3,8 @@
 module psc_peel
   import psc_pkg::*;
 #(
-    parameter graph_e GRAPH = GRAPH_Z
+    parameter graph_e GRAPH = GRAPH_Z,
+    parameter bit SEAM_MODE = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,7 +43,15 @@ module psc_peel
     output logic                                peel_engine_done_o,
     output logic                                peel_engine_uncorrectable_o,
     output logic                                peel_cut_parity_o,
-    output logic [MAX_ROWS-1:0][DET_STRIDE-1:0] peel_carry_o
+    output logic                                peel_cut_parity_late_o,
+    output logic                                peel_facing_parity_o,
+    output logic                                peel_offset_parity_o,
+    output logic                                peel_cut_high_o,
+    output logic                                peel_cut_high_late_o,
+    output logic [MAX_ROWS-1:0][DET_STRIDE-1:0] peel_carry_o,
+
+    // Crossings by merged layer: seam nodes k in the measured graph, facing nodes h in the other
+    output logic [MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] peel_seam_o
 );
 
   localparam int unsigned QueueDepth = NODE_COUNT;
@@ -133,7 +142,13 @@ module psc_peel
   logic [RecentDepth-1:0] recent_valid_q;
   node_addr_t [RecentDepth-1:0] recent_node_q;
   logic cut_parity_q;
+  logic cut_parity_late_q;
+  logic facing_parity_q;
+  logic offset_parity_q;
+  logic cut_high_q;
+  logic cut_high_late_q;
   logic [MAX_ROWS-1:0][DET_STRIDE-1:0] carry_q;
+  logic [MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] seam_q;
 
   // Queue RAM port
   logic queue_req;
@@ -259,19 +274,31 @@ module psc_peel
   logic [NODE_EDGES-1:0] adj_committed;
   logic [NODE_EDGES-1:0] adj_cut;
   logic [NODE_EDGES-1:0] adj_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NODE_EDGES-1:0] adj_seam;
   logic [NODE_EDGES-1:0] adj_outcome_cut;
-  /* verilator lint_on UNUSEDSIGNAL */
   far_kind_e [EdgeSlots-1:0] adj_far_kind_pad;
   node_t [EdgeSlots-1:0] adj_far_node_pad;
   logic [EdgeSlots-1:0] adj_owner_pad;
   logic [EdgeSlots-1:0] adj_committed_pad;
   logic [EdgeSlots-1:0] adj_cut_pad;
   logic [EdgeSlots-1:0] adj_carry_pad;
+  logic [EdgeSlots-1:0] adj_seam_pad;
+  logic [EdgeSlots-1:0] adj_outcome_cut_pad;
+  logic [EdgeSlots-1:0][DIST_W-1:0] adj_lattice_col_pad;
   logic [EdgeSlots-1:0][GROWTH_W-1:0] rsp_growth_pad;
   logic walk_committed_w3;
   node_t walk_key_node_w3;
   logic [EDGE_IDX_W-1:0] walk_key_edge_w3;
+
+  // Merge segments, offsets and crossings of the walked edge
+  logic [MAX_LAYERS-1:0] late_layers;
+  logic walk_late_w3;
+  logic walk_offset_w3;
+  logic walk_high_w3;
+  node_t walk_far_w3;
+  logic walk_far_measured_w3;
+  logic [ROW_W-1:0] walk_seam_index_w3;
 
   // Events of the cycle
   logic start;
@@ -753,36 +780,70 @@ module psc_peel
   assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_advance_w3)
       : (!adj_valid || node_done_f2);
 
-  psc_adj_gen u_adj_gen (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .en_i           (adj_en || engine_peel_abort_i || fail || start),
-      .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
-      .graph_i        (GRAPH),
-      .distance_i     (engine_peel_job_i.distance),
-      .node_i         (adj_node),
-      .num_layers_i   (engine_peel_job_i.num_layers),
-      .commit_layers_i(engine_peel_job_i.commit_layers),
-      .final_window_i (engine_peel_job_i.final_window),
-      .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
-      .tag_i          (engine_peel_tags_i[adj_node.layer]),
-      .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
-      .erasure_i      ('0),
-      .valid_o        (adj_valid),
-      .node_present_o (adj_present),
-      .exists_o       (adj_exists),
-      .far_kind_o     (adj_far_kind),
-      .far_node_o     (adj_far_node),
-      .owner_o        (adj_owner),
-      .zero_weight_o  (adj_zero_weight),
-      .qubit_row_o    (adj_qubit_row),
-      .qubit_col_o    (adj_qubit_col),
-      .committed_o    (adj_committed),
-      .cut_o          (adj_cut),
-      .carry_o        (adj_carry),
-      .seam_o         (adj_seam),
-      .outcome_cut_o  (adj_outcome_cut)
-  );
+  // Seam decoders take the adjacency of the seam graphs
+  if (SEAM_MODE) begin : g_seam_adj
+    psc_seam_adj u_adj_gen (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .en_i           (adj_en || engine_peel_abort_i || fail || start),
+        .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
+        .graph_i        (GRAPH),
+        .distance_i     (engine_peel_job_i.distance),
+        .node_i         (adj_node),
+        .num_layers_i   (engine_peel_job_i.num_layers),
+        .commit_layers_i(engine_peel_job_i.commit_layers),
+        .final_window_i (engine_peel_job_i.final_window),
+        .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
+        .tag_i          (engine_peel_tags_i[adj_node.layer]),
+        .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
+        .erasure_i      ('0),
+        .valid_o        (adj_valid),
+        .node_present_o (adj_present),
+        .exists_o       (adj_exists),
+        .far_kind_o     (adj_far_kind),
+        .far_node_o     (adj_far_node),
+        .owner_o        (adj_owner),
+        .zero_weight_o  (adj_zero_weight),
+        .qubit_row_o    (adj_qubit_row),
+        .qubit_col_o    (adj_qubit_col),
+        .committed_o    (adj_committed),
+        .cut_o          (adj_cut),
+        .carry_o        (adj_carry),
+        .seam_o         (adj_seam),
+        .outcome_cut_o  (adj_outcome_cut)
+    );
+  end else begin : g_tile_adj
+    psc_adj_gen u_adj_gen (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .en_i           (adj_en || engine_peel_abort_i || fail || start),
+        .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
+        .graph_i        (GRAPH),
+        .distance_i     (engine_peel_job_i.distance),
+        .node_i         (adj_node),
+        .num_layers_i   (engine_peel_job_i.num_layers),
+        .commit_layers_i(engine_peel_job_i.commit_layers),
+        .final_window_i (engine_peel_job_i.final_window),
+        .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
+        .tag_i          (engine_peel_tags_i[adj_node.layer]),
+        .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
+        .erasure_i      ('0),
+        .valid_o        (adj_valid),
+        .node_present_o (adj_present),
+        .exists_o       (adj_exists),
+        .far_kind_o     (adj_far_kind),
+        .far_node_o     (adj_far_node),
+        .owner_o        (adj_owner),
+        .zero_weight_o  (adj_zero_weight),
+        .qubit_row_o    (adj_qubit_row),
+        .qubit_col_o    (adj_qubit_col),
+        .committed_o    (adj_committed),
+        .cut_o          (adj_cut),
+        .carry_o        (adj_carry),
+        .seam_o         (adj_seam),
+        .outcome_cut_o  (adj_outcome_cut)
+    );
+  end
 
   // Select per-edge outputs by a 3-bit index through views padded to eight edges
   assign adj_far_kind_pad = {{(EdgeSlots - NODE_EDGES) {FAR_NONE}}, adj_far_kind};
@@ -791,7 +852,43 @@ module psc_peel
   assign adj_committed_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_committed};
   assign adj_cut_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_cut};
   assign adj_carry_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_carry};
+  assign adj_seam_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_seam};
+  assign adj_outcome_cut_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_outcome_cut};
+  assign adj_lattice_col_pad = {
+    {(EdgeSlots - NODE_EDGES) {DIST_W'(0)}}, (GRAPH == GRAPH_X) ? adj_qubit_row : adj_qubit_col
+  };
   assign rsp_growth_pad = {{(EdgeSlots - NODE_EDGES) {GROWTH_W'(0)}}, rsp_data_r0_q.growth};
+
+  //--------------------------------------------------------------------------------------------
+  // Merge segments, offsets and crossings
+  //--------------------------------------------------------------------------------------------
+
+  // Layers from the merge start S on
+  always_comb begin
+    logic late;
+    late = 1'b0;
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      late = late || (engine_peel_tags_i[l].seam_phase == SEAM_FIRST);
+      late_layers[l] = late;
+    end
+  end
+
+  assign walk_late_w3 = late_layers[walk_node_w3_q.layer];
+  assign walk_offset_w3 = (walk_edge_w3_q == EDGE_TD)
+      && (adj_far_kind_pad[walk_edge_w3_q] == FAR_TIME_BOUNDARY)
+      && engine_peel_tags_i[walk_node_w3_q.layer].bottom[GRAPH];
+
+  // Find spacelike edges on the high cut: lattice column d - 1, the east column or south row. Seam
+  // decoders have no tile cut.
+  assign walk_high_w3 = !SEAM_MODE && (walk_edge_w3_q != EDGE_TD) && (walk_edge_w3_q != EDGE_TU)
+      && (adj_lattice_col_pad[walk_edge_w3_q] == DIST_W'(engine_peel_job_i.distance - 1'b1));
+
+  // Index a crossing by seam node k in the measured graph and by facing h in the other
+  assign walk_far_w3 = adj_far_node_pad[walk_edge_w3_q];
+  assign walk_far_measured_w3 = (GRAPH == GRAPH_X)
+      == ((engine_peel_tags_i[walk_far_w3.layer].merged_side == SIDE_NORTH)
+      || (engine_peel_tags_i[walk_far_w3.layer].merged_side == SIDE_SOUTH));
+  assign walk_seam_index_w3 = walk_far_measured_w3 ? walk_far_w3.row : ROW_W'(walk_far_w3.hcol);
 
   //--------------------------------------------------------------------------------------------
   // Control
@@ -815,7 +912,13 @@ module psc_peel
       reads_pending_q <= '0;
       recent_valid_q <= '0;
       cut_parity_q <= 1'b0;
+      cut_parity_late_q <= 1'b0;
+      facing_parity_q <= 1'b0;
+      offset_parity_q <= 1'b0;
+      cut_high_q <= 1'b0;
+      cut_high_late_q <= 1'b0;
       carry_q <= '0;
+      seam_q <= '0;
     end else if (engine_peel_abort_i) begin
       state_q <= PEEL_IDLE;
       error_q <= 1'b0;
@@ -823,7 +926,13 @@ module psc_peel
       reads_pending_q <= '0;
       recent_valid_q <= '0;
       cut_parity_q <= 1'b0;
+      cut_parity_late_q <= 1'b0;
+      facing_parity_q <= 1'b0;
+      offset_parity_q <= 1'b0;
+      cut_high_q <= 1'b0;
+      cut_high_late_q <= 1'b0;
       carry_q <= '0;
+      seam_q <= '0;
     end else if (start) begin
       state_q <= PEEL_DEFECT;
       error_q <= 1'b0;
@@ -831,7 +940,13 @@ module psc_peel
       reads_pending_q <= '0;
       recent_valid_q <= '0;
       cut_parity_q <= 1'b0;
+      cut_parity_late_q <= 1'b0;
+      facing_parity_q <= 1'b0;
+      offset_parity_q <= 1'b0;
+      cut_high_q <= 1'b0;
+      cut_high_late_q <= 1'b0;
       carry_q <= '0;
+      seam_q <= '0;
     end else if (fail) begin
       state_q <= PEEL_DONE;
       error_q <= 1'b1;
@@ -889,7 +1004,20 @@ module psc_peel
             state_q <= PEEL_DEFECT;
           end
           if (walk_advance_w3 && walk_committed_w3) begin
-            cut_parity_q <= cut_parity_q ^ adj_cut_pad[walk_edge_w3_q];
+            cut_parity_q <= cut_parity_q ^ (adj_cut_pad[walk_edge_w3_q] && !walk_late_w3);
+            cut_parity_late_q <= cut_parity_late_q ^ (adj_cut_pad[walk_edge_w3_q] && walk_late_w3);
+            facing_parity_q <= facing_parity_q ^ adj_outcome_cut_pad[walk_edge_w3_q];
+            offset_parity_q <= offset_parity_q ^ walk_offset_w3;
+            cut_high_q <= cut_high_q ^ (walk_high_w3 && !walk_late_w3);
+            cut_high_late_q <= cut_high_late_q ^ (walk_high_w3 && walk_late_w3);
+            for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+              for (int unsigned k = 0; k < SEAM_STAB_BITS; k++) begin
+                if (!SEAM_MODE && adj_seam_pad[walk_edge_w3_q] && (walk_far_w3.layer == LAYER_W'(l))
+                    && (walk_seam_index_w3 == ROW_W'(k))) begin
+                  seam_q[l][k] <= !seam_q[l][k];
+                end
+              end
+            end
             for (int unsigned row = 0; row < MAX_ROWS; row++) begin
               for (int unsigned h = 0; h < DET_STRIDE; h++) begin
                 if (adj_carry_pad[walk_edge_w3_q] && (walk_node_w3_q.row == ROW_W'(row))
@@ -933,6 +1061,12 @@ module psc_peel
   assign peel_engine_done_o = (state_q == PEEL_DONE);
   assign peel_engine_uncorrectable_o = error_q;
   assign peel_cut_parity_o = cut_parity_q;
+  assign peel_cut_parity_late_o = cut_parity_late_q;
+  assign peel_facing_parity_o = facing_parity_q;
+  assign peel_offset_parity_o = offset_parity_q;
+  assign peel_cut_high_o = cut_high_q;
+  assign peel_cut_high_late_o = cut_high_late_q;
+  assign peel_seam_o = seam_q;
   assign peel_carry_o = carry_q;
 
 endmodule

@@ -2,7 +2,9 @@
 
 module psc_tile_decoder
   import psc_pkg::*;
-(
+#(
+    parameter bit SEAM_MODE = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,7 +31,12 @@ module psc_tile_decoder
     output logic        dec_trace_valid_o,
     input  logic        trace_dec_ready_i,
     output correction_t dec_trace_o,
-    output carry_row_t  dec_carry_o
+    output carry_row_t  dec_carry_o,
+
+    // Seam crossings of a released window
+    output logic      dec_seam_xor_valid_o,
+    input  logic      seam_dec_xor_ready_i,
+    output seam_xor_t dec_seam_xor_o
 );
 
   typedef enum logic [1:0] {
@@ -45,6 +52,13 @@ module psc_tile_decoder
   logic done_pending_q;
   dec_status_e status_q;
   logic [NUM_GRAPHS-1:0] cut_parity_q;
+  logic [NUM_GRAPHS-1:0] cut_parity_late_q;
+  logic facing_parity_q;
+  logic [NUM_GRAPHS-1:0] offset_parity_q;
+  logic [NUM_GRAPHS-1:0] cut_high_q;
+  logic [NUM_GRAPHS-1:0] cut_high_late_q;
+  logic segment_valid_q;
+  logic [LAYER_W-1:0] segment_layer_q;
   logic [NUM_GRAPHS-1:0][CYCLE_W-1:0] cycles_q;
   logic [NUM_GRAPHS-1:0] peel_ended_q;
 
@@ -76,13 +90,38 @@ module psc_tile_decoder
   logic [NUM_GRAPHS-1:0] peel_done;
   logic [NUM_GRAPHS-1:0] peel_uncorrectable;
   logic [NUM_GRAPHS-1:0] peel_cut_parity;
+  logic [NUM_GRAPHS-1:0] peel_cut_parity_late;
+  logic [NUM_GRAPHS-1:0] peel_facing_parity;
+  logic [NUM_GRAPHS-1:0] peel_offset_parity;
+  logic [NUM_GRAPHS-1:0] peel_cut_high;
+  logic [NUM_GRAPHS-1:0] peel_cut_high_late;
   logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0][DET_STRIDE-1:0] peel_carry;
+  logic [NUM_GRAPHS-1:0][MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] peel_seam;
+
+  // Crossings still to write, one record per merged layer, found by a scan of one layer a cycle
+  logic crossing_scan_q;
+  logic [LAYER_W-1:0] crossing_layer_q;
+  logic crossing_valid_q;
+  seam_xor_t crossing_q;
+  logic [MAX_LAYERS-1:0] crossing_layers;
+  logic crossing_here;
+  logic crossing_load;
+  logic crossing_step;
+  seam_xor_t crossing_next;
+  logic crossings_done;
+
+  // Merge start S in the commit region
+  logic [MAX_LAYERS-1:0] segment_layers;
+  logic segment_valid;
+  logic [LAYER_W-1:0] segment_layer;
 
   assign sched_dec_job_ready_o = (state_q == DECODER_IDLE) && engine_ready;
   assign job_accept = sched_dec_job_valid_i && sched_dec_job_ready_o;
   assign abort = sched_dec_abort_i && (state_q == DECODER_RUN);
 
-  psc_uf_engine u_engine (
+  psc_uf_engine #(
+      .SEAM_MODE(SEAM_MODE)
+  ) u_engine (
       .clk_i                          (clk_i),
       .rst_ni                         (rst_ni),
       .job_start_i                    (job_accept),
@@ -119,7 +158,8 @@ module psc_tile_decoder
 
   for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_peel
     psc_peel #(
-        .GRAPH(graph_e'(g))
+        .GRAPH    (graph_e'(g)),
+        .SEAM_MODE(SEAM_MODE)
     ) u_peel (
         .clk_i                          (clk_i),
         .rst_ni                         (rst_ni),
@@ -145,7 +185,13 @@ module psc_tile_decoder
         .peel_engine_done_o             (peel_done[g]),
         .peel_engine_uncorrectable_o    (peel_uncorrectable[g]),
         .peel_cut_parity_o              (peel_cut_parity[g]),
-        .peel_carry_o                   (peel_carry[g])
+        .peel_cut_parity_late_o         (peel_cut_parity_late[g]),
+        .peel_facing_parity_o           (peel_facing_parity[g]),
+        .peel_offset_parity_o           (peel_offset_parity[g]),
+        .peel_cut_high_o                (peel_cut_high[g]),
+        .peel_cut_high_late_o           (peel_cut_high_late[g]),
+        .peel_carry_o                   (peel_carry[g]),
+        .peel_seam_o                    (peel_seam[g])
     );
   end
 
@@ -202,6 +248,91 @@ module psc_tile_decoder
     end
   end
 
+  // Find the merge start S among the commit layers
+  always_comb begin
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      segment_layers[l] = (tags[l].seam_phase == SEAM_FIRST)
+          && (LAYER_COUNT_W'(l) < engine_job.commit_layers);
+    end
+    segment_valid = (segment_layers != '0);
+    segment_layer = '0;
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      if (segment_layers[l]) begin
+        segment_layer = LAYER_W'(l);
+      end
+    end
+  end
+
+  // Layers with a crossing of either graph; seam decoders make none
+  always_comb begin
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      crossing_layers[l] = !SEAM_MODE && ((peel_seam[0][l] | peel_seam[1][l]) != '0);
+    end
+  end
+
+  // Build the record of the scanned layer: seam nodes from the measured graph, facing nodes from
+  // the other graph in the field of the west or north tile, or of the east or south tile
+  always_comb begin
+    logic side_vertical;
+    logic side_first;
+    side_vertical = (tags[crossing_layer_q].merged_side == SIDE_NORTH)
+        || (tags[crossing_layer_q].merged_side == SIDE_SOUTH);
+    side_first = (tags[crossing_layer_q].merged_side == SIDE_EAST)
+        || (tags[crossing_layer_q].merged_side == SIDE_SOUTH);
+    crossing_next = '0;
+    crossing_next.merge_slot = tags[crossing_layer_q].seam_slot;
+    crossing_next.round_slot = job_q.first_round[SLOT_W-1:0] + SLOT_W'(crossing_layer_q);
+    crossing_next.defects[SEAM_FIELD_MEASURED+:SEAM_STAB_BITS] =
+        peel_seam[side_vertical][crossing_layer_q];
+    if (side_first) begin
+      crossing_next.defects[SEAM_FIELD_FACING_LOW+:FACING_NODES] =
+          peel_seam[!side_vertical][crossing_layer_q][FACING_NODES-1:0];
+    end else begin
+      crossing_next.defects[SEAM_FIELD_FACING_HIGH+:FACING_NODES] =
+          peel_seam[!side_vertical][crossing_layer_q][FACING_NODES-1:0];
+    end
+  end
+
+  // Hold one record at the output and load the next as it is taken. The scan skips a layer
+  // without crossings in one cycle and runs only for windows with a crossing.
+  assign crossing_here = crossing_layers[crossing_layer_q];
+  assign crossing_load = (state_q == DECODER_REPORT) && crossing_scan_q && crossing_here
+      && (!crossing_valid_q || seam_dec_xor_ready_i);
+  assign crossing_step = (state_q == DECODER_REPORT) && crossing_scan_q
+      && (!crossing_here || crossing_load);
+  assign crossings_done = !crossing_scan_q && !crossing_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crossing_scan_q  <= 1'b0;
+      crossing_layer_q <= '0;
+      crossing_valid_q <= 1'b0;
+    end else if ((state_q == DECODER_RUN) && status_valid) begin
+      crossing_scan_q  <= (status == DEC_OK) && (crossing_layers != '0);
+      crossing_layer_q <= '0;
+      crossing_valid_q <= 1'b0;
+    end else begin
+      if (crossing_step) begin
+        crossing_scan_q  <= (crossing_layer_q != LAYER_W'(MAX_LAYERS - 1));
+        crossing_layer_q <= crossing_layer_q + 1'b1;
+      end
+      if (crossing_load) begin
+        crossing_valid_q <= 1'b1;
+      end else if (seam_dec_xor_ready_i) begin
+        crossing_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crossing_load) begin
+      crossing_q <= crossing_next;
+    end
+  end
+
+  assign dec_seam_xor_valid_o = crossing_valid_q;
+  assign dec_seam_xor_o = crossing_q;
+
   // Release the staged results only after both graphs peeled cleanly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,6 +343,13 @@ module psc_tile_decoder
       done_pending_q <= 1'b0;
       status_q <= DEC_OK;
       cut_parity_q <= '0;
+      cut_parity_late_q <= '0;
+      facing_parity_q <= 1'b0;
+      offset_parity_q <= '0;
+      cut_high_q <= '0;
+      cut_high_late_q <= '0;
+      segment_valid_q <= 1'b0;
+      segment_layer_q <= '0;
     end else begin
       case (state_q)
         DECODER_IDLE: begin
@@ -232,6 +370,13 @@ module psc_tile_decoder
             if (status == DEC_OK) begin
               commit_pending_q <= 1'b1;
               cut_parity_q <= peel_cut_parity;
+              cut_parity_late_q <= peel_cut_parity_late;
+              facing_parity_q <= ^peel_facing_parity;
+              offset_parity_q <= peel_offset_parity;
+              cut_high_q <= peel_cut_high;
+              cut_high_late_q <= peel_cut_high_late;
+              segment_valid_q <= segment_valid;
+              segment_layer_q <= segment_layer;
               for (int g = 0; g < NUM_GRAPHS; g++) begin
                 carry_q[g] <= peel_carry[g];
               end
@@ -243,7 +388,7 @@ module psc_tile_decoder
         end
         DECODER_REPORT: begin
           if (commit_pending_q) begin
-            if (commit_dec_ready_i) begin
+            if (commit_dec_ready_i && crossings_done) begin
               commit_pending_q <= 1'b0;
             end
           end else if (done_pending_q) begin
@@ -258,18 +403,21 @@ module psc_tile_decoder
     end
   end
 
-  assign dec_commit_valid_o = commit_pending_q;
+  // Offer the commit record only after the seam store has taken every crossing of the window
+  assign dec_commit_valid_o = commit_pending_q && crossings_done;
   assign dec_commit_o = '{
           tile: job_q.tile,
           first_round: job_q.first_round,
           commit_layers: job_q.commit_layers,
           final_window: job_q.final_window,
           cut_parity: cut_parity_q,
-          segment_valid: 1'b0,
-          segment_layer: '0,
-          cut_parity_late: '0,
-          facing_parity: 1'b0,
-          offset_parity: '0
+          segment_valid: segment_valid_q,
+          segment_layer: segment_layer_q,
+          cut_parity_late: cut_parity_late_q,
+          facing_parity: facing_parity_q,
+          offset_parity: offset_parity_q,
+          cut_high: cut_high_q,
+          cut_high_late: cut_high_late_q
       };
   assign dec_sched_done_valid_o = done_pending_q && !commit_pending_q;
   assign dec_sched_done_o = '{status: status_q, cycles_z: cycles_q[0], cycles_x: cycles_q[1]};

@@ -3,7 +3,9 @@
 module psc_uf_engine
   import psc_pkg::*;
   import psc_uf_pkg::*;
-(
+#(
+    parameter bit SEAM_MODE = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -81,12 +83,14 @@ module psc_uf_engine
 
   assign job_start = job_start_i && ready_o;
 
+  // The reader reads nothing of the job in its start cycle, so the held job serves it and the
+  // start strobe stays off its job-dependent logic
   psc_uf_reader u_reader (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .start_i              (job_start),
       .stop_i               (stop),
-      .job_i                (job_start ? job_i : job_q),
+      .job_i                (job_q),
       .carry_i              (carry_i),
       .idle_o               (reader_idle),
       .row_error_o          (row_error),
@@ -128,7 +132,8 @@ module psc_uf_engine
     );
 
     psc_uf_graph #(
-        .GRAPH(graph_e'(g))
+        .GRAPH    (graph_e'(g)),
+        .SEAM_MODE(SEAM_MODE)
     ) u_graph (
         .clk_i                   (clk_i),
         .rst_ni                  (rst_ni),

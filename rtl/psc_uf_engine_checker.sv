@@ -26,6 +26,9 @@ module psc_uf_engine_checker
     input logic        trace_ready,
     input correction_t trace,
     input carry_row_t  carry,
+    input logic        seam_xor_valid,
+    input logic        seam_xor_ready,
+    input seam_xor_t   seam_xor,
 
     // Engine status and peel handshakes
     input logic                         status_valid,
@@ -94,6 +97,8 @@ module psc_uf_engine_checker
   assert property (hold_request(done_valid, done_ready, 64'(done)));
   assert_commit_hold :
   assert property (hold_request(commit_valid, commit_ready, 64'(commit)));
+  assert_crossing_hold :
+  assert property (hold_request(seam_xor_valid, seam_xor_ready, 64'(seam_xor)));
 
   // A trace beat may be withdrawn only by an abort of its peel unit
   assert_trace_hold :
@@ -178,6 +183,26 @@ module psc_uf_engine_checker
   assert_commit_released :
   assert property (@(posedge clk_i) disable iff (!checks_on)
     commit_valid |-> release_ok_q && (&peel_clean_q));
+  assert_crossing_released :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    seam_xor_valid |-> release_ok_q && (&peel_clean_q));
+
+  // Every crossing of a window is taken before its commit record is offered
+  logic commit_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_taken_q <= 1'b0;
+    end else if (job_valid && job_ready) begin
+      commit_taken_q <= 1'b0;
+    end else if (commit_valid && commit_ready) begin
+      commit_taken_q <= 1'b1;
+    end
+  end
+
+  assert_crossing_before_commit :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    seam_xor_valid |-> !commit_valid && !commit_taken_q);
   // A job that clears the carry row does so in the cycle after it is taken. The bound ports do
   // not carry the job's clear bit, so any taken job may clear it here.
   logic job_taken_q;

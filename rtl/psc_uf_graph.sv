@@ -4,7 +4,8 @@ module psc_uf_graph
   import psc_pkg::*;
   import psc_uf_pkg::*;
 #(
-    parameter graph_e GRAPH = GRAPH_Z
+    parameter graph_e GRAPH = GRAPH_Z,
+    parameter bit SEAM_MODE = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -352,7 +353,8 @@ module psc_uf_graph
   assign expand_grant = source_grant && ((phase_q == PH_SCAN) || (phase_q == PH_PASS_B));
 
   psc_uf_expand #(
-      .GRAPH(GRAPH)
+      .GRAPH    (GRAPH),
+      .SEAM_MODE(SEAM_MODE)
   ) u_expand (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

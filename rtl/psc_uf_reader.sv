@@ -236,6 +236,24 @@ module psc_uf_reader
     return mask;
   endfunction
 
+  // Facing plaquette row of the other graph in rounds S to E, which tile windows leave out
+  function automatic logic [WORD_W-1:0] facing_mask(input seam_phase_e phase, input side_e side,
+                                                    input logic graph, input logic [1:0] k,
+                                                    input distance_t distance);
+    logic [WORD_W-1:0] mask;
+    logic measured_x;
+    logic [ROW_W-1:0] facing_row;
+    mask = '0;
+    measured_x = (side == SIDE_NORTH) || (side == SIDE_SOUTH);
+    facing_row = ((side == SIDE_EAST) || (side == SIDE_SOUTH)) ? ROW_W'(distance) : '0;
+    for (int b = 0; b < 4; b++) begin
+      if ((phase != SEAM_NONE) && (graph != measured_x) && ({k, 2'(b)} == facing_row)) begin
+        mask[DET_STRIDE*b+:DET_STRIDE] = '1;
+      end
+    end
+    return mask;
+  endfunction
+
   // Take each response in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     logic [2:0] det_word;
@@ -274,7 +292,15 @@ module psc_uf_reader
           end
           det_valid_q[graph] <= 1'b1;
           det_index_q <= {head.layer, det_word[1:0]};
-          det_data_q <= data & det_mask(det_word[1:0], job_i.distance, hcol_mask);
+          det_data_q <= data & det_mask(
+              det_word[1:0], job_i.distance, hcol_mask
+          ) & ~facing_mask(
+              header_q[head.layer].tag.seam_phase,
+              header_q[head.layer].tag.merged_side,
+              graph,
+              det_word[1:0],
+              job_i.distance
+          );
         end else if (head.word < ROW_WORD_W'(ROW_WORD_SEAM)) begin
           erasure_q[WORD_W*int'(erasure_word)+:WORD_W] <= data;
         end

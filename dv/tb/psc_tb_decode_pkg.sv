@@ -103,6 +103,11 @@ package psc_tb_decode_pkg;
     bit expect_commit_seen;
     int unsigned expect_corr[int unsigned];
 
+    // Merge fields of the commit record and crossings by {merge slot, round slot}
+    bit expect_merge_seen;
+    commit_rec_t expect_merge;
+    logic [SEAM_DEFECT_W-1:0] expect_xor[int unsigned];
+
     function new(string file_name, int unsigned line_number);
       this.file_name = file_name;
       this.line_number = line_number;
@@ -117,6 +122,8 @@ package psc_tb_decode_pkg;
       end
       expect_cut = '0;
       expect_commit_seen = 1'b0;
+      expect_merge_seen = 1'b0;
+      expect_merge = '0;
     endfunction
 
     function string name();
@@ -137,6 +144,60 @@ package psc_tb_decode_pkg;
 
     function logic [SLOT_W-1:0] slot(int unsigned layer);
       return SLOT_W'(first_round + round_t'(layer));
+    endfunction
+
+    // Offset parity of each graph from the expected committed corrections: the flips of TD edges
+    // keyed at a node whose layer has the graph's BOTTOM flag, which end on the time boundary
+    function logic [NUM_GRAPHS-1:0] expect_offset();
+      logic [NUM_GRAPHS-1:0] parity;
+      parity = '0;
+      foreach (expect_corr[key]) begin
+        int unsigned graph;
+        node_t node;
+        graph = key >> (NODE_ADDR_W + EDGE_IDX_W);
+        node = node_t'(NODE_ADDR_W'(key >> EDGE_IDX_W));
+        if ((key % (1 << EDGE_IDX_W) == int'(EDGE_TD)) && tag(int'(node.layer)).bottom[graph]) begin
+          parity[graph] = !parity[graph];
+        end
+      end
+      return parity;
+    endfunction
+
+    // High cut parities of each graph from the expected committed corrections: spacelike flips on
+    // lattice column d - 1 (east column of the Z graph, south row of the X graph), split at the
+    // merge start when the commit region holds it
+    function void expect_high(input bit segment_valid, input int unsigned segment_layer,
+                              output logic [NUM_GRAPHS-1:0] high,
+                              output logic [NUM_GRAPHS-1:0] high_late);
+      high = '0;
+      high_late = '0;
+      foreach (expect_corr[key]) begin
+        int unsigned graph;
+        int unsigned index;
+        int unsigned position;
+        node_t node;
+        graph = key >> (NODE_ADDR_W + EDGE_IDX_W);
+        node = node_t'(NODE_ADDR_W'(key >> EDGE_IDX_W));
+        index = key % (1 << EDGE_IDX_W);
+        position = 2 * int'(node.hcol) + 1 + ((int'(node.row) + graph) % 2);
+        if ((index == int'(EDGE_UR) || index == int'(EDGE_DR)) && position == distance - 1) begin
+          if (segment_valid && 32'(node.layer) >= segment_layer) begin
+            high_late[graph] = !high_late[graph];
+          end else begin
+            high[graph] = !high[graph];
+          end
+        end
+      end
+    endfunction
+
+    // A layer of a merge, whose crossings and merge fields the vectors must carry
+    function bit has_merge();
+      for (int unsigned l = 0; l < num_layers; l++) begin
+        if (tag(l).seam_phase != SEAM_NONE) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     // Detector bits of one graph in one layer, carry included
@@ -264,6 +325,11 @@ package psc_tb_decode_pkg;
     int unsigned edge_index;
     int unsigned cut_z;
     int unsigned cut_x;
+    int unsigned merge_fields[11];
+    bit bad_merge;
+    int unsigned xor_slot;
+    int unsigned xor_round;
+    logic [SEAM_DEFECT_W-1:0] xor_defects;
 
     errors = 0;
     line_number = 0;
@@ -352,6 +418,41 @@ package psc_tb_decode_pkg;
         end
         current.expect_cut = {cut_x[0], cut_z[0]};
         current.expect_commit_seen = 1'b1;
+      end else if (keyword == "expect_merge") begin
+        // Segment valid and layer, late cut parities, facing parity, offset parities, high cut
+        // parities below S and from S on
+        fields = $sscanf(line, "expect_merge %h %h %h %h %h %h %h %h %h %h %h", merge_fields[0],
+                         merge_fields[1], merge_fields[2], merge_fields[3], merge_fields[4],
+                         merge_fields[5], merge_fields[6], merge_fields[7], merge_fields[8],
+                         merge_fields[9], merge_fields[10]);
+        bad_merge = (fields != 11) || (merge_fields[1] >= MAX_LAYERS);
+        foreach (merge_fields[f]) begin
+          bad_merge |= (f != 1) && (merge_fields[f] > 1);
+        end
+        if (bad_merge) begin
+          $display("ERROR: %s:%0d: bad expect_merge line", file_name, line_number);
+          errors++;
+        end else begin
+          current.expect_merge_seen = 1'b1;
+          current.expect_merge.segment_valid = merge_fields[0][0];
+          current.expect_merge.segment_layer = LAYER_W'(merge_fields[1]);
+          current.expect_merge.cut_parity_late = {merge_fields[3][0], merge_fields[2][0]};
+          current.expect_merge.facing_parity = merge_fields[4][0];
+          current.expect_merge.offset_parity = {merge_fields[6][0], merge_fields[5][0]};
+          current.expect_merge.cut_high = {merge_fields[8][0], merge_fields[7][0]};
+          current.expect_merge.cut_high_late = {merge_fields[10][0], merge_fields[9][0]};
+        end
+      end else if (keyword == "expect_xor") begin
+        fields = $sscanf(line, "expect_xor %h %h %h", xor_slot, xor_round, xor_defects);
+        if (fields != 3 || xor_slot >= NUM_MERGE_SLOTS || xor_round >= RING_SLOTS) begin
+          $display("ERROR: %s:%0d: bad expect_xor line", file_name, line_number);
+          errors++;
+        end else begin
+          if (!current.expect_xor.exists(xor_slot * RING_SLOTS + xor_round)) begin
+            current.expect_xor[xor_slot*RING_SLOTS+xor_round] = '0;
+          end
+          current.expect_xor[xor_slot*RING_SLOTS+xor_round] ^= xor_defects;
+        end
       end else if (keyword == "expect_corr") begin
         fields = $sscanf(line, "expect_corr %h %h %h", graph, node, edge_index);
         if (fields != 3 || graph >= NUM_GRAPHS || node >= NODE_COUNT || edge_index >= NODE_EDGES) begin

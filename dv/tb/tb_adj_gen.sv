@@ -26,6 +26,14 @@ module tb_adj_gen;
     bit final_window;
   } window_t;
 
+  // Merge in the window: first merged layer S, split layer E, merged side of the tile
+  typedef struct {
+    bit active;
+    int first;
+    int split;
+    side_e side;
+  } merge_t;
+
   logic clk;
   logic rst_n;
   logic en;
@@ -70,9 +78,19 @@ module tb_adj_gen;
   layer_tag_t tags[MAX_LAYERS];
   logic [DATA_QUBITS-1:0] erasures[MAX_LAYERS];
 
+  // Merge of the window and its expected seam graph
+  merge_t merge;
+  int measured_graph;
+  bit facing_node[NodeRows][NodeHcols];
+
   int passed;
   int failed;
   int seed;
+  int seen_seam_space;
+  int seen_seam_time;
+  int seen_outcome_cut;
+  int seen_split_carry;
+  int seen_absent_facing;
 
   psc_adj_gen u_dut (
       .clk_i          (clk),
@@ -265,6 +283,7 @@ module tb_adj_gen;
 
   // Draw the tags and erasure flags of a window
   function automatic void draw_window(int percent_absent, int percent_flag, int percent_erasure);
+    merge = '{active: 1'b0, first: 0, split: 0, side: SIDE_WEST};
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       layer_tag_t t;
       t = '0;
@@ -282,6 +301,63 @@ module tb_adj_gen;
     end
   endfunction
 
+  // Set the seam fields of the tags from layer S to E
+  function automatic void place_merge(merge_t m);
+    merge = m;
+    if (!m.active) begin
+      return;
+    end
+    for (
+        int layer = (m.first < 0) ? 0 : m.first; layer <= m.split && layer < MAX_LAYERS; layer++
+    ) begin
+      tags[layer].seam_phase = (layer == m.first) ? SEAM_FIRST
+          : (layer == m.split) ? SEAM_SPLIT : SEAM_MERGED;
+      tags[layer].merged_side = m.side;
+      tags[layer].seam_slot = 2'($urandom_range(3));
+      tags[layer].seam_owner = 1'($urandom_range(1));
+    end
+  endfunction
+
+  // Facing nodes are the corners of the other graph on the merged edge of the patch
+  function automatic void build_facing(int d, int g, side_e side);
+    measured_graph = ((side == SIDE_WEST) || (side == SIDE_EAST)) ? 0 : 1;
+    for (int row = 0; row < NodeRows; row++) begin
+      for (int h = 0; h < NodeHcols; h++) begin
+        int r;
+        int c;
+        r = node_corner_r[row][h];
+        c = node_corner_c[row][h];
+        facing_node[row][h] = node_valid[row][h] && (g != measured_graph)
+            && (((side == SIDE_WEST) && (c == 0)) || ((side == SIDE_EAST) && (c == d))
+            || ((side == SIDE_NORTH) && (r == 0)) || ((side == SIDE_SOUTH) && (r == d)));
+      end
+    end
+  endfunction
+
+  // Tile qubit (i, j) on the merged edge, and its position along the seam
+  function automatic bit on_merged_edge(int d, side_e side, int i, int j);
+    return ((side == SIDE_WEST) && (j == 0)) || ((side == SIDE_EAST) && (j == d - 1))
+        || ((side == SIDE_NORTH) && (i == 0)) || ((side == SIDE_SOUTH) && (i == d - 1));
+  endfunction
+
+  // Seam stabilizer over a tile qubit: of the merged patch's corners at p and p + 1 on the line
+  // between the tile and the seam, the one of the measured type. The west or north tile sits at
+  // columns or rows 0 to d - 1, the seam at d, the other tile from d + 1.
+  function automatic int seam_stabilizer(int d, side_e side, int i, int j);
+    int p;
+    int line;
+    p = ((side == SIDE_WEST) || (side == SIDE_EAST)) ? i : j;
+    line = ((side == SIDE_EAST) || (side == SIDE_SOUTH)) ? d : d + 1;
+    for (int k = p; k <= p + 1; k++) begin
+      // ZZ: Z corners P(k, line) with k + line odd; XX: X corners P(line, k) with line + k even
+      if (((side == SIDE_WEST) || (side == SIDE_EAST)) ? ((k + line) % 2 == 1)
+          : ((k + line) % 2 == 0)) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
   // Apply one node, then compare every output with the model
   task automatic check_node(int d, int g, window_t w, int layer, int row, int h);
     bit present;
@@ -295,15 +371,22 @@ module tb_adj_gen;
     bit exp_committed[NODE_EDGES];
     bit exp_cut[NODE_EDGES];
     bit exp_carry[NODE_EDGES];
+    bit exp_seam[NODE_EDGES];
+    bit exp_outcome_cut[NODE_EDGES];
+    bit exp_west_cut[NODE_EDGES];
+    bit merged_here;
+    bit other_graph;
     int exp_qubit_row[NODE_EDGES];
     int exp_qubit_col[NODE_EDGES];
     layer_tag_t below;
     layer_tag_t here;
     layer_tag_t above;
 
-    below = (layer > 0) ? tags[layer-1] : '0;
+    // Pass the neighbours' tags as the decoder does, wrapping at the ends of the tag array, so
+    // that tags outside the window reach the generator
+    below = tags[(layer+MAX_LAYERS-1)%MAX_LAYERS];
     here  = tags[layer];
-    above = (layer < MAX_LAYERS - 1) ? tags[layer+1] : '0;
+    above = tags[(layer+1)%MAX_LAYERS];
 
     @(negedge clk);
     en = 1'b1;
@@ -319,8 +402,14 @@ module tb_adj_gen;
     tag_above = above;
     erasure = erasures[layer];
 
-    // Model the edges of the node
-    present = node_valid[row][h] && (layer < w.num_layers) && !here.absent[g];
+    // Model the edges of the node; facing nodes of rounds S to E belong to the seam window
+    merged_here = merge.active && (layer >= merge.first) && (layer <= merge.split);
+    other_graph = merge.active && (g != measured_graph);
+    present = node_valid[row][h] && (layer < w.num_layers) && !here.absent[g]
+        && !(merged_here && facing_node[row][h]);
+    if (merged_here && facing_node[row][h] && (layer < w.num_layers) && !here.absent[g]) begin
+      seen_absent_facing++;
+    end
     for (int k = 0; k < NODE_EDGES; k++) begin
       exp_kind[k] = FAR_NONE;
       exp_far_layer[k] = layer;
@@ -328,6 +417,9 @@ module tb_adj_gen;
       exp_far_hcol[k] = h;
       exp_owner[k] = 1'b1;
       exp_zero[k] = 1'b0;
+      exp_seam[k] = 1'b0;
+      exp_outcome_cut[k] = 1'b0;
+      exp_west_cut[k] = 1'b0;
       exp_qubit_row[k] = 0;
       exp_qubit_col[k] = 0;
     end
@@ -343,6 +435,29 @@ module tb_adj_gen;
           exp_qubit_row[k] = e.qubit_row;
           exp_qubit_col[k] = e.qubit_col;
           exp_zero[k] = erasures[layer][MAX_DISTANCE*e.qubit_row+e.qubit_col];
+          exp_west_cut[k] = (g == 0) ? (e.qubit_col == 0) : (e.qubit_row == 0);
+
+          // Merged edge of the measured graph: outcome cut in S, seam node in S + 1 to E - 1
+          if (merged_here && !other_graph && (e.kind != FAR_NODE) && on_merged_edge(
+                  d, merge.side, e.qubit_row, e.qubit_col
+              )) begin
+            if (layer == merge.first) begin
+              exp_outcome_cut[k] = 1'b1;
+            end else if (layer < merge.split) begin
+              exp_kind[k] = FAR_SEAM;
+              exp_far_row[k] = seam_stabilizer(d, merge.side, e.qubit_row, e.qubit_col);
+              exp_far_hcol[k] = 0;
+              exp_seam[k] = 1'b1;
+            end
+          end
+
+          // Other graph: an edge into a facing node of the same round
+          if (merged_here && other_graph && (e.kind == FAR_NODE)
+              && facing_node[e.far_row][e.far_hcol]) begin
+            exp_kind[k]  = FAR_SEAM;
+            exp_seam[k]  = 1'b1;
+            exp_owner[k] = 1'b1;
+          end
         end
       end
 
@@ -353,13 +468,18 @@ module tb_adj_gen;
         exp_kind[0] = FAR_NONE;
       end else if (below.absent[g]) begin
         exp_kind[0] = FAR_TIME_BOUNDARY;
+      end else if (merge.active && other_graph && (layer == merge.split + 1)
+          && facing_node[row][h]) begin
+        exp_kind[0] = FAR_SEAM;
+        exp_far_layer[0] = layer - 1;
+        exp_seam[0] = 1'b1;
       end else begin
         exp_kind[0] = FAR_NODE;
         exp_far_layer[0] = layer - 1;
         exp_owner[0] = 1'b0;
       end
-      exp_zero[0] = (exp_kind[0] != FAR_NONE)
-          && (here.erased || ((exp_kind[0] == FAR_NODE) && below.erased));
+      exp_zero[0] = (exp_kind[0] != FAR_NONE) && (here.erased
+          || (((exp_kind[0] == FAR_NODE) || (exp_kind[0] == FAR_SEAM)) && below.erased));
 
       // Time up
       if (here.top[g]) begin
@@ -368,24 +488,45 @@ module tb_adj_gen;
         exp_kind[5] = w.final_window ? FAR_NONE : FAR_OPEN_TOP;
       end else if (above.absent[g]) begin
         exp_kind[5] = FAR_TIME_BOUNDARY;
+      end else if (merge.active && other_graph && (layer == merge.first - 1)
+          && facing_node[row][h]) begin
+        exp_kind[5] = FAR_SEAM;
+        exp_far_layer[5] = layer + 1;
+        exp_seam[5] = 1'b1;
       end else begin
         exp_kind[5] = FAR_NODE;
         exp_far_layer[5] = layer + 1;
       end
-      exp_zero[5] = (exp_kind[5] != FAR_NONE)
-          && (here.erased || ((exp_kind[5] == FAR_NODE) && above.erased));
+      exp_zero[5] = (exp_kind[5] != FAR_NONE) && (here.erased
+          || (((exp_kind[5] == FAR_NODE) || (exp_kind[5] == FAR_SEAM)) && above.erased));
     end
 
     // Commit region: a timelike edge counts as its lower layer, and the carry edge from layer c - 1
-    // to layer c is flagged at both ends
+    // to layer c is flagged at both ends. A seam edge down from layer c is committed when layer
+    // c - 1 is the split round, and raises a carry bit as well. The cut is every committed flip
+    // of a qubit on the west column (Z graph) or north row (X graph).
     for (int k = 0; k < NODE_EDGES; k++) begin
       int edge_layer;
+      bit split_edge;
       edge_layer = ((k == 0) && (exp_kind[k] == FAR_NODE)) ? layer - 1 : layer;
-      exp_committed[k] = (exp_kind[k] != FAR_NONE) && (edge_layer < w.commit_layers);
-      exp_cut[k] = exp_committed[k] && (k >= 1) && (k <= 4) && (exp_kind[k] == FAR_BOUNDARY_LOW);
-      exp_carry[k] = exp_committed[k] && (exp_kind[k] == FAR_NODE)
+      split_edge = (k == 0) && (exp_kind[k] == FAR_SEAM) && (layer == w.commit_layers);
+      exp_committed[k] = (exp_kind[k] != FAR_NONE)
+          && ((edge_layer < w.commit_layers) || split_edge);
+      exp_cut[k] = exp_committed[k] && (k >= 1) && (k <= 4) && exp_west_cut[k];
+      exp_carry[k] = (exp_committed[k] && (exp_kind[k] == FAR_NODE)
           && (((k == 5) && (layer == w.commit_layers - 1))
-          || ((k == 0) && (layer == w.commit_layers)));
+          || ((k == 0) && (layer == w.commit_layers)))) || split_edge;
+      if (exp_seam[k] && ((k == 0) || (k == 5))) begin
+        seen_seam_time++;
+      end else if (exp_seam[k]) begin
+        seen_seam_space++;
+      end
+      if (exp_outcome_cut[k]) begin
+        seen_outcome_cut++;
+      end
+      if (split_edge) begin
+        seen_split_carry++;
+      end
     end
 
     @(posedge clk);
@@ -400,12 +541,12 @@ module tb_adj_gen;
       bit edge_ok;
       edge_ok = (exists[k] === (exp_kind[k] != FAR_NONE)) && (far_kind[k] === exp_kind[k])
           && (committed[k] === exp_committed[k]) && (cut[k] === exp_cut[k])
-          && (carry[k] === exp_carry[k]) && (seam[k] === 1'b0) && (outcome_cut[k] === 1'b0)
-          && (zero_weight[k] === exp_zero[k]);
+          && (carry[k] === exp_carry[k]) && (seam[k] === exp_seam[k])
+          && (outcome_cut[k] === exp_outcome_cut[k]) && (zero_weight[k] === exp_zero[k]);
       if (exp_kind[k] != FAR_NONE) begin
         edge_ok &= (owner[k] === exp_owner[k]);
       end
-      if (exp_kind[k] == FAR_NODE) begin
+      if ((exp_kind[k] == FAR_NODE) || (exp_kind[k] == FAR_SEAM)) begin
         edge_ok &= (far_node[k].layer === LAYER_W'(exp_far_layer[k]))
             && (far_node[k].row === ROW_W'(exp_far_row[k]))
             && (far_node[k].hcol === HCOL_W'(exp_far_hcol[k]));
@@ -425,6 +566,9 @@ module tb_adj_gen;
           $display("  qubit %0d.%0d/%0d.%0d commit %0d/%0d cut %0d/%0d carry %0d/%0d",
                    qubit_row[k], qubit_col[k], exp_qubit_row[k], exp_qubit_col[k], committed[k],
                    exp_committed[k], cut[k], exp_cut[k], carry[k], exp_carry[k]);
+          $display("  seam %0d/%0d outcome cut %0d/%0d merge %0d S=%0d E=%0d side %0d", seam[k],
+                   exp_seam[k], outcome_cut[k], exp_outcome_cut[k], merge.active, merge.first,
+                   merge.split, merge.side);
         end
         ok = 1'b0;
       end
@@ -491,7 +635,13 @@ module tb_adj_gen;
 
     passed = 0;
     failed = 0;
-    seed   = 1;
+    seen_seam_space = 0;
+    seen_seam_time = 0;
+    seen_outcome_cut = 0;
+    seen_split_carry = 0;
+    seen_absent_facing = 0;
+    merge = '{active: 1'b0, first: 0, split: 0, side: SIDE_WEST};
+    seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
 
@@ -554,11 +704,73 @@ module tb_adj_gen;
           check_window(d, g, w);
           windows++;
         end
+
+        // Merges on every side: commit regions that end at E, at S - 1 and that hold all of it
+        if ((d == MIN_DISTANCE) || (d == MAX_DISTANCE)) begin
+          for (int side = 0; side < 4; side++) begin
+            build_facing(d, g, side_e'(side));
+
+            // Split round E at the last commit layer
+            draw_window(0, 0, 0);
+            place_merge('{active: 1'b1, first: 2, split: 2 + d, side: side_e'(side)});
+            w = '{num_layers: 3 + 2 * d, commit_layers: 3 + d, final_window: 1'b0};
+            check_window(d, g, w);
+
+            // Round S - 1 at the last commit layer
+            draw_window(0, 0, 0);
+            place_merge('{active: 1'b1, first: d, split: 2 * d, side: side_e'(side)});
+            w = '{num_layers: 2 * d, commit_layers: d, final_window: 1'b0};
+            check_window(d, g, w);
+
+            // Final window over a longer merge, with S and E erased and erasure flags
+            draw_window(0, 0, 10);
+            place_merge('{active: 1'b1, first: 1, split: 2 + d, side: side_e'(side)});
+            tags[1].erased = 1'b1;
+            tags[2+d].erased = 1'b1;
+            w = '{num_layers: 5 + d, commit_layers: 5 + d, final_window: 1'b1};
+            check_window(d, g, w);
+
+            // Window that starts at S and one that starts inside the merge
+            draw_window(0, 0, 0);
+            place_merge('{active: 1'b1, first: 0, split: d, side: side_e'(side)});
+            w = '{num_layers: d + 2, commit_layers: d + 1, final_window: 1'b0};
+            check_window(d, g, w);
+            draw_window(0, 0, 5);
+            place_merge('{active: 1'b1, first: 1 - d, split: 1, side: side_e'(side)});
+            w = '{num_layers: d + 1, commit_layers: 2, final_window: 1'b0};
+            check_window(d, g, w);
+
+            // Window that starts at E + 1, with the split tag left below layer 0, and window whose
+            // last layer is S - 1, with the merge start tag left above it
+            draw_window(0, 0, 0);
+            place_merge('{active: 1'b1, first: -1 - d, split: -1, side: side_e'(side)});
+            tags[MAX_LAYERS-1].seam_phase = SEAM_SPLIT;
+            tags[MAX_LAYERS-1].merged_side = side_e'(side);
+            w = '{num_layers: 2 * d, commit_layers: d, final_window: 1'b0};
+            check_window(d, g, w);
+            draw_window(0, 0, 0);
+            place_merge('{active: 1'b1, first: 2 * d, split: 3 * d, side: side_e'(side)});
+            w = '{num_layers: 2 * d, commit_layers: d, final_window: 1'b0};
+            check_window(d, g, w);
+            windows += 7;
+          end
+        end
         $display("d=%0d graph=%0d: %0d windows, %0d failed so far (%0d new)", d, g, windows,
                  failed, failed - failed_before);
       end
     end
     check_stall();
+
+    // Every merge rule must have been applied
+    $display("merges: %0d spacelike and %0d timelike seam edges, %0d outcome-cut edges",
+             seen_seam_space, seen_seam_time, seen_outcome_cut);
+    $display("merges: %0d split-round carries, %0d absent facing nodes", seen_split_carry,
+             seen_absent_facing);
+    if ((seen_seam_space == 0) || (seen_seam_time == 0) || (seen_outcome_cut == 0)
+        || (seen_split_carry == 0) || (seen_absent_facing == 0)) begin
+      $display("FAIL cover: a merge rule was never applied");
+      failed++;
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0 && passed > 0) begin

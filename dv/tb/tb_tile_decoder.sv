@@ -40,6 +40,9 @@ module tb_tile_decoder;
   logic trace_dec_ready;
   correction_t dec_trace;
   carry_row_t dec_carry;
+  logic dec_seam_xor_valid;
+  logic seam_dec_xor_ready;
+  seam_xor_t dec_seam_xor;
 
   // Settings
   string vector_list;
@@ -70,6 +73,7 @@ module tb_tile_decoder;
   dec_done_t attempt_done_record;
   int unsigned attempt_commits;
   commit_rec_t attempt_commit_record;
+  seam_xor_t attempt_crossings[$];
   int unsigned attempt_traces[int unsigned];
   carry_row_t attempt_carry_start;
   bit attempt_carry_changed;
@@ -99,6 +103,10 @@ module tb_tile_decoder;
   int unsigned aborts_taken;
   int unsigned retries;
   int unsigned cover_count[NUM_COVER];
+  int unsigned offset_windows;
+  int unsigned high_windows;
+  int unsigned merge_windows;
+  int unsigned crossing_words;
 
   // Clock
   initial begin
@@ -127,7 +135,10 @@ module tb_tile_decoder;
       .dec_trace_valid_o     (dec_trace_valid),
       .trace_dec_ready_i     (trace_dec_ready),
       .dec_trace_o           (dec_trace),
-      .dec_carry_o           (dec_carry)
+      .dec_carry_o           (dec_carry),
+      .dec_seam_xor_valid_o  (dec_seam_xor_valid),
+      .seam_dec_xor_ready_i  (seam_dec_xor_ready),
+      .dec_seam_xor_o        (dec_seam_xor)
   );
 
   psc_row_store_model u_store (
@@ -162,18 +173,30 @@ module tb_tile_decoder;
     cycle = cycle + 1;
     if (!rst_ni) begin
       if (dec_sched_job_ready !== 1'b0 || dec_store_req_valid !== 1'b0 ||
-          dec_sched_done_valid !== 1'b0 || dec_commit_valid !== 1'b0 || dec_trace_valid !== 1'b0) begin
-        fail($sformatf("in reset: job ready %b, store valid %b, done valid %b, commit valid %b, trace valid %b",
+          dec_sched_done_valid !== 1'b0 || dec_commit_valid !== 1'b0 || dec_trace_valid !== 1'b0 ||
+          dec_seam_xor_valid !== 1'b0) begin
+        fail($sformatf("in reset: job ready %b, store valid %b, done valid %b, commit valid %b, trace valid %b, crossing valid %b",
                        dec_sched_job_ready, dec_store_req_valid, dec_sched_done_valid, dec_commit_valid,
-                       dec_trace_valid));
+                       dec_trace_valid, dec_seam_xor_valid));
       end
       sched_dec_done_ready <= 1'b0;
       commit_dec_ready <= 1'b0;
       trace_dec_ready <= 1'b0;
+      seam_dec_xor_ready <= 1'b0;
     end else begin
       if ($isunknown({dec_sched_job_ready, dec_store_req_valid, dec_sched_done_valid, dec_commit_valid,
-                      dec_trace_valid})) begin
+                      dec_trace_valid, dec_seam_xor_valid})) begin
         fail("unknown value on a valid or ready output");
+      end
+
+      // Collect the crossings, which all come before the commit record
+      if (dec_seam_xor_valid === 1'b1 && seam_dec_xor_ready) begin
+        if (!attempt_active) begin
+          fail("crossing outside a decode");
+        end else if (attempt_commits != 0) begin
+          fail("crossing after the commit record");
+        end
+        attempt_crossings.push_back(dec_seam_xor);
       end
 
       // Collect corrections of the attempt
@@ -228,6 +251,7 @@ module tb_tile_decoder;
       sched_dec_done_ready <= !done_hold && !random_percent(stall_percent);
       commit_dec_ready <= !random_percent(stall_percent);
       trace_dec_ready <= !random_percent(stall_percent);
+      seam_dec_xor_ready <= !random_percent(stall_percent);
     end
   end
 
@@ -274,6 +298,7 @@ module tb_tile_decoder;
     attempt_done_seen = 0;
     attempt_done = 1'b0;
     attempt_commits = 0;
+    attempt_crossings.delete();
     attempt_traces.delete();
     attempt_carry_start = dec_carry;
     attempt_carry_changed = 1'b0;
@@ -303,7 +328,11 @@ module tb_tile_decoder;
 
   // Compare a finished DEC_OK attempt with the window's expected values
   task automatic compare_window(input window_c w);
+    logic [SEAM_DEFECT_W-1:0] crossings[int unsigned];
+    int unsigned crossing_key;
     commit_rec_t expected_commit = '0;
+    logic [NUM_GRAPHS-1:0] high;
+    logic [NUM_GRAPHS-1:0] high_late;
     carry_row_t expected_carry;
     int unsigned missing;
     int unsigned extra;
@@ -314,15 +343,64 @@ module tb_tile_decoder;
     expected_commit.commit_layers = LAYER_COUNT_W'(w.commit_layers);
     expected_commit.final_window = w.final_window;
     expected_commit.cut_parity = w.expect_cut;
+    expected_commit.offset_parity = w.expect_offset();
+    w.expect_high(w.expect_merge.segment_valid, int'(w.expect_merge.segment_layer), high, high_late);
+    expected_commit.cut_high = high;
+    expected_commit.cut_high_late = high_late;
+    if (w.expect_merge_seen) begin
+      check(w.expect_merge.offset_parity == expected_commit.offset_parity,
+            $sformatf("%s: vector offset parity %b, the corrections give %b", w.name(),
+                      w.expect_merge.offset_parity, expected_commit.offset_parity));
+      check(w.expect_merge.cut_high == high && w.expect_merge.cut_high_late == high_late,
+            $sformatf("%s: vector high cut parities %b late %b, the corrections give %b late %b",
+                      w.name(), w.expect_merge.cut_high, w.expect_merge.cut_high_late, high,
+                      high_late));
+      expected_commit.segment_valid = w.expect_merge.segment_valid;
+      expected_commit.segment_layer = w.expect_merge.segment_layer;
+      expected_commit.cut_parity_late = w.expect_merge.cut_parity_late;
+      expected_commit.facing_parity = w.expect_merge.facing_parity;
+      expected_commit.offset_parity = w.expect_merge.offset_parity;
+      expected_commit.cut_high = w.expect_merge.cut_high;
+      expected_commit.cut_high_late = w.expect_merge.cut_high_late;
+      merge_windows++;
+    end else begin
+      check(!w.has_merge(), $sformatf("%s: merged layers, but the vectors hold no merge fields",
+                                      w.name()));
+    end
+    if (expected_commit.offset_parity != '0) begin
+      offset_windows++;
+    end
+    if ({expected_commit.cut_high, expected_commit.cut_high_late} != '0) begin
+      high_windows++;
+    end
+
+    // Crossings, XORed by merge slot and round slot
+    crossings.delete();
+    foreach (attempt_crossings[i]) begin
+      crossing_key = 32'({attempt_crossings[i].merge_slot, attempt_crossings[i].round_slot});
+      if (!crossings.exists(crossing_key)) begin
+        crossings[crossing_key] = '0;
+      end
+      crossings[crossing_key] ^= attempt_crossings[i].defects;
+    end
+    foreach (w.expect_xor[k]) begin
+      if (w.expect_xor[k] != '0) begin
+        crossing_words++;
+        check(crossings.exists(k) && (crossings[k] == w.expect_xor[k]),
+              $sformatf("%s: crossings of slot %0d round %0d: %h, expected %h", w.name(), k / RING_SLOTS,
+                        k % RING_SLOTS, crossings.exists(k) ? crossings[k] : '0, w.expect_xor[k]));
+      end
+    end
+    foreach (crossings[k]) begin
+      check(crossings[k] == '0 || (w.expect_xor.exists(k) && w.expect_xor[k] != '0),
+            $sformatf("%s: crossings of slot %0d round %0d: %h, none expected", w.name(), k / RING_SLOTS,
+                      k % RING_SLOTS, crossings[k]));
+    end
     check(attempt_commits == 1, $sformatf("%s: %0d commit records, expected 1", w.name(), attempt_commits));
     if (attempt_commits > 0) begin
       check(attempt_commit_record === expected_commit,
-            $sformatf("%s: commit record tile %0d round %0h layers %0d final %0d cut %b, expected tile %0d round %0h layers %0d final %0d cut %b",
-                      w.name(), attempt_commit_record.tile, attempt_commit_record.first_round,
-                      attempt_commit_record.commit_layers, attempt_commit_record.final_window,
-                      attempt_commit_record.cut_parity, expected_commit.tile, expected_commit.first_round,
-                      expected_commit.commit_layers, expected_commit.final_window,
-                      expected_commit.cut_parity));
+            $sformatf("%s: commit record %p, expected %p", w.name(), attempt_commit_record,
+                      expected_commit));
     end
 
     // Carry row for the next window
@@ -597,6 +675,8 @@ module tb_tile_decoder;
           check(plan == ((attempt_done_record.status == DEC_TABLE_UNCORRECTABLE) ? PLAN_TABLE : PLAN_ROW) &&
                 landed, $sformatf("%s: status %s without such a fault", w.name(),
                                   attempt_done_record.status.name()));
+          check(attempt_crossings.size() == 0, $sformatf("%s: crossings released with status %s",
+                                                         w.name(), attempt_done_record.status.name()));
           check(attempt_commits == 0, $sformatf("%s: commit record released with status %s", w.name(),
                                                 attempt_done_record.status.name()));
           check(!attempt_carry_changed && dec_carry === attempt_carry_start,
@@ -614,6 +694,8 @@ module tb_tile_decoder;
         end
         DEC_ABORTED: begin
           check(plan == PLAN_ABORT, $sformatf("%s: DEC_ABORTED without an abort", w.name()));
+          check(attempt_crossings.size() == 0,
+                $sformatf("%s: crossings released by an aborted decode", w.name()));
           check(attempt_commits == 0, $sformatf("%s: commit record released by an aborted decode", w.name()));
           check(!attempt_carry_nonzero_change && dec_carry === '0,
                 $sformatf("%s: carry row after an abort is z %h x %h, expected zero", w.name(), dec_carry[0],
@@ -770,6 +852,10 @@ module tb_tile_decoder;
     plan_windows(PLAN_ROW, inject_row_windows);
     plan_windows(PLAN_RESET, reset_mid_windows);
     plan_windows(PLAN_ABORT, abort_mid_windows);
+    offset_windows = 0;
+    high_windows = 0;
+    merge_windows = 0;
+    crossing_words = 0;
     foreach (cover_count[c]) begin
       cover_count[c] = 0;
     end
@@ -808,6 +894,14 @@ module tb_tile_decoder;
     check_cover_names();
     foreach (cover_count[c]) begin
       check_cover(COVER_NAMES[c], cover_count[c]);
+    end
+    $display("windows with an offset parity: %0d, with a high cut parity: %0d", offset_windows,
+             high_windows);
+    $display("windows with merge fields: %0d, crossing words compared: %0d", merge_windows,
+             crossing_words);
+    if (require_cover != "") begin
+      check(offset_windows > 0, "no window compared a nonzero offset parity");
+      check(high_windows > 0, "no window compared a nonzero high cut parity");
     end
     if (inject_table_windows > 0) begin
       $display("table faults: %0d planned, %0d landed, %0d DEC_TABLE_UNCORRECTABLE", inject_table_windows,
