@@ -69,10 +69,29 @@ $(eval $(call decoder_vector_rule,faults_d13,--distance 13 --p 0.005 --erasure 0
 # Engine time at d = 13 and p = 0.1 %
 $(eval $(call decoder_vector_rule,perf_d13,--distance 13 --p 0.001 --windows 1000 --seed 1313))
 
+# Tile windows of merged tiles: both tiles of ZZ and XX merges, with errors planted on the
+# facing nodes and qubits around S and E and rounds S and E lost
+DECODER_MERGE_SETS :=
+define decoder_merge_set
+DECODER_MERGE_SETS += merge_$(call decoder_lower,$(2))_d$(1)
+$$(eval $$(call decoder_vector_rule,merge_$(call decoder_lower,$(2))_d$(1),--distance $(1) --p $(3) --merge-runs 3 --merge-kind $(2) --seed $(4)))
+endef
+decoder_lower = $(subst X,x,$(subst Z,z,$(1)))
+$(eval $(call decoder_merge_set,3,ZZ,0.01,301))
+$(eval $(call decoder_merge_set,3,XX,0.003,302))
+$(eval $(call decoder_merge_set,5,ZZ,0.006,501))
+$(eval $(call decoder_merge_set,5,XX,0.01,502))
+$(eval $(call decoder_merge_set,7,ZZ,0.003,701))
+$(eval $(call decoder_merge_set,7,XX,0.006,702))
+$(eval $(call decoder_merge_set,13,ZZ,0.003,1301))
+$(eval $(call decoder_merge_set,13,XX,0.005,1302))
+
 # Each test has a build of its own, so windows of every kind share one test
 DECODER_COVER := low high timelike crossing erasure erased final readout
+DECODER_MERGE_COVER := low high timelike time_boundary crossing erased final readout
 $(eval $(call decoder_test,decoder_windows,$(DECODER_RANDOM_SETS) erasure_d5 erasure_d13 erased_d5 erased_d13 readout_d3 readout_d7 readout_d13,+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_COVER)),1 2))
 $(eval $(call decoder_test,decoder_faults,faults_d5 faults_d9 faults_d13,+inject_table=8 +inject_row=4 +reset_mid=4 +abort_mid=12,1 2))
+$(eval $(call decoder_test,decoder_merge,$(DECODER_MERGE_SETS),+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_MERGE_COVER)),1 2))
 
 # The engine time run stays outside the test target
 ifneq ($(filter perf-decoder,$(MAKECMDGOALS)),)
@@ -83,7 +102,7 @@ endif
 perf-decoder: test-decoder_perf
 	@grep -h "engine cycles\|dispatch to done" $(BUILD)/test/*/decoder_perf/s1.log
 
-vectors-decoder: $(foreach t,decoder_windows decoder_faults,$($(t)_VECTORS))
+vectors-decoder: $(foreach t,decoder_windows decoder_faults decoder_merge,$($(t)_VECTORS))
 
 # Every kind of window with every fault, one seed: the test that mutants of the decode core run
 $(eval $(call decoder_test,decoder_mutant,$(DECODER_RANDOM_SETS) erasure_d5 erased_d5 readout_d3 readout_d7 faults_d5 faults_d9,+inject_table=8 +inject_row=4 +reset_mid=4 +abort_mid=12,1))
