@@ -38,6 +38,15 @@ module psc_store_bank
     output logic     store_dec_rsp_valid_o,
     output row_rsp_t store_dec_rsp_o,
 
+    // Detector row reads of the seam decoders, tagged with the engine
+    input  logic     seam_store_req_valid_i,
+    output logic     store_seam_req_ready_o,
+    input  logic     seam_store_req_engine_i,
+    input  row_req_t seam_store_req_i,
+    output logic     store_seam_rsp_valid_o,
+    output logic     store_seam_rsp_engine_o,
+    output row_rsp_t store_seam_rsp_o,
+
     // ECC events
     output logic                   store_unit_ecc_corrected_o,
     output logic                   store_unit_ecc_uncorrectable_o,
@@ -53,7 +62,8 @@ module psc_store_bank
   typedef enum logic [RequesterW-1:0] {
     REQUESTER_BUILD  = 2'd0,
     REQUESTER_DECODE = 2'd1,
-    REQUESTER_SCRUB  = 2'd2
+    REQUESTER_SCRUB  = 2'd2,
+    REQUESTER_SEAM   = 2'd3
   } requester_e;
 
   // Access in the RAM cycle
@@ -61,6 +71,7 @@ module psc_store_bank
     logic valid;
     logic write;
     requester_e requester;
+    logic engine;
     logic [BANK_ADDR_W-1:0] addr;
   } access_t;
 
@@ -68,6 +79,7 @@ module psc_store_bank
   typedef struct packed {
     logic valid;
     requester_e requester;
+    logic engine;
     logic cancel;
     logic [BANK_ADDR_W-1:0] addr;
   } read_t;
@@ -76,6 +88,7 @@ module psc_store_bank
   logic link_grant_s0;
   logic build_grant_s0;
   logic dec_grant_s0;
+  logic seam_grant_s0;
   logic write_back_grant_s0;
   logic scrub_grant_s0;
   logic any_grant_s0;
@@ -104,6 +117,8 @@ module psc_store_bank
 
   logic build_rsp_valid_s4_q;
   logic dec_rsp_valid_s4_q;
+  logic seam_rsp_valid_s4_q;
+  logic seam_rsp_engine_s4_q;
   logic [WORD_W-1:0] rsp_data_s4_q;
   logic ecc_corrected_s4_q;
   logic ecc_uncorrectable_s4_q;
@@ -131,7 +146,7 @@ module psc_store_bank
 
   // Grant one access in fixed priority
   assign functional_busy_s0 = link_store_write_valid_i || build_store_req_valid_i
-      || dec_store_req_valid_i;
+      || dec_store_req_valid_i || seam_store_req_valid_i;
   assign write_back_waiting = (queue_count_q != '0) && !queue_cancel_q[queue_head_q];
   assign scrub_read_s1 = access_s1_q.valid && !access_s1_q.write
       && (access_s1_q.requester == REQUESTER_SCRUB);
@@ -144,18 +159,22 @@ module psc_store_bank
   assign build_grant_s0 = init_done_i && !link_store_write_valid_i && build_store_req_valid_i;
   assign dec_grant_s0 = init_done_i && !link_store_write_valid_i && !build_store_req_valid_i
       && dec_store_req_valid_i;
+  assign seam_grant_s0 = init_done_i && !link_store_write_valid_i && !build_store_req_valid_i
+      && !dec_store_req_valid_i && seam_store_req_valid_i;
   assign write_back_grant_s0 = init_done_i && !functional_busy_s0 && write_back_waiting;
 
   // Start a scrub read only on an empty queue, which then has room for every read in flight
   assign scrub_grant_s0 = init_done_i && !functional_busy_s0 && (queue_count_q == '0)
       && scrub_en_i && scrub_due_q;
   assign any_grant_s0 = sweep_grant_s0 || link_grant_s0 || build_grant_s0 || dec_grant_s0
-      || write_back_grant_s0 || scrub_grant_s0;
+      || seam_grant_s0 || write_back_grant_s0 || scrub_grant_s0;
 
   assign store_link_write_ready_o = init_done_i;
   assign store_build_req_ready_o = init_done_i && !link_store_write_valid_i;
   assign store_dec_req_ready_o = init_done_i && !link_store_write_valid_i
       && !build_store_req_valid_i;
+  assign store_seam_req_ready_o = init_done_i && !link_store_write_valid_i
+      && !build_store_req_valid_i && !dec_store_req_valid_i;
 
   // Select the granted address and kind
   always_comb begin
@@ -163,6 +182,7 @@ module psc_store_bank
         valid: any_grant_s0,
         write: 1'b1,
         requester: REQUESTER_SCRUB,
+        engine: 1'b0,
         addr: sweep_addr_i
     };
     if (link_grant_s0) begin
@@ -175,6 +195,11 @@ module psc_store_bank
       access_s0.write = 1'b0;
       access_s0.requester = REQUESTER_DECODE;
       access_s0.addr = bank_addr(RING_DET, dec_store_req_i.slot, dec_store_req_i.word);
+    end else if (seam_grant_s0) begin
+      access_s0.write = 1'b0;
+      access_s0.requester = REQUESTER_SEAM;
+      access_s0.engine = seam_store_req_engine_i;
+      access_s0.addr = bank_addr(RING_DET, seam_store_req_i.slot, seam_store_req_i.word);
     end else if (write_back_grant_s0) begin
       access_s0.addr = queue_addr_q[queue_head_q];
     end else if (scrub_grant_s0) begin
@@ -259,12 +284,14 @@ module psc_store_bank
       read_s2_q <= '{
           valid: access_s1_q.valid && !access_s1_q.write,
           requester: access_s1_q.requester,
+          engine: access_s1_q.engine,
           cancel: match_s1,
           addr: access_s1_q.addr
       };
       read_s3_q <= '{
           valid: read_s2_q.valid,
           requester: read_s2_q.requester,
+          engine: read_s2_q.engine,
           cancel: read_s2_q.cancel || match_s2,
           addr: read_s2_q.addr
       };
@@ -292,6 +319,8 @@ module psc_store_bank
     if (!rst_ni) begin
       build_rsp_valid_s4_q <= 1'b0;
       dec_rsp_valid_s4_q <= 1'b0;
+      seam_rsp_valid_s4_q <= 1'b0;
+      seam_rsp_engine_s4_q <= 1'b0;
       ecc_corrected_s4_q <= 1'b0;
       ecc_uncorrectable_s4_q <= 1'b0;
       ecc_requester_s4_q <= REQUESTER_BUILD;
@@ -299,6 +328,8 @@ module psc_store_bank
     end else begin
       build_rsp_valid_s4_q <= read_s3_q.valid && (read_s3_q.requester == REQUESTER_BUILD);
       dec_rsp_valid_s4_q <= read_s3_q.valid && (read_s3_q.requester == REQUESTER_DECODE);
+      seam_rsp_valid_s4_q <= read_s3_q.valid && (read_s3_q.requester == REQUESTER_SEAM);
+      seam_rsp_engine_s4_q <= read_s3_q.engine;
       ecc_corrected_s4_q <= read_s3_q.valid && clean_correction_s3;
       ecc_uncorrectable_s4_q <= read_s3_q.valid && decoded_uncorrectable_s3;
       if (read_s3_q.valid) begin
@@ -320,6 +351,9 @@ module psc_store_bank
   assign store_build_rsp_uncorrectable_o = ecc_uncorrectable_s4_q;
   assign store_dec_rsp_valid_o = dec_rsp_valid_s4_q;
   assign store_dec_rsp_o = '{uncorrectable: ecc_uncorrectable_s4_q, data: rsp_data_s4_q};
+  assign store_seam_rsp_valid_o = seam_rsp_valid_s4_q;
+  assign store_seam_rsp_engine_o = seam_rsp_engine_s4_q;
+  assign store_seam_rsp_o = '{uncorrectable: ecc_uncorrectable_s4_q, data: rsp_data_s4_q};
   assign store_unit_ecc_corrected_o = ecc_corrected_s4_q;
   assign store_unit_ecc_uncorrectable_o = ecc_uncorrectable_s4_q;
   assign store_unit_ecc_requester_o = ecc_requester_s4_q;

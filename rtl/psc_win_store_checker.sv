@@ -33,6 +33,13 @@ module psc_win_store_checker
     input row_req_t                   dec_store_req_i,
     input logic                       store_dec_rsp_valid_o,
     input row_rsp_t                   store_dec_rsp_o,
+    input logic                       seam_store_req_valid_i,
+    input logic                       store_seam_req_ready_o,
+    input logic                       seam_store_req_engine_i,
+    input row_req_t                   seam_store_req_i,
+    input logic                       store_seam_rsp_valid_o,
+    input logic                       store_seam_rsp_engine_o,
+    input row_rsp_t                   store_seam_rsp_o,
     input logic                       store_unit_ecc_corrected_o,
     input logic                       store_unit_ecc_uncorrectable_o,
     input logic     [            1:0] store_unit_ecc_requester_o,
@@ -43,6 +50,7 @@ module psc_win_store_checker
     input logic link_grant_s0,
     input logic build_grant_s0,
     input logic dec_grant_s0,
+    input logic seam_grant_s0,
     input logic write_back_grant_s0,
     input logic scrub_grant_s0,
     input logic [BANK_ADDR_W-1:0] scrub_addr_q,
@@ -64,11 +72,14 @@ module psc_win_store_checker
   localparam logic [RequesterW-1:0] RequesterBuild = 2'd0;
   localparam logic [RequesterW-1:0] RequesterDecode = 2'd1;
   localparam logic [RequesterW-1:0] RequesterScrub = 2'd2;
+  localparam logic [RequesterW-1:0] RequesterSeam = 2'd3;
 
   // Expected read in flight
   typedef struct packed {
     logic build;
     logic decode;
+    logic seam;
+    logic engine;
     logic scrub;
     logic [BANK_ADDR_W-1:0] addr;
     logic [WORD_W-1:0] data;
@@ -93,9 +104,11 @@ module psc_win_store_checker
   logic build_read;
   logic build_write;
   logic dec_read;
+  logic seam_read;
   logic functional_write;
   logic [BANK_ADDR_W-1:0] functional_addr;
   logic [BANK_ADDR_W-1:0] dec_addr;
+  logic [BANK_ADDR_W-1:0] seam_addr;
   logic any_grant;
   logic any_grant_q;
   logic write_back_s1_q;
@@ -105,11 +118,13 @@ module psc_win_store_checker
   assign build_read = build_access && !build_store_req_write_i;
   assign build_write = build_access && build_store_req_write_i;
   assign dec_read = dec_store_req_valid_i && store_dec_req_ready_o;
+  assign seam_read = seam_store_req_valid_i && store_seam_req_ready_o;
   assign functional_write = link_write || build_write;
   assign functional_addr = link_write ? link_store_write_addr_i : build_store_req_addr_i;
   assign dec_addr = bank_addr(RING_DET, dec_store_req_i.slot, dec_store_req_i.word);
+  assign seam_addr = bank_addr(RING_DET, seam_store_req_i.slot, seam_store_req_i.word);
   assign any_grant = sweep_grant_s0 || link_grant_s0 || build_grant_s0 || dec_grant_s0
-      || write_back_grant_s0 || scrub_grant_s0;
+      || seam_grant_s0 || write_back_grant_s0 || scrub_grant_s0;
 
   // Senders hold a request until it is taken
   m_link_stable :
@@ -139,11 +154,21 @@ module psc_win_store_checker
       dec_store_req_i
   ));
 
+  m_seam_stable :
+  assume property (@(posedge clk_i) disable iff (checks_off)
+    seam_store_req_valid_i && !store_seam_req_ready_o |=> seam_store_req_valid_i
+        && $stable(
+      seam_store_req_i
+  ) && $stable(
+      seam_store_req_engine_i
+  ));
+
   // Ports open only after the sweep
   a_idle_before_init :
   assert property (@(posedge clk_i) disable iff (checks_off)
     !init_done_i |-> !store_link_write_ready_o && !store_build_req_ready_o
-        && !store_dec_req_ready_o && !scrub_grant_s0 && !write_back_grant_s0);
+        && !store_dec_req_ready_o && !store_seam_req_ready_o && !scrub_grant_s0
+        && !write_back_grant_s0);
 
   a_init_done_stays :
   assert property (@(posedge clk_i) disable iff (checks_off) init_done_i |=> init_done_i);
@@ -159,6 +184,7 @@ module psc_win_store_checker
         link_grant_s0,
         build_grant_s0,
         dec_grant_s0,
+        seam_grant_s0,
         write_back_grant_s0,
         scrub_grant_s0
       }
@@ -194,15 +220,29 @@ module psc_win_store_checker
     init_done_i && !link_store_write_valid_i && !build_store_req_valid_i
         |-> store_dec_req_ready_o);
 
+  a_seam_grant_is_handshake :
+  assert property (@(posedge clk_i) disable iff (checks_off) seam_grant_s0 == seam_read);
+
+  a_seam_after_dec :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    store_seam_req_ready_o |-> !link_store_write_valid_i && !build_store_req_valid_i
+        && !dec_store_req_valid_i);
+
+  a_seam_taken :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    init_done_i && !link_store_write_valid_i && !build_store_req_valid_i
+        && !dec_store_req_valid_i |-> store_seam_req_ready_o);
+
   a_write_back_after_ports :
   assert property (@(posedge clk_i) disable iff (checks_off)
     write_back_grant_s0 |-> !link_store_write_valid_i && !build_store_req_valid_i
-        && !dec_store_req_valid_i);
+        && !dec_store_req_valid_i && !seam_store_req_valid_i);
 
   a_scrub_last :
   assert property (@(posedge clk_i) disable iff (checks_off)
     scrub_grant_s0 |-> !link_store_write_valid_i && !build_store_req_valid_i
-        && !dec_store_req_valid_i && queue_count_q == '0 && scrub_en_i);
+        && !dec_store_req_valid_i && !seam_store_req_valid_i && queue_count_q == '0
+        && scrub_en_i);
 
   // Every grant reaches the RAM in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,6 +279,8 @@ module psc_win_store_checker
       read_addr = build_store_req_addr_i;
     end else if (dec_read) begin
       read_addr = dec_addr;
+    end else if (seam_read) begin
+      read_addr = seam_addr;
     end
   end
 
@@ -254,6 +296,8 @@ module psc_win_store_checker
       expect_q[1] <= '{
           build: build_read,
           decode: dec_read,
+          seam: seam_read,
+          engine: seam_store_req_engine_i,
           scrub: scrub_grant_s0,
           addr: read_addr,
           data: shadow_read
@@ -271,6 +315,19 @@ module psc_win_store_checker
   a_dec_rsp_exact :
   assert property (@(posedge clk_i) disable iff (checks_off)
     store_dec_rsp_valid_o == expect_q[ReadLatency].decode);
+
+  a_seam_rsp_exact :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    store_seam_rsp_valid_o == expect_q[ReadLatency].seam);
+
+  a_seam_rsp_engine :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    store_seam_rsp_valid_o |-> store_seam_rsp_engine_o == expect_q[ReadLatency].engine);
+
+  a_seam_rsp_data :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    store_seam_rsp_valid_o && !store_seam_rsp_o.uncorrectable
+        |-> store_seam_rsp_o.data == expect_q[ReadLatency].data);
 
   a_build_rsp_data :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -299,6 +356,8 @@ module psc_win_store_checker
       event_requester = RequesterBuild;
     end else if (expect_q[ReadLatency].decode) begin
       event_requester = RequesterDecode;
+    end else if (expect_q[ReadLatency].seam) begin
+      event_requester = RequesterSeam;
     end
   end
 
@@ -309,7 +368,7 @@ module psc_win_store_checker
   a_event_with_read :
   assert property (@(posedge clk_i) disable iff (checks_off)
     event_valid |-> (expect_q[ReadLatency].build || expect_q[ReadLatency].decode
-        || expect_q[ReadLatency].scrub) && store_unit_ecc_addr_o == expect_q[ReadLatency].addr
+        || expect_q[ReadLatency].seam || expect_q[ReadLatency].scrub) && store_unit_ecc_addr_o == expect_q[ReadLatency].addr
         && store_unit_ecc_requester_o == event_requester);
 
   a_event_flags_match :
@@ -384,7 +443,8 @@ module psc_win_store_checker
   a_write_back_first :
   assert property (@(posedge clk_i) disable iff (checks_off)
     write_back_waiting && init_done_i && !link_store_write_valid_i
-        && !build_store_req_valid_i && !dec_store_req_valid_i |-> write_back_grant_s0);
+        && !build_store_req_valid_i && !dec_store_req_valid_i && !seam_store_req_valid_i
+        |-> write_back_grant_s0);
 
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -429,6 +489,13 @@ bind psc_store_bank psc_win_store_checker #(
     .dec_store_req_i(dec_store_req_i),
     .store_dec_rsp_valid_o(store_dec_rsp_valid_o),
     .store_dec_rsp_o(store_dec_rsp_o),
+    .seam_store_req_valid_i(seam_store_req_valid_i),
+    .store_seam_req_ready_o(store_seam_req_ready_o),
+    .seam_store_req_engine_i(seam_store_req_engine_i),
+    .seam_store_req_i(seam_store_req_i),
+    .store_seam_rsp_valid_o(store_seam_rsp_valid_o),
+    .store_seam_rsp_engine_o(store_seam_rsp_engine_o),
+    .store_seam_rsp_o(store_seam_rsp_o),
     .store_unit_ecc_corrected_o(store_unit_ecc_corrected_o),
     .store_unit_ecc_uncorrectable_o(store_unit_ecc_uncorrectable_o),
     .store_unit_ecc_requester_o(store_unit_ecc_requester_o),
@@ -437,6 +504,7 @@ bind psc_store_bank psc_win_store_checker #(
     .link_grant_s0(link_grant_s0),
     .build_grant_s0(build_grant_s0),
     .dec_grant_s0(dec_grant_s0),
+    .seam_grant_s0(seam_grant_s0),
     .write_back_grant_s0(write_back_grant_s0),
     .scrub_grant_s0(scrub_grant_s0),
     .scrub_addr_q(scrub_addr_q),

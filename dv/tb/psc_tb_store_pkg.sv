@@ -12,6 +12,12 @@ package psc_tb_store_pkg;
   localparam int unsigned ReqBuild = 0;
   localparam int unsigned ReqDec = 1;
   localparam int unsigned ReqScrub = 2;
+  localparam int unsigned ReqSeam = 3;
+  localparam int unsigned NumRequesters = 4;
+
+  // Seam store words and the latency of every read
+  localparam int unsigned SeamWords = SEAM_STORE_WORDS;
+  localparam int unsigned SeamLatency = 4;
 
   typedef struct packed {
     logic [WORD_W-1:0] data;
@@ -35,8 +41,52 @@ package psc_tb_store_pkg;
     longint cycle;
     int unsigned bank;
     int unsigned requester;
+    int unsigned engine;
     int unsigned addr;
   } read_t;
+
+  // Seam store access whose RAM read comes at the next edge
+  typedef enum {
+    SEAM_ACCESS_READ,
+    SEAM_ACCESS_CROSS,
+    SEAM_ACCESS_SCRUB
+  } seam_access_e;
+
+  typedef struct {
+    longint cycle;
+    seam_access_e kind;
+    int unsigned engine;
+    int unsigned addr;
+    bit word_valid;
+    logic [WORD_W-1:0] data;
+  } seam_read_t;
+
+  // Expected seam decoder response, and expected seam store event
+  typedef struct {
+    longint cycle;
+    bit seam_store;
+    int unsigned addr;
+    logic [WORD_W-1:0] data;
+    bit uncorrectable;
+  } seam_expect_t;
+
+  typedef struct {
+    longint cycle;
+    int unsigned addr;
+    bit corrected;
+    bit uncorrectable;
+  } seam_event_t;
+
+  // Scripted crossing of one tile, or scripted read of one engine
+  typedef struct {
+    longint start_cycle;
+    seam_xor_t record;
+  } xor_script_t;
+
+  typedef struct {
+    longint start_cycle;
+    seam_req_t request;
+  } seam_script_t;
 
   // Scrub write-back that the bench has not yet seen land
   typedef struct {

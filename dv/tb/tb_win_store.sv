@@ -49,6 +49,42 @@ module tb_win_store;
   logic [NumBanks-1:0][1:0] ecc_requester;
   logic [NumBanks-1:0][BANK_ADDR_W-1:0] ecc_addr;
 
+  // Built rounds, seam crossings and seam decoder reads
+  logic [NumBanks-1:0] built_valid;
+  built_round_t [NumBanks-1:0] built;
+  logic [NumBanks-1:0] xor_valid;
+  logic [NumBanks-1:0] xor_ready;
+  seam_xor_t [NumBanks-1:0] xor_record;
+  logic [NUM_SEAM_ENGINES-1:0] seam_valid;
+  logic [NUM_SEAM_ENGINES-1:0] seam_ready;
+  seam_req_t [NUM_SEAM_ENGINES-1:0] seam_req;
+  logic [NUM_SEAM_ENGINES-1:0] seam_rsp_valid;
+  row_rsp_t [NUM_SEAM_ENGINES-1:0] seam_rsp;
+
+  // Events of the banks themselves, before the seam store's are folded into bank 0
+  logic [NumBanks-1:0] bank_corrected;
+  logic [NumBanks-1:0] bank_uncorrectable;
+  logic [NumBanks-1:0][1:0] bank_requester;
+  logic [NumBanks-1:0][BANK_ADDR_W-1:0] bank_event_addr;
+
+  // Seam store internals
+  logic seam_ecc_corrected;
+  logic seam_ecc_uncorrectable;
+  logic [SEAM_STORE_ADDR_W-1:0] seam_ecc_addr;
+  logic seam_scrub_grant;
+  logic [SEAM_STORE_ADDR_W-1:0] seam_scrub_addr;
+  logic seam_cross_write_grant;
+  logic seam_scrub_write_grant;
+  logic [SEAM_STORE_ADDR_W-1:0] seam_grant_addr;
+  logic [SEAM_STORE_ADDR_W-1:0] seam_write_addr_s1;
+  logic seam_write_s1;
+  logic seam_write_s0;
+  logic [6:0] seam_pending_valid;
+  logic [6:0][SEAM_STORE_ADDR_W-1:0] seam_pending_addr;
+  logic seam_scrub_write_valid;
+  logic [SEAM_STORE_ADDR_W-1:0] seam_scrub_write_addr;
+  logic seam_claim_any;
+
   // Bank internals
   logic [NumBanks-1:0] scrub_grant;
   logic [NumBanks-1:0][BANK_ADDR_W-1:0] scrub_addr;
@@ -75,6 +111,52 @@ module tb_win_store;
   int unsigned timer_count;
   bit init_audited;
   bit model_cleared;
+
+  // Seam store model: the data a reader sees, the data in the RAM, and faults not yet rewritten
+  logic [WORD_W-1:0] seam_data[SeamWords];
+  logic [WORD_W-1:0] seam_ram_data[SeamWords];
+  logic [CodeW-1:0] seam_fault[SeamWords];
+  bit seam_word_valid[SeamWords];
+  bit seam_generation[SeamWords];
+  bit seam_built[SeamWords][2];
+  seam_read_t seam_reads_pending[$];
+  seam_expect_t seam_expect[NUM_SEAM_ENGINES][$];
+  seam_event_t seam_event_expect[$];
+  bit xor_fired[NumBanks];
+  bit seam_fired[NUM_SEAM_ENGINES];
+  longint built_last[NumBanks];
+  xor_script_t xor_script[NumBanks][$];
+  seam_script_t seam_script[NUM_SEAM_ENGINES][$];
+  int unsigned fold_pending[2];
+
+  // Seam stimulus settings
+  bit seam_on;
+  int unsigned xor_ppt;
+  int unsigned seam_read_ppt;
+  int unsigned seam_store_ppt;
+  int unsigned seam_hot_ppt;
+  int unsigned seam_hot_base;
+  int unsigned claim_ppm;
+  int unsigned seam_flip_ppm;
+  int unsigned seam_double_ppt;
+
+  // Seam statistics of one test
+  int unsigned n_crossings;
+  int unsigned n_crossing_waits;
+  int unsigned n_same_cycle_crossings;
+  int unsigned n_back_to_back;
+  int unsigned n_seam_row_reads;
+  int unsigned n_seam_store_reads;
+  int unsigned n_claims;
+  int unsigned n_seam_flips;
+  int unsigned n_seam_scrub_reads;
+  int unsigned n_seam_scrub_writes;
+  int unsigned n_seam_cross_writes;
+  int unsigned n_seam_corrected;
+  int unsigned n_seam_uncorrectable;
+  int unsigned n_folded[2];
+  longint last_crossing_cycle[SeamWords];
+  longint claim_last[SeamWords];
 
   // Stimulus settings
   bit traffic_on;
@@ -132,8 +214,8 @@ module tb_win_store;
   int unsigned n_scrub_reads;
   int unsigned n_flip_single;
   int unsigned n_flip_double;
-  int unsigned n_corrected[3];
-  int unsigned n_uncorrectable[3];
+  int unsigned n_corrected[NumRequesters];
+  int unsigned n_uncorrectable[NumRequesters];
   int unsigned n_write_back_grants;
   int unsigned n_rewrites;
   int unsigned n_cancels;
@@ -175,6 +257,16 @@ module tb_win_store;
       .dec_store_req_i                (dec_req),
       .store_dec_rsp_valid_o          (dec_rsp_valid),
       .store_dec_rsp_o                (dec_rsp),
+      .build_store_built_valid_i      (built_valid),
+      .build_store_built_i            (built),
+      .dec_store_xor_valid_i          (xor_valid),
+      .store_dec_xor_ready_o          (xor_ready),
+      .dec_store_xor_i                (xor_record),
+      .seam_store_req_valid_i         (seam_valid),
+      .store_seam_req_ready_o         (seam_ready),
+      .seam_store_req_i               (seam_req),
+      .store_seam_rsp_valid_o         (seam_rsp_valid),
+      .store_seam_rsp_o               (seam_rsp),
       .store_unit_ecc_corrected_o     (ecc_corrected),
       .store_unit_ecc_uncorrectable_o (ecc_uncorrectable),
       .store_unit_ecc_requester_o     (ecc_requester),
@@ -205,6 +297,42 @@ module tb_win_store;
       u_dut.g_bank[t].u_bank.u_ram.g_model.flip_bit(BANK_ADDR_W'(addr), BitW'(index));
     endfunction
   end
+
+  // Seam store taps and backdoor
+  assign bank_corrected = u_dut.bank_ecc_corrected;
+  assign bank_uncorrectable = u_dut.bank_ecc_uncorrectable;
+  assign bank_requester = u_dut.bank_ecc_requester;
+  assign bank_event_addr = u_dut.bank_ecc_addr;
+  assign seam_ecc_corrected = u_dut.g_seam.u_seam_store.store_unit_ecc_corrected_o;
+  assign seam_ecc_uncorrectable = u_dut.g_seam.u_seam_store.store_unit_ecc_uncorrectable_o;
+  assign seam_ecc_addr = u_dut.g_seam.u_seam_store.store_unit_ecc_addr_o;
+  assign seam_scrub_grant = u_dut.g_seam.u_seam_store.scrub_read_grant_s0;
+  assign seam_scrub_addr = u_dut.g_seam.u_seam_store.scrub_addr_q;
+  assign seam_cross_write_grant = u_dut.g_seam.u_seam_store.write_back_grant_s0;
+  assign seam_scrub_write_grant = u_dut.g_seam.u_seam_store.scrub_write_grant_s0;
+  assign seam_grant_addr = u_dut.g_seam.u_seam_store.access_s0.addr;
+  assign seam_write_s0 = u_dut.g_seam.u_seam_store.any_grant_s0
+      && (u_dut.g_seam.u_seam_store.access_s0.kind == 2'd3);
+  assign seam_write_s1 = u_dut.g_seam.u_seam_store.access_s1_q.valid
+      && (u_dut.g_seam.u_seam_store.access_s1_q.kind == 2'd3);
+  assign seam_write_addr_s1 = u_dut.g_seam.u_seam_store.access_s1_q.addr;
+  assign seam_pending_valid = u_dut.g_seam.u_seam_store.pending_valid;
+  assign seam_pending_addr = u_dut.g_seam.u_seam_store.pending_addr;
+  assign seam_scrub_write_valid = u_dut.g_seam.u_seam_store.scrub_write_valid_q;
+  assign seam_scrub_write_addr = u_dut.g_seam.u_seam_store.scrub_write_addr_q;
+  assign seam_claim_any = u_dut.g_seam.u_seam_store.claim_any;
+
+  function automatic logic [CodeW-1:0] seam_peek(input int unsigned addr);
+    return u_dut.g_seam.u_seam_store.u_ram.g_model.peek(SEAM_STORE_ADDR_W'(addr));
+  endfunction
+
+  function automatic void seam_poke(input int unsigned addr, input logic [CodeW-1:0] value);
+    u_dut.g_seam.u_seam_store.u_ram.g_model.poke(SEAM_STORE_ADDR_W'(addr), value);
+  endfunction
+
+  function automatic void seam_flip(input int unsigned addr, input int unsigned index);
+    u_dut.g_seam.u_seam_store.u_ram.g_model.flip_bit(SEAM_STORE_ADDR_W'(addr), BitW'(index));
+  endfunction
 
   // Ready rules of the port list
   a_link_ready :
@@ -412,6 +540,11 @@ module tb_win_store;
     case (expected.requester)
       ReqBuild: model.build_expect.push_back(expected);
       ReqDec:   model.dec_expect.push_back(expected);
+      ReqSeam: begin
+        seam_expect[read.engine].push_back('{cycle: expected.cycle, seam_store: 1'b0,
+                                           addr: read.addr, data: expected.data,
+                                           uncorrectable: expected.uncorrectable});
+      end
       default: begin
         if (decoded.corrected && !expected.maybe_clean) begin
           model.write_backs[read.addr] = '{
@@ -501,67 +634,67 @@ module tb_win_store;
     end
   endfunction
 
-  // ECC event of this cycle
+  // ECC event of this cycle, as the bank reports it
   function automatic void check_event(input int unsigned bank, input longint c);
     store_bank_c model;
     expect_t expected;
     bit flagged;
     model   = banks[bank];
-    flagged = ecc_corrected[bank] || ecc_uncorrectable[bank];
-    check(!$isunknown({ecc_corrected[bank], ecc_uncorrectable[bank]}), $sformatf(
+    flagged = bank_corrected[bank] || bank_uncorrectable[bank];
+    check(!$isunknown({bank_corrected[bank], bank_uncorrectable[bank]}), $sformatf(
           "bank %0d: ECC event bits unknown", bank));
     if (model.event_expect.size() > 0 && model.event_expect[0].cycle == c) begin
       expected = model.event_expect.pop_front();
       if (expected.maybe_clean) begin
         check(
-            !ecc_uncorrectable[bank], $sformatf(
+            !bank_uncorrectable[bank], $sformatf(
             "bank %0d: uncorrectable event for %h, expected corrected or none", bank, expected.addr
             ));
         if (expected.requester == ReqBuild) begin
-          check(ecc_corrected[bank] === build_rsp_corrected[bank], $sformatf(
+          check(bank_corrected[bank] === build_rsp_corrected[bank], $sformatf(
                 "bank %0d: event corrected %b but response corrected %b",
                 bank,
-                ecc_corrected[bank],
+                bank_corrected[bank],
                 build_rsp_corrected[bank]
                 ));
         end
       end else begin
-        check(ecc_corrected[bank] === expected.corrected, $sformatf(
+        check(bank_corrected[bank] === expected.corrected, $sformatf(
               "bank %0d read %h by requester %0d: event corrected %b, expected %b",
               bank,
               expected.addr,
               expected.requester,
-              ecc_corrected[bank],
+              bank_corrected[bank],
               expected.corrected
               ));
-        check(ecc_uncorrectable[bank] === expected.uncorrectable, $sformatf(
+        check(bank_uncorrectable[bank] === expected.uncorrectable, $sformatf(
               "bank %0d read %h by requester %0d: event uncorrectable %b, expected %b",
               bank,
               expected.addr,
               expected.requester,
-              ecc_uncorrectable[bank],
+              bank_uncorrectable[bank],
               expected.uncorrectable
               ));
       end
       if (flagged) begin
-        check(int'(ecc_requester[bank]) == expected.requester, $sformatf(
+        check(int'(bank_requester[bank]) == expected.requester, $sformatf(
               "bank %0d event for %h: requester %0d, expected %0d",
               bank,
               expected.addr,
-              ecc_requester[bank],
+              bank_requester[bank],
               expected.requester
               ));
-        check(int'(ecc_addr[bank]) == expected.addr, $sformatf(
+        check(int'(bank_event_addr[bank]) == expected.addr, $sformatf(
               "bank %0d event by requester %0d: address %h, expected %h",
               bank,
               expected.requester,
-              ecc_addr[bank],
+              bank_event_addr[bank],
               expected.addr
               ));
-        if (ecc_corrected[bank]) begin
+        if (bank_corrected[bank]) begin
           n_corrected[expected.requester]++;
         end
-        if (ecc_uncorrectable[bank]) begin
+        if (bank_uncorrectable[bank]) begin
           n_uncorrectable[expected.requester]++;
         end
       end
@@ -666,6 +799,538 @@ module tb_win_store;
     end
   endfunction
 
+
+  //------------------------------------------------------------------------------------------
+  // Seam store model
+  //------------------------------------------------------------------------------------------
+
+  // Crossing write-backs that the model expects, in queue order
+  typedef struct {
+    int unsigned addr;
+    logic [WORD_W-1:0] data;
+  } seam_write_t;
+
+  seam_write_t seam_writes[$];
+  row_rsp_t last_seam_rsp[NUM_SEAM_ENGINES];
+  int unsigned n_seam_scrub_cancels;
+  int unsigned seam_near_scrub_ppt;
+
+  function automatic void seam_model_reset();
+    for (int unsigned w = 0; w < SeamWords; w++) begin
+      seam_data[w] = '0;
+      seam_ram_data[w] = '0;
+      seam_fault[w] = '0;
+      seam_word_valid[w] = 1'b0;
+      seam_generation[w] = 1'b0;
+      seam_built[w][0] = 1'b0;
+      seam_built[w][1] = 1'b0;
+      last_crossing_cycle[w] = -1000;
+      claim_last[w] = -1000;
+    end
+    seam_reads_pending.delete();
+    seam_event_expect.delete();
+    seam_writes.delete();
+    for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      seam_expect[e].delete();
+      seam_fired[e] = 1'b0;
+    end
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      xor_fired[t] = 1'b0;
+    end
+    fold_pending = '{0, 0};
+  endfunction
+
+  function automatic int unsigned seam_addr_of(input seam_req_t request);
+    return int'({request.merge_slot, request.slot});
+  endfunction
+
+  // Pick a seam store word: near the scrub walk, among four hot words, or anywhere
+  function automatic int unsigned pick_seam_addr();
+    int unsigned roll;
+    roll = $urandom_range(999);
+    if (roll < seam_near_scrub_ppt) begin
+      return (int'(seam_scrub_addr) + $urandom_range(3)) % SeamWords;
+    end
+    if (roll < seam_near_scrub_ppt + seam_hot_ppt) begin
+      return (seam_hot_base + $urandom_range(3)) % SeamWords;
+    end
+    return $urandom_range(SeamWords - 1);
+  endfunction
+
+  // A crossing of the word waits or is between its read and its write, which a claim of a new
+  // round never meets on the chip
+  function automatic bit seam_word_crossed(input int unsigned addr);
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      if (xor_valid[t] && int'({xor_record[t].merge_slot, xor_record[t].round_slot}) == addr) begin
+        return 1'b1;
+      end
+    end
+    for (int p = 0; p < 7; p++) begin
+      if (seam_pending_valid[p] && int'(seam_pending_addr[p]) == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A word that no write of the store reaches before the next edge
+  function automatic bit seam_word_quiet(input int unsigned addr);
+    if ((seam_write_s0 && int'(seam_grant_addr) == addr)
+        || (seam_write_s1 && int'(seam_write_addr_s1) == addr)
+        || (seam_scrub_write_valid && int'(seam_scrub_write_addr) == addr)) begin
+      return 1'b0;
+    end
+    for (int p = 0; p < 7; p++) begin
+      if (seam_pending_valid[p] && int'(seam_pending_addr[p]) == addr) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void inject_seam_flip(input int unsigned addr, input logic [CodeW-1:0] mask);
+    for (int unsigned k = 0; k < bank_code_width; k++) begin
+      if (mask[k]) begin
+        seam_flip(addr, k);
+      end
+    end
+    seam_fault[addr] ^= mask;
+    n_seam_flips++;
+  endfunction
+
+  function automatic void random_seam_flips();
+    int unsigned addr;
+    if (seam_flip_ppm == 0 || $urandom_range(999_999) >= seam_flip_ppm) begin
+      return;
+    end
+    addr = pick_seam_addr();
+    if (!seam_word_quiet(addr) || seam_fault[addr] != '0) begin
+      return;
+    end
+    inject_seam_flip(addr, random_mask(($urandom_range(999) < seam_double_ppt) ? 2 : 1));
+  endfunction
+
+  // RAM read of a seam store access: response, event and the crossing's new word
+  function automatic void snapshot_seam(input seam_read_t read);
+    decoded_t decoded;
+    logic [WORD_W-1:0] data;
+    decoded = ref_decode(ref_encode(seam_ram_data[read.addr]) ^ seam_fault[read.addr]);
+    if (read.kind == SEAM_ACCESS_SCRUB || read.word_valid) begin
+      seam_event_expect.push_back('{cycle: read.cycle + longint'(SeamLatency), addr: read.addr,
+                                  corrected: decoded.corrected,
+                                  uncorrectable: decoded.uncorrectable});
+    end
+    case (read.kind)
+      SEAM_ACCESS_READ: begin
+        seam_expect[read.engine].push_back(
+            '{cycle: read.cycle + longint'(SeamLatency), seam_store: 1'b1, addr: read.addr,
+            data: read.word_valid ? decoded.data : '0,
+            uncorrectable: read.word_valid && decoded.uncorrectable});
+      end
+      SEAM_ACCESS_CROSS: begin
+        // A crossing into an uncorrectable word leaves it for its readers to fail on
+        if (!(read.word_valid && decoded.uncorrectable)) begin
+          data = read.word_valid ? decoded.data ^ read.data : read.data;
+          seam_data[read.addr] = data;
+          seam_writes.push_back('{addr: read.addr, data: data});
+        end
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // Rule of the seam store: a merged round claims its word at the first build by either tile
+  function automatic void seam_claim(input built_round_t round);
+    int unsigned addr;
+    int unsigned side;
+    addr = int'({round.tag.seam_slot, round.round[SLOT_W-1:0]});
+    side = int'(round.tag.seam_owner);
+    if (seam_generation[addr] != round.round[SLOT_W] || seam_built[addr][side]) begin
+      seam_word_valid[addr] = 1'b0;
+      seam_generation[addr] = round.round[SLOT_W];
+      seam_built[addr][0]   = 1'b0;
+      seam_built[addr][1]   = 1'b0;
+    end
+    seam_built[addr][side] = 1'b1;
+    n_claims++;
+  endfunction
+
+  // Seam ports, responses and events of this cycle
+  function automatic void seam_sample(input longint c, ref read_t reads_now[$],
+                                      ref seam_read_t seam_now[$]);
+    int unsigned grants;
+    int unsigned waiting;
+    bit bank_event;
+    bit inject_corrected;
+    bit inject_uncorrectable;
+
+    // Faults land before the RAM reads of this cycle
+    if (c > InitCycles + 1) begin
+      random_seam_flips();
+    end
+    while (seam_reads_pending.size() > 0) begin
+      seam_read_t read;
+      read = seam_reads_pending.pop_front();
+      check(read.cycle == c - 1, $sformatf("seam store read of cycle %0d left behind", read.cycle));
+      snapshot_seam(read);
+    end
+
+    // Write-backs granted now
+    grants = 0;
+    if (seam_cross_write_grant) begin
+      grants++;
+      n_seam_cross_writes++;
+      if (seam_writes.size() == 0) begin
+        check(0, $sformatf("crossing write-back of %h with none expected", seam_grant_addr));
+      end else begin
+        seam_write_t write;
+        write = seam_writes.pop_front();
+        check(write.addr == int'(seam_grant_addr), $sformatf(
+              "crossing write-back of %h, expected %h", seam_grant_addr, write.addr));
+        seam_ram_data[write.addr] = write.data;
+        seam_fault[write.addr] = '0;
+      end
+    end
+    if (seam_scrub_write_grant) begin
+      grants++;
+      n_seam_scrub_writes++;
+      check(seam_fault[seam_grant_addr] != '0, $sformatf(
+            "scrub write-back of %h, which has no fault", seam_grant_addr));
+      seam_fault[seam_grant_addr] = '0;
+    end
+    if (u_dut.g_seam.u_seam_store.match_s1 || u_dut.g_seam.u_seam_store.match_s2
+        || u_dut.g_seam.u_seam_store.match_s3 || (seam_cross_write_grant && seam_scrub_write_valid
+        && seam_scrub_write_addr == seam_grant_addr)) begin
+      n_seam_scrub_cancels++;
+    end
+
+    // Reads of the seam decoders
+    for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      seam_fired[e] = seam_valid[e] && seam_ready[e];
+      check(!$isunknown(seam_ready[e]), $sformatf("engine %0d: seam ready unknown", e));
+      if (!(seam_valid[e] && seam_ready[e])) begin
+        continue;
+      end
+      if (seam_req[e].seam_store) begin
+        int unsigned addr;
+        addr = seam_addr_of(seam_req[e]);
+        grants++;
+        seam_now.push_back('{cycle: c, kind: SEAM_ACCESS_READ, engine: e, addr: addr,
+                           word_valid: seam_word_valid[addr], data: '0});
+        n_seam_store_reads++;
+      end else begin
+        int unsigned b;
+        b = int'(seam_req[e].tile);
+        check(init_done && !link_valid[b] && !build_valid[b] && !dec_valid[b], $sformatf(
+              "engine %0d: tile %0d row read taken over a bank request of higher priority", e, b));
+        reads_now.push_back('{cycle: c, bank: b, requester: ReqSeam, engine: e,
+                            addr: int'(bank_addr(RING_DET, seam_req[e].slot, seam_req[e].word))});
+        n_seam_row_reads++;
+      end
+    end
+    if (seam_valid[0] && seam_valid[1] && seam_ready[0] && seam_ready[1]) begin
+      check(
+          seam_req[0].seam_store != seam_req[1].seam_store || seam_req[0].tile != seam_req[1].tile,
+          "two engines served by one source");
+    end
+
+    // Crossings
+    waiting = 0;
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      xor_fired[t] = xor_valid[t] && xor_ready[t];
+      check(!$isunknown(xor_ready[t]), $sformatf("tile %0d: crossing ready unknown", t));
+      waiting += int'(xor_valid[t]);
+      if (xor_valid[t] && !xor_ready[t]) begin
+        n_crossing_waits++;
+      end
+      if (xor_valid[t] && xor_ready[t]) begin
+        int unsigned addr;
+        addr = int'({xor_record[t].merge_slot, xor_record[t].round_slot});
+        grants++;
+        seam_now.push_back('{cycle: c, kind: SEAM_ACCESS_CROSS, engine: 0, addr: addr,
+                           word_valid: seam_word_valid[addr], data: WORD_W'(xor_record[t].defects)
+                           });
+        seam_word_valid[addr] = 1'b1;
+        if (last_crossing_cycle[addr] + 8 >= c) begin
+          n_back_to_back++;
+        end
+        last_crossing_cycle[addr] = c;
+        n_crossings++;
+      end
+    end
+    if (waiting >= 2) begin
+      n_same_cycle_crossings++;
+    end
+    if (seam_scrub_grant) begin
+      grants++;
+      seam_now.push_back('{cycle: c, kind: SEAM_ACCESS_SCRUB, engine: 0,
+                         addr: int'(seam_scrub_addr), word_valid: 1'b1, data: '0});
+      n_seam_scrub_reads++;
+    end
+    check(grants <= 1, $sformatf("%0d seam store accesses in one cycle", grants));
+
+    // Merged rounds built now claim their words after the accesses of this cycle
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      if (built_valid[t] && built[t].tag.seam_phase != SEAM_NONE) begin
+        seam_claim(built[t]);
+      end
+    end
+
+    // Responses
+    for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      if (seam_expect[e].size() > 0 && seam_expect[e][0].cycle == c) begin
+        seam_expect_t expected;
+        expected = seam_expect[e].pop_front();
+        check(seam_rsp_valid[e] === 1'b1, $sformatf(
+              "engine %0d: no response for the %s read of %h",
+              e,
+              expected.seam_store ? "seam store" : "tile row",
+              expected.addr
+              ));
+        if (seam_rsp_valid[e] === 1'b1) begin
+          last_seam_rsp[e] = seam_rsp[e];
+          check(seam_rsp[e].uncorrectable === expected.uncorrectable, $sformatf(
+                "engine %0d %s read of %h: uncorrectable %b, expected %b",
+                e,
+                expected.seam_store ? "seam store" : "tile row",
+                expected.addr,
+                seam_rsp[e].uncorrectable,
+                expected.uncorrectable
+                ));
+          if (!expected.uncorrectable) begin
+            check(seam_rsp[e].data === expected.data, $sformatf(
+                  "engine %0d %s read of %h: data %h, expected %h",
+                  e,
+                  expected.seam_store ? "seam store" : "tile row",
+                  expected.addr,
+                  seam_rsp[e].data,
+                  expected.data
+                  ));
+          end
+        end
+      end else begin
+        check(seam_rsp_valid[e] === 1'b0, $sformatf(
+              "engine %0d: response with no read 4 cycles before", e));
+      end
+    end
+
+    // Seam store events
+    if (seam_event_expect.size() > 0 && seam_event_expect[0].cycle == c) begin
+      seam_event_t expected;
+      expected = seam_event_expect.pop_front();
+      check(
+          seam_ecc_corrected === expected.corrected
+            && seam_ecc_uncorrectable === expected.uncorrectable,
+          $sformatf(
+          "seam store word %h: events %b/%b, expected %b/%b",
+          expected.addr,
+          seam_ecc_corrected,
+          seam_ecc_uncorrectable,
+          expected.corrected,
+          expected.uncorrectable
+          ));
+      if (seam_ecc_corrected || seam_ecc_uncorrectable) begin
+        check(int'(seam_ecc_addr) == expected.addr, $sformatf(
+              "seam store event address %h, expected %h", seam_ecc_addr, expected.addr));
+      end
+      n_seam_corrected += int'(seam_ecc_corrected === 1'b1);
+      n_seam_uncorrectable += int'(seam_ecc_uncorrectable === 1'b1);
+    end else begin
+      check(!seam_ecc_corrected && !seam_ecc_uncorrectable,
+            "seam store event with no read 4 cycles before");
+    end
+
+    // Outputs are the banks' events, with the seam store's in bank 0's quiet cycles
+    for (int unsigned b = 1; b < bank_count; b++) begin
+      check(
+          ecc_corrected[b] === bank_corrected[b] && ecc_uncorrectable[b] === bank_uncorrectable[b]
+            && (!(bank_corrected[b] || bank_uncorrectable[b])
+            || (ecc_requester[b] === bank_requester[b] && ecc_addr[b] === bank_event_addr[b])),
+          $sformatf("bank %0d: event outputs differ from the bank's", b));
+    end
+    bank_event = bank_corrected[0] || bank_uncorrectable[0];
+    inject_corrected = !bank_event && fold_pending[0] > 0;
+    inject_uncorrectable = !bank_event && !inject_corrected && fold_pending[1] > 0;
+    if (bank_event) begin
+      check(
+          ecc_corrected[0] === bank_corrected[0] && ecc_uncorrectable[0] === bank_uncorrectable[0]
+            && ecc_requester[0] === bank_requester[0] && ecc_addr[0] === bank_event_addr[0],
+          "bank 0: own event not passed out");
+    end else begin
+      check(ecc_corrected[0] === inject_corrected && ecc_uncorrectable[0] === inject_uncorrectable,
+            $sformatf(
+            "bank 0: folded events %b/%b, expected %b/%b",
+            ecc_corrected[0],
+            ecc_uncorrectable[0],
+            inject_corrected,
+            inject_uncorrectable
+            ));
+      if (inject_corrected || inject_uncorrectable) begin
+        check(ecc_requester[0] === 2'd3, "folded seam store event without the seam requester");
+      end
+    end
+    n_folded[0] += int'(inject_corrected);
+    n_folded[1] += int'(inject_uncorrectable);
+    fold_pending[0] = fold_pending[0] + int'(seam_ecc_corrected === 1'b1) - int'(inject_corrected);
+    fold_pending[1] = fold_pending[1] + int'(seam_ecc_uncorrectable === 1'b1)
+        - int'(inject_uncorrectable);
+  endfunction
+
+  // Every seam store word against the model
+  function automatic void audit_seam();
+    int unsigned wrong;
+    int unsigned first;
+    wrong = 0;
+    first = 0;
+    for (int unsigned w = 0; w < SeamWords; w++) begin
+      if (seam_peek(
+              w
+          ) !== (ref_encode(
+              seam_ram_data[w]
+          ) ^ seam_fault[w]) || (seam_word_valid[w] && seam_data[w] !== seam_ram_data[w])) begin
+        if (wrong == 0) begin
+          first = w;
+        end
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "seam store: %0d words differ from the model, first %h = %h, expected %h",
+          wrong,
+          first,
+          seam_peek(
+              first
+          ),
+          ref_encode(
+              seam_ram_data[first]
+          ) ^ seam_fault[first]
+          ));
+  endfunction
+
+  function automatic bit seam_idle();
+    return xor_valid == '0 && seam_valid == '0 && built_valid == '0
+        && seam_reads_pending.size() == 0 && seam_expect[0].size() == 0
+        && seam_expect[1].size() == 0 && seam_event_expect.size() == 0 && seam_writes.size() == 0
+        && seam_pending_valid == '0 && !seam_scrub_write_valid && fold_pending[0] == 0
+        && fold_pending[1] == 0 && !seam_claim_any && seam_script[0].size() == 0
+        && seam_script[1].size() == 0 && xor_scripts_empty();
+  endfunction
+
+  function automatic bit xor_scripts_empty();
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      if (xor_script[t].size() > 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Drive crossings, seam reads and built rounds for the next cycle
+  function automatic void drive_seam(input longint next_cycle);
+    for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      if (seam_fired[e]) begin
+        seam_valid[e] = 1'b0;
+        seam_fired[e] = 1'b0;
+      end
+      if (!seam_valid[e]) begin
+        if (seam_script[e].size() > 0 && seam_script[e][0].start_cycle <= next_cycle) begin
+          seam_valid[e] = 1'b1;
+          seam_req[e]   = seam_script[e].pop_front().request;
+        end else if (seam_on && $urandom_range(999) < seam_read_ppt) begin
+          seam_req_t request;
+          request = seam_req_t'($urandom());
+          if ($urandom_range(999) < seam_store_ppt) begin
+            int unsigned addr;
+            addr = pick_seam_addr();
+            request.seam_store = 1'b1;
+            request.merge_slot = 2'(addr >> SLOT_W);
+            request.slot = SLOT_W'(addr);
+          end else begin
+            int unsigned addr;
+            request.seam_store = 1'b0;
+            request.tile = tile_t'($urandom_range(NumBanks - 1));
+            addr = pick_addr(int'(request.tile), 1'b0);
+            request.slot = SLOT_W'(addr >> ROW_WORD_W);
+            request.word = ROW_WORD_W'(addr);
+          end
+          seam_valid[e] = 1'b1;
+          seam_req[e]   = request;
+        end
+      end
+    end
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      if (xor_fired[t]) begin
+        xor_valid[t] = 1'b0;
+        xor_fired[t] = 1'b0;
+      end
+      if (!xor_valid[t]) begin
+        if (xor_script[t].size() > 0 && xor_script[t][0].start_cycle <= next_cycle) begin
+          xor_valid[t]  = 1'b1;
+          xor_record[t] = xor_script[t].pop_front().record;
+        end else if (seam_on && $urandom_range(999) < xor_ppt) begin
+          int unsigned addr;
+          addr = pick_seam_addr();
+          xor_valid[t] = 1'b1;
+          xor_record[t] = '{
+              merge_slot: 2'(addr >> SLOT_W),
+              round_slot: SLOT_W'(addr),
+              defects: SEAM_DEFECT_W'($urandom())
+          };
+        end
+      end
+    end
+
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      // A tile builds at most one round in 16 cycles here, one in a round period on the chip.
+      // The store applies waiting claims in tile order, so claims of one word keep 16 cycles
+      // apart as well; on the chip only the two builds of one round meet, in either order.
+      built_valid[t] = 1'b0;
+      if (seam_on && claim_ppm > 0 && next_cycle > built_last[t] + 16 && $urandom_range(
+              999_999
+          ) < claim_ppm) begin
+        int unsigned addr;
+        addr = pick_seam_addr();
+        if (claim_last[addr] + 16 >= next_cycle || seam_word_crossed(addr)) begin
+          continue;
+        end
+        claim_last[addr] = next_cycle;
+        built_valid[t] = 1'b1;
+        built[t] = '0;
+        built[t].round = round_t'({$urandom_range(3), SLOT_W'(addr)});
+        built[t].tag.seam_phase = SEAM_MERGED;
+        built[t].tag.seam_slot = 2'(addr >> SLOT_W);
+        built[t].tag.seam_owner = 1'($urandom_range(1));
+        built_last[t] = next_cycle;
+      end
+    end
+  endfunction
+
+  // Claim one word for a round as the tile of one side builds it
+  function automatic void script_claim(input int unsigned tile, input int unsigned addr,
+                                       input round_t round_high, input bit owner);
+    built_valid[tile] = 1'b1;
+    built[tile] = '0;
+    built[tile].round = {round_high[ROUND_W-1:SLOT_W], SLOT_W'(addr)};
+    built[tile].tag.seam_phase = SEAM_MERGED;
+    built[tile].tag.seam_slot = 2'(addr >> SLOT_W);
+    built[tile].tag.seam_owner = owner;
+  endfunction
+
+  function automatic seam_req_t seam_store_request(input int unsigned addr);
+    seam_req_t request;
+    request = '0;
+    request.seam_store = 1'b1;
+    request.merge_slot = 2'(addr >> SLOT_W);
+    request.slot = SLOT_W'(addr);
+    return request;
+  endfunction
+
+  function automatic seam_xor_t crossing(input int unsigned addr,
+                                         input logic [SEAM_DEFECT_W-1:0] defects);
+    return '{merge_slot: 2'(addr >> SLOT_W), round_slot: SLOT_W'(addr), defects: defects};
+  endfunction
+
   // Sample, check and update the model for the cycle that ends at the next edge
   task automatic sample_and_check();
     longint c;
@@ -673,6 +1338,7 @@ module tb_win_store;
     int unsigned interval;
     read_t reads_now[$];
     read_t reads_due[$];
+    seam_read_t seam_now[$];
     c = cycle;
 
     if (watchdog_cycle > 0 && total_cycles > watchdog_cycle) begin
@@ -705,6 +1371,7 @@ module tb_win_store;
         dec_fired[b] = 1'b0;
       end
       reads_pending.delete();
+      seam_model_reset();
       timer_count  = 0;
       init_audited = 1'b0;
       return;
@@ -737,6 +1404,9 @@ module tb_win_store;
       build_fired[b] = build_fire;
       dec_fired[b] = dec_fire;
       functional = link_valid[b] || build_valid[b] || dec_valid[b];
+      for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
+        functional |= seam_valid[e] && !seam_req[e].seam_store && int'(seam_req[e].tile) == b;
+      end
 
       // Ready rules and grant priority
       check(link_ready[b] === init_done, $sformatf(
@@ -823,14 +1493,14 @@ module tb_win_store;
           model_write(b, int'(build_addr[b]), build_wdata[b]);
           n_build_writes++;
         end else begin
-          reads_now.push_back('{cycle: c, bank: b, requester: ReqBuild,
+          reads_now.push_back('{cycle: c, bank: b, requester: ReqBuild, engine: 0,
                               addr: int'(build_addr[b])});
           n_build_reads++;
         end
       end
       if (dec_valid[b] && dec_ready[b]) begin
         dec_seen[b] = c;
-        reads_now.push_back('{cycle: c, bank: b, requester: ReqDec,
+        reads_now.push_back('{cycle: c, bank: b, requester: ReqDec, engine: 0,
                             addr: int'(bank_addr(RING_DET, dec_req[b].slot, dec_req[b].word))});
         model.dec_outstanding++;
         check(model.dec_outstanding <= 8, $sformatf(
@@ -842,7 +1512,8 @@ module tb_win_store;
         scrub_history[b].push_back(c);
         check(int'(scrub_addr[b]) == model.scrub_walk, $sformatf(
               "bank %0d: scrub read of %h, expected %h", b, scrub_addr[b], model.scrub_walk));
-        reads_now.push_back('{cycle: c, bank: b, requester: ReqScrub, addr: model.scrub_walk});
+        reads_now.push_back('{cycle: c, bank: b, requester: ReqScrub, engine: 0,
+                            addr: model.scrub_walk});
         if (aim_armed[b] && model.scrub_walk == aim_addr[b]) begin
           script_t write;
           aim_armed[b] = 1'b0;
@@ -877,9 +1548,11 @@ module tb_win_store;
       settle_write_backs(b, c);
       write_back_grant_prev[b] = write_back_grant[b];
     end
+    seam_sample(c, reads_now, seam_now);
     reads_pending = reads_now;
+    seam_reads_pending = seam_now;
 
-    timer_count   = ((c >= InitCycles) && scrub_en && !tick) ? timer_count + 1 : 0;
+    timer_count = ((c >= InitCycles) && scrub_en && !tick) ? timer_count + 1 : 0;
 
     if (c > 0 && c % ProgressCycles == 0) begin
       $display(
@@ -988,6 +1661,7 @@ module tb_win_store;
         end
       end
     end
+    drive_seam(next_cycle);
   endtask
 
   // Sample in the middle of a cycle, drive just after the edge that starts the next one
@@ -1028,14 +1702,16 @@ module tb_win_store;
         return 1'b0;
       end
     end
-    return 1'b1;
+    return seam_idle();
   endfunction
 
   // Stop traffic and wait until every request, response and write-back is done
   task automatic drain();
     int unsigned waited;
     traffic_on = 1'b0;
+    seam_on = 1'b0;
     flip_ppm = 0;
+    seam_flip_ppm = 0;
     scrub_en = 1'b0;
     waited = 0;
     while (!banks_idle() && waited < DrainCycles) begin
@@ -1055,6 +1731,9 @@ module tb_win_store;
         ram_poke(b, a, CodeW'({$urandom(), $urandom()}));
       end
       flip_script[b].delete();
+    end
+    for (int unsigned w = 0; w < SeamWords; w++) begin
+      seam_poke(w, CodeW'({$urandom(), $urandom()}));
     end
     run_cycles(hold_cycles);
     rst_n = 1'b1;
@@ -1082,6 +1761,16 @@ module tb_win_store;
     double_ppt = 250;
     scrub_en = 1'b1;
     scrub_interval = 16'd4;
+    seam_on = 1'b0;
+    xor_ppt = 300;
+    seam_read_ppt = 300;
+    seam_store_ppt = 500;
+    seam_hot_ppt = 500;
+    seam_near_scrub_ppt = 0;
+    seam_hot_base = $urandom_range(SeamWords - 1);
+    claim_ppm = 0;
+    seam_flip_ppm = 0;
+    seam_double_ppt = 250;
     for (int unsigned b = 0; b < bank_count; b++) begin
       hot_base[b]  = random_word_addr();
       aim_armed[b] = 1'b0;
@@ -1101,8 +1790,8 @@ module tb_win_store;
     n_scrub_reads = 0;
     n_flip_single = 0;
     n_flip_double = 0;
-    n_corrected = '{0, 0, 0};
-    n_uncorrectable = '{0, 0, 0};
+    n_corrected = '{0, 0, 0, 0};
+    n_uncorrectable = '{0, 0, 0, 0};
     n_write_back_grants = 0;
     n_rewrites = 0;
     n_cancels = 0;
@@ -1110,6 +1799,21 @@ module tb_win_store;
     n_open_reads = 0;
     n_resets = 0;
     n_held_ports = 0;
+    n_crossings = 0;
+    n_crossing_waits = 0;
+    n_same_cycle_crossings = 0;
+    n_back_to_back = 0;
+    n_seam_row_reads = 0;
+    n_seam_store_reads = 0;
+    n_claims = 0;
+    n_seam_flips = 0;
+    n_seam_scrub_reads = 0;
+    n_seam_scrub_writes = 0;
+    n_seam_scrub_cancels = 0;
+    n_seam_cross_writes = 0;
+    n_seam_corrected = 0;
+    n_seam_uncorrectable = 0;
+    n_folded = '{0, 0};
     watchdog_cycle = total_cycles + watchdog;
     defaults();
     for (int unsigned b = 0; b < bank_count; b++) begin
@@ -1117,6 +1821,7 @@ module tb_win_store;
       build_script[b].delete();
       dec_script[b].delete();
       flip_script[b].delete();
+      xor_script[b].delete();
       scrub_history[b].delete();
       link_seen[b]  = -1;
       build_seen[b] = -1;
@@ -1129,6 +1834,24 @@ module tb_win_store;
   task automatic end_test();
     drain();
     audit_banks();
+    audit_seam();
+    check(n_folded[0] == n_seam_corrected && n_folded[1] == n_seam_uncorrectable, $sformatf(
+          "seam store events %0d/%0d, passed out %0d/%0d",
+          n_seam_corrected,
+          n_seam_uncorrectable,
+          n_folded[0],
+          n_folded[1]
+          ));
+    if (n_crossings + n_seam_row_reads + n_seam_store_reads + n_seam_scrub_reads > 0) begin
+      $display(
+          "[%s] seam: %0d crossings (%0d waiting cycles, %0d cycles with several, %0d to a word crossed within 8 cycles), %0d tile row reads, %0d seam store reads, %0d claims",
+          test_name, n_crossings, n_crossing_waits, n_same_cycle_crossings, n_back_to_back,
+          n_seam_row_reads, n_seam_store_reads, n_claims);
+      $display(
+          "[%s] seam store: %0d flips, %0d corrected and %0d uncorrectable events, %0d scrub reads, %0d scrub rewrites, %0d cancelled by crossings, %0d crossing writes",
+          test_name, n_seam_flips, n_seam_corrected, n_seam_uncorrectable, n_seam_scrub_reads,
+          n_seam_scrub_writes, n_seam_scrub_cancels, n_seam_cross_writes);
+    end
     $display(
         "[%s] writes: %0d link, %0d builder; reads: %0d builder, %0d decoder, %0d scrub; %0d held port cycles",
         test_name, n_link_writes, n_build_writes, n_build_reads, n_dec_reads, n_scrub_reads,
@@ -1532,6 +2255,235 @@ module tb_win_store;
     end_test();
   endtask
 
+
+  // Read one seam store word through an engine and wait for its response
+  task automatic seam_read_wait(input int unsigned engine, input int unsigned addr,
+                                output row_rsp_t rsp);
+    int unsigned waited;
+    seam_script[engine].push_back('{start_cycle: 0, request: seam_store_request(addr)});
+    waited = 0;
+    step();
+    while ((seam_script[engine].size() > 0 || seam_valid[engine] || seam_fired[engine]
+            || seam_reads_pending.size() > 0 || seam_expect[engine].size() > 0) && waited < 200) begin
+      step();
+      waited++;
+    end
+    check(waited < 200, $sformatf(
+          "engine %0d: read of seam store word %h not answered", engine, addr));
+    rsp = last_seam_rsp[engine];
+  endtask
+
+  // Send crossings and wait until every one is written
+  task automatic seam_settle();
+    int unsigned waited;
+    waited = 0;
+    step();
+    while ((!xor_scripts_empty() || xor_valid != '0 || seam_writes.size() > 0
+            || seam_pending_valid != '0 || seam_claim_any || seam_reads_pending.size() > 0)
+           && waited < 400) begin
+      step();
+      waited++;
+    end
+    check(waited < 400, "crossings not written within 400 cycles");
+    run_cycles(2);
+  endtask
+
+  task automatic seam_claim_now(input int unsigned tile, input int unsigned addr,
+                                input round_t round_high, input bit owner);
+    script_claim(tile, addr, round_high, owner);
+    run_cycles(20);
+  endtask
+
+  function automatic int unsigned quiet_bit(input logic [CodeW-1:0] avoid);
+    int unsigned index;
+    do begin
+      index = $urandom_range(CodeW - 1);
+    end while (avoid[index]);
+    return index;
+  endfunction
+
+  // Directed seam store cases: claims, SECDED, crossings in one cycle and back to back
+  task automatic test_seam_code();
+    int unsigned word;
+    int unsigned other;
+    logic [SEAM_DEFECT_W-1:0] defects[8];
+    logic [WORD_W-1:0] expected;
+    row_rsp_t rsp;
+    int unsigned corrected_before;
+    int unsigned uncorrectable_before;
+    int unsigned first_bit;
+    longint start;
+    begin_test("seam_code", 100_000);
+    scrub_en = 1'b0;
+    reset_dut(2);
+    wait_init();
+    word  = $urandom_range(SeamWords - 1);
+    other = (word + 1 + $urandom_range(SeamWords - 2)) % SeamWords;
+
+    $display("[%s] claim, crossing and read of word %h", test_name, word);
+    seam_claim_now(2, word, round_t'(64), 1'b1);
+    seam_read_wait(0, word, rsp);
+    check(rsp.data == '0 && !rsp.uncorrectable, $sformatf("claimed word reads %h", rsp.data));
+    defects[0] = SEAM_DEFECT_W'($urandom() | 1);
+    xor_script[3].push_back('{start_cycle: 0, record: crossing(word, defects[0])});
+    seam_settle();
+    seam_read_wait(1, word, rsp);
+    check(rsp.data == WORD_W'(defects[0]) && !rsp.uncorrectable, $sformatf(
+          "first crossing: word reads %h, expected %h", rsp.data, defects[0]));
+
+    $display("[%s] single and double flips", test_name);
+    corrected_before = n_seam_corrected;
+    first_bit = $urandom_range(CodeW - 1);
+    inject_seam_flip(word, CodeW'(1) << first_bit);
+    seam_read_wait(0, word, rsp);
+    run_cycles(4);
+    check(rsp.data == WORD_W'(defects[0]) && !rsp.uncorrectable, $sformatf(
+          "single flip: word reads %h, uncorrectable %b", rsp.data, rsp.uncorrectable));
+    check(n_seam_corrected == corrected_before + 1, "single flip: no corrected event");
+    uncorrectable_before = n_seam_uncorrectable;
+    inject_seam_flip(word, CodeW'(1) << quiet_bit(CodeW'(1) << first_bit));
+    seam_read_wait(0, word, rsp);
+    run_cycles(4);
+    check(rsp.uncorrectable, "double flip: read not uncorrectable");
+    check(n_seam_uncorrectable == uncorrectable_before + 1, "double flip: no uncorrectable event");
+
+    $display("[%s] crossing into an uncorrectable word", test_name);
+    xor_script[4].push_back('{start_cycle: 0, record: crossing(word, SEAM_DEFECT_W'($urandom()))
+                            });
+    seam_settle();
+    seam_read_wait(1, word, rsp);
+    check(rsp.uncorrectable, "crossing rewrote an uncorrectable word");
+
+    $display("[%s] claims of new rounds and of the same round", test_name);
+    seam_claim_now(5, word, round_t'(64), 1'b1);
+    corrected_before = n_seam_corrected;
+    uncorrectable_before = n_seam_uncorrectable;
+    seam_read_wait(0, word, rsp);
+    run_cycles(4);
+    check(rsp.data == '0 && !rsp.uncorrectable, "second build of one side did not clear the word");
+    check(n_seam_corrected == corrected_before && n_seam_uncorrectable == uncorrectable_before,
+          "event for a word that no crossing has written");
+    defects[1] = SEAM_DEFECT_W'($urandom());
+    xor_script[0].push_back('{start_cycle: 0, record: crossing(word, defects[1])});
+    seam_settle();
+    check(seam_peek(word) === ref_encode(WORD_W'(defects[1])), "first crossing did not rewrite");
+    seam_claim_now(6, word, round_t'(64), 1'b0);
+    seam_read_wait(1, word, rsp);
+    check(rsp.data == WORD_W'(defects[1]), $sformatf(
+          "build of the other side cleared the word: reads %h", rsp.data));
+    seam_claim_now(6, word, round_t'(128), 1'b0);
+    seam_read_wait(0, word, rsp);
+    check(rsp.data == '0, "build of the next generation did not clear the word");
+
+    $display("[%s] crossings of every tile into one word in one cycle", test_name);
+    seam_claim_now(1, other, round_t'(0), 1'b0);
+    expected = '0;
+    start = cycle + 2;
+    for (int unsigned t = 0; t < NumBanks; t++) begin
+      defects[t] = SEAM_DEFECT_W'($urandom());
+      expected ^= WORD_W'(defects[t]);
+      xor_script[t].push_back('{start_cycle: start, record: crossing(other, defects[t])});
+    end
+    seam_settle();
+    check(n_same_cycle_crossings > 0, "crossings never waited together");
+    seam_read_wait(1, other, rsp);
+    check(rsp.data == expected, $sformatf(
+          "eight crossings: word reads %h, expected %h", rsp.data, expected));
+
+    $display("[%s] back-to-back crossings of one tile, then a read right behind", test_name);
+    start = cycle + 2;
+    for (int unsigned k = 0; k < 4; k++) begin
+      defects[k] = SEAM_DEFECT_W'($urandom());
+      expected ^= WORD_W'(defects[k]);
+      xor_script[5].push_back('{start_cycle: start, record: crossing(other, defects[k])});
+    end
+    seam_script[0].push_back('{start_cycle: start + 1, request: seam_store_request(other)});
+    seam_settle();
+    seam_read_wait(0, other, rsp);
+    check(n_back_to_back >= 3, "crossings of one word not back to back");
+    check(rsp.data == expected, $sformatf(
+          "back to back: word reads %h, expected %h", rsp.data, expected));
+    end_test();
+  endtask
+
+  // Random crossings from every tile and seam store reads, many to four hot words
+  task automatic test_seam_xor();
+    begin_test("seam_xor", 400_000);
+    reset_dut(2);
+    wait_init();
+    seam_on = 1'b1;
+    for (int phase = 0; phase < 6; phase++) begin
+      xor_ppt = (phase == 0) ? 1000 : $urandom_range(900, 50);
+      seam_read_ppt = $urandom_range(800, 100);
+      seam_store_ppt = $urandom_range(1000, 600);
+      seam_hot_ppt = $urandom_range(950, 300);
+      seam_hot_base = $urandom_range(SeamWords - 1);
+      claim_ppm = (phase < 2) ? 0 : $urandom_range(20_000, 1_000);
+      scrub_interval = 16'($urandom_range(16, 1));
+      $display(
+          "[%s] phase %0d: crossings %0d, reads %0d, at the store %0d, hot %0d per mille, claims %0d ppm",
+          test_name, phase, xor_ppt, seam_read_ppt, seam_store_ppt, seam_hot_ppt, claim_ppm);
+      run_cycles(4_000);
+    end
+    check(n_same_cycle_crossings > 0, "crossings never waited together");
+    check(n_back_to_back > 0, "no word crossed back to back");
+    check(n_crossing_waits > 0, "no crossing waited");
+    check(n_claims > 0, "no word claimed");
+    end_test();
+  endtask
+
+  // Scrubbing of the seam store with faults and crossings at the scrub walk
+  task automatic test_seam_scrub();
+    begin_test("seam_scrub", 400_000);
+    reset_dut(2);
+    wait_init();
+    seam_on = 1'b1;
+    for (int phase = 0; phase < 8; phase++) begin
+      scrub_interval = 16'($urandom_range(3, 1));
+      seam_flip_ppm = 30_000;
+      seam_double_ppt = 100;
+      seam_near_scrub_ppt = $urandom_range(900, 500);
+      seam_hot_ppt = 50;
+      xor_ppt = $urandom_range(300, 50);
+      seam_read_ppt = $urandom_range(300, 50);
+      seam_store_ppt = 800;
+      run_cycles(4_000);
+    end
+    check(n_seam_scrub_writes > 0, "no scrub rewrite of the seam store");
+    check(n_seam_scrub_cancels > 0, "no crossing fell between a scrub read and its write-back");
+    check(n_seam_corrected > 0 && n_seam_uncorrectable > 0,
+          "seam store never reported both kinds of event");
+    end_test();
+  endtask
+
+  // Seam reads of tile rows against bank traffic and faults
+  task automatic test_seam_rows();
+    int unsigned waits_before;
+    begin_test("seam_rows", 400_000);
+    scrub_interval = 16'($urandom_range(8, 1));
+    reset_dut(2);
+    wait_init();
+    traffic_on = 1'b1;
+    seam_on = 1'b1;
+    flip_ppm = 5_000;
+    seam_flip_ppm = 2_000;
+    for (int phase = 0; phase < 6; phase++) begin
+      link_ppt = (phase == 1) ? 900 : $urandom_range(400, 50);
+      build_ppt = (phase == 1) ? 900 : $urandom_range(600, 100);
+      dec_ppt = (phase == 2) ? 1000 : $urandom_range(800, 100);
+      seam_read_ppt = $urandom_range(1000, 300);
+      seam_store_ppt = $urandom_range(300);
+      xor_ppt = $urandom_range(200);
+      hot_ppt = $urandom_range(800);
+      $display("[%s] phase %0d: link %0d, builder %0d, decoder %0d, seam reads %0d per mille",
+               test_name, phase, link_ppt, build_ppt, dec_ppt, seam_read_ppt);
+      run_cycles(4_000);
+    end
+    check(n_seam_row_reads > 0, "no tile row read by a seam engine");
+    check(n_corrected[ReqSeam] > 0, "no seam read of a tile row found a corrected word");
+    end_test();
+  endtask
+
   task automatic run_named(input string name);
     case (name)
       "code": test_code();
@@ -1542,6 +2494,10 @@ module tb_win_store;
       "scrub_timer": test_scrub_timer();
       "priority": test_priority();
       "reset": test_reset();
+      "seam_code": test_seam_code();
+      "seam_xor": test_seam_xor();
+      "seam_scrub": test_seam_scrub();
+      "seam_rows": test_seam_rows();
       default: begin
         failed++;
         $display("ERROR: unknown test %s", name);
@@ -1570,6 +2526,13 @@ module tb_win_store;
     link_valid = '0;
     build_valid = '0;
     dec_valid = '0;
+    built_valid = '0;
+    built = '0;
+    xor_valid = '0;
+    xor_record = '0;
+    seam_valid = '0;
+    seam_req = '0;
+    seam_model_reset();
     link_addr = '0;
     link_data = '0;
     build_write = '0;
@@ -1589,13 +2552,14 @@ module tb_win_store;
       build_seen[b] = -1;
       dec_seen[b] = -1;
       scrub_seen[b] = -1;
+      built_last[b] = -100;
     end
     defaults();
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
     if (!$value$plusargs("test=%s", tests)) begin
-      tests = "code,init,traffic,faults,scrub_cancel,scrub_timer,priority,reset";
+      tests = "code,init,traffic,faults,scrub_cancel,scrub_timer,priority,reset,seam_code,seam_xor,seam_scrub,seam_rows";
     end
 
     // Split the list at commas

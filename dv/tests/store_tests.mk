@@ -16,7 +16,15 @@ store_random_FILES := $(STORE_TB_FILES)
 store_random_ARGS := +test=traffic,faults,reset
 store_random_SEEDS := 1 2
 
+# Seam store: claims, SECDED, crossings, scrubbing and seam reads of tile rows
+TESTS += store_seam
+store_seam_TOP := tb_win_store
+store_seam_FILES := $(STORE_TB_FILES)
+store_seam_ARGS := +test=seam_code,seam_xor,seam_scrub,seam_rows
+store_seam_SEEDS := 1 2
+
 .PHONY: test-store test-sim-store test-verilator-store
-test-sim-store: test-sim-store_directed test-sim-store_random
-test-verilator-store: test-verilator-store_directed test-verilator-store_random
+test-sim-store: test-sim-store_directed test-sim-store_random test-sim-store_seam
+test-verilator-store: test-verilator-store_directed test-verilator-store_random \
+  test-verilator-store_seam
 test-store: test-sim-store test-verilator-store

@@ -1,0 +1,101 @@
+// Seam decoder
+
+module psc_seam_decoder
+  import psc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Jobs from the scheduler
+    input  logic      sched_seam_job_valid_i,
+    output logic      seam_sched_job_ready_o,
+    input  seam_job_t sched_seam_job_i,
+    input  logic      sched_seam_abort_i,
+
+    // Tile rows and seam store words
+    output logic      seam_store_req_valid_o,
+    input  logic      store_seam_req_ready_i,
+    output seam_req_t seam_store_req_o,
+    input  logic      store_seam_rsp_valid_i,
+    input  row_rsp_t  store_seam_rsp_i,
+
+    // Results
+    output logic        seam_sched_done_valid_o,
+    input  logic        sched_seam_done_ready_i,
+    output dec_done_t   seam_sched_done_o,
+    output logic        seam_sched_commit_valid_o,
+    input  logic        sched_seam_commit_ready_i,
+    output commit_rec_t seam_sched_commit_o,
+    output logic        seam_trace_valid_o,
+    input  logic        trace_seam_ready_i,
+    output correction_t seam_trace_o,
+    output carry_row_t  seam_carry_o
+);
+
+  logic decoder_ready;
+  logic reader_idle;
+  logic job_start;
+  logic row_req_valid;
+  logic row_req_ready;
+  row_req_t row_req;
+  logic row_rsp_valid;
+  row_rsp_t row_rsp;
+  logic seam_xor_valid;
+  seam_xor_t seam_xor;
+
+  // Take a job only when the reader has no read of the last one in flight
+  assign seam_sched_job_ready_o = decoder_ready && reader_idle;
+  assign job_start = sched_seam_job_valid_i && seam_sched_job_ready_o;
+
+  psc_seam_reader u_reader (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .job_start_i           (job_start),
+      .job_i                 (sched_seam_job_i),
+      .idle_o                (reader_idle),
+      .dec_reader_req_valid_i(row_req_valid),
+      .reader_dec_req_ready_o(row_req_ready),
+      .dec_reader_req_i      (row_req),
+      .reader_dec_rsp_valid_o(row_rsp_valid),
+      .reader_dec_rsp_o      (row_rsp),
+      .seam_store_req_valid_o(seam_store_req_valid_o),
+      .store_seam_req_ready_i(store_seam_req_ready_i),
+      .seam_store_req_o      (seam_store_req_o),
+      .store_seam_rsp_valid_i(store_seam_rsp_valid_i),
+      .store_seam_rsp_i      (store_seam_rsp_i)
+  );
+
+  // Seam mode decodes the virtual rows with the seam graphs and makes no crossing
+  psc_tile_decoder #(
+      .SEAM_MODE(1'b1)
+  ) u_decoder (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .sched_dec_job_valid_i (sched_seam_job_valid_i && reader_idle),
+      .sched_dec_job_ready_o (decoder_ready),
+      .sched_dec_job_i       (sched_seam_job_i.window),
+      .sched_dec_abort_i     (sched_seam_abort_i),
+      .dec_store_req_valid_o (row_req_valid),
+      .store_dec_req_ready_i (row_req_ready),
+      .dec_store_req_o       (row_req),
+      .store_dec_rsp_valid_i (row_rsp_valid),
+      .store_dec_rsp_i       (row_rsp),
+      .dec_sched_done_valid_o(seam_sched_done_valid_o),
+      .sched_dec_done_ready_i(sched_seam_done_ready_i),
+      .dec_sched_done_o      (seam_sched_done_o),
+      .dec_commit_valid_o    (seam_sched_commit_valid_o),
+      .commit_dec_ready_i    (sched_seam_commit_ready_i),
+      .dec_commit_o          (seam_sched_commit_o),
+      .dec_trace_valid_o     (seam_trace_valid_o),
+      .trace_dec_ready_i     (trace_seam_ready_i),
+      .dec_trace_o           (seam_trace_o),
+      .dec_carry_o           (seam_carry_o),
+      .dec_seam_xor_valid_o  (seam_xor_valid),
+      .seam_dec_xor_ready_i  (1'b1),
+      .dec_seam_xor_o        (seam_xor)
+  );
+
+  logic unused_seam_xor;
+  assign unused_seam_xor = ^{seam_xor_valid, seam_xor};
+
+endmodule
