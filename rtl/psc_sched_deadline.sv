@@ -20,6 +20,7 @@ module psc_sched_deadline
     input logic      tile_deadline_late_preset_i,
     input logic      tile_deadline_aborted_i,
     input round_t    tile_deadline_last_round_i,
+    input round_t    tile_deadline_load_elapsed_i,
     input distance_t tile_deadline_distance_i,
 
     // Sticky deadline state
@@ -36,15 +37,18 @@ module psc_sched_deadline
 
   typedef logic [LimitW-1:0] limit_t;
 
-  // Stage 1: rounds elapsed since the last layer; a load starts it at once when the window inputs
-  // already carry the loaded window
+  // Stage 1: rounds elapsed since the last layer; a fresh load starts it at once from the loaded
+  // window's rounds elapsed, which come from flops like the held window's last round
+  round_t elapsed_held;
   round_t elapsed;
   logic   elapsed_valid_q;
   logic   elapsed_before_q;
   logic   elapsed_far_q;
   limit_t elapsed_low_q;
 
-  assign elapsed = link_sched_round_i - tile_deadline_last_round_i;
+  assign elapsed_held = link_sched_round_i - tile_deadline_last_round_i;
+  assign elapsed = (tile_deadline_load_i && tile_deadline_load_fresh_i) ?
+      tile_deadline_load_elapsed_i : elapsed_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -23,6 +23,10 @@ module psc_sched_tile
     input logic         layout_sched_measure_valid_i,
     input round_t       layout_sched_measure_round_i,
 
+    // Split round of an accepted merge on the tile
+    input logic   merge_tile_split_valid_i,
+    input round_t merge_tile_split_round_i,
+
     // Tile decoder
     output logic     sched_dec_job_valid_o,
     input  logic     sched_dec_job_ready_i,
@@ -37,6 +41,9 @@ module psc_sched_tile
     output round_t                          tile_sched_head_first_round_o,
     output logic        [LAYER_COUNT_W-1:0] tile_sched_head_commit_layers_o,
     output logic                            tile_sched_head_final_o,
+    output round_t                          tile_sched_committed_round_o,
+    output round_t                          tile_sched_queued_commit_end_o,
+    output round_t                          tile_sched_queued_last_round_o,
 
     // Link receiver
     output round_t sched_link_released_round_o,
@@ -70,11 +77,6 @@ module psc_sched_tile
     return !distance[ROUND_W-1];
   endfunction
 
-  // Rounds between a first round and the last round of a full window
-  function automatic round_t span_rounds(distance_t distance);
-    return round_t'({distance, 1'b0}) - round_t'(1);
-  endfunction
-
   // Window queue
   window_t [SLOTS-1:0] slot_q;
   logic [SLOTS-1:0] slot_valid_q;
@@ -104,7 +106,6 @@ module psc_sched_tile
   logic plan_valid_q;
   logic plan_patch_first_q;
   round_t plan_first_q;
-  round_t plan_end_q;
   distance_t plan_distance_q;
   round_t plan_alloc_q;
   logic plan_readout_known_q;
@@ -124,6 +125,7 @@ module psc_sched_tile
   logic plan_past_q;
   round_t plan_last_q;
   layers_t plan_layers_q;
+  layers_t plan_commit_q;
   logic plan_ready_q;
   logic plan_late;
   logic plan_late_rise;
@@ -201,35 +203,29 @@ module psc_sched_tile
   assign learn_to_next = learn && next_valid_q;
   assign learn_to_plan = learn && !next_valid_q;
 
-  // Plan stage 1: final window test, last layer and layer count; the window is decided once the
-  // readout round is known or the built rounds have passed its span without a READOUT tag
-  round_t readout_ahead;
-  round_t readout_before_end;
-  logic   plan_final_d;
-
-  assign readout_ahead = plan_readout_q - plan_first_q;
-  assign readout_before_end = plan_end_q - plan_readout_q;
-  assign plan_final_d = plan_readout_known_q && !readout_ahead[ROUND_W-1] &&
-      !readout_before_end[ROUND_W-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_check_valid_q <= 1'b0;
-      plan_decided_q <= 1'b0;
-      plan_final_q <= 1'b0;
-      plan_past_q <= 1'b0;
-      plan_last_q <= '0;
-      plan_layers_q <= '0;
-    end else begin
-      plan_check_valid_q <= plan_valid_q && !plan_update;
-      plan_decided_q <= plan_readout_known_q || reached(plan_end_q, built_last_q);
-      plan_final_q <= plan_final_d;
-      plan_past_q <= plan_readout_known_q && readout_ahead[ROUND_W-1];
-      plan_last_q <= plan_final_d ? plan_readout_q : plan_end_q;
-      plan_layers_q <= plan_final_d ? layers_t'(readout_ahead) + layers_t'(1) :
-          layers_t'({plan_distance_q, 1'b0});
-    end
-  end
+  // Plan stage 1: commit region ending exactly at the next split round, final window test, last
+  // layer and layer count; the window is decided once the readout round is known or the built
+  // rounds have passed its span without a READOUT tag
+  psc_sched_span u_span (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .merge_span_split_valid_i (merge_tile_split_valid_i),
+      .merge_span_split_round_i (merge_tile_split_round_i),
+      .plan_span_valid_i        (plan_valid_q),
+      .plan_span_update_i       (plan_update),
+      .plan_span_first_i        (plan_first_q),
+      .plan_span_distance_i     (plan_distance_q),
+      .plan_span_readout_known_i(plan_readout_known_q),
+      .plan_span_readout_i      (plan_readout_q),
+      .plan_span_built_last_i   (built_last_q),
+      .span_plan_valid_o        (plan_check_valid_q),
+      .span_plan_commit_layers_o(plan_commit_q),
+      .span_plan_num_layers_o   (plan_layers_q),
+      .span_plan_last_round_o   (plan_last_q),
+      .span_plan_final_o        (plan_final_q),
+      .span_plan_past_o         (plan_past_q),
+      .span_plan_decided_o      (plan_decided_q)
+  );
 
   // Plan stage 2: the last layer has been built
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,7 +248,7 @@ module psc_sched_tile
           first_round: plan_first_q,
           last_round: plan_last_q,
           num_layers: plan_layers_q,
-          commit_layers: plan_final_q ? plan_layers_q : layers_t'(plan_distance_q),
+          commit_layers: plan_final_q ? plan_layers_q : plan_commit_q,
           distance: plan_distance_q,
           final_window: plan_final_q,
           patch_first: plan_patch_first_q
@@ -275,7 +271,6 @@ module psc_sched_tile
       plan_valid_q <= 1'b0;
       plan_patch_first_q <= 1'b0;
       plan_first_q <= '0;
-      plan_end_q <= '0;
       plan_distance_q <= '0;
       plan_alloc_q <= '0;
       plan_readout_known_q <= 1'b0;
@@ -284,7 +279,6 @@ module psc_sched_tile
       plan_valid_q <= 1'b1;
       plan_patch_first_q <= 1'b1;
       plan_first_q <= next_alloc_q;
-      plan_end_q <= next_alloc_q + span_rounds(next_distance_q);
       plan_distance_q <= next_distance_q;
       plan_alloc_q <= next_alloc_q;
       plan_readout_known_q <= next_readout_known_q || learn_to_next;
@@ -293,7 +287,6 @@ module psc_sched_tile
       plan_valid_q <= 1'b1;
       plan_patch_first_q <= 1'b1;
       plan_first_q <= build_sched_built_i.round;
-      plan_end_q <= build_sched_built_i.round + span_rounds(build_sched_built_i.distance);
       plan_distance_q <= build_sched_built_i.distance;
       plan_alloc_q <= build_sched_built_i.round;
       plan_readout_known_q <= 1'b0;
@@ -302,8 +295,7 @@ module psc_sched_tile
     end else begin
       if (plan_advance) begin
         plan_patch_first_q <= 1'b0;
-        plan_first_q <= plan_first_q + round_t'(plan_distance_q);
-        plan_end_q <= plan_end_q + round_t'(plan_distance_q);
+        plan_first_q <= plan_first_q + round_t'(plan_commit_q);
       end
       if (learn_to_plan) begin
         plan_readout_known_q <= 1'b1;
@@ -335,25 +327,26 @@ module psc_sched_tile
 
   // Deadlines of the planned window
   psc_sched_deadline u_plan_deadline (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
-      .link_sched_round_i         (link_sched_round_i),
-      .sched_soft_field_i         (sched_soft_field_i),
-      .sched_hard_field_i         (sched_hard_field_i),
-      .sched_hard_floor_i         (sched_hard_floor_i),
-      .tile_deadline_valid_i      (plan_valid_q),
-      .tile_deadline_stable_i     (plan_check_valid_q && !plan_update),
-      .tile_deadline_load_i       (plan_new || push),
-      .tile_deadline_load_fresh_i (1'b0),
-      .tile_deadline_late_preset_i(1'b0),
-      .tile_deadline_aborted_i    (1'b0),
-      .tile_deadline_last_round_i (plan_last_q),
-      .tile_deadline_distance_i   (plan_distance_q),
-      .deadline_tile_late_o       (plan_late),
-      .deadline_tile_late_rise_o  (plan_late_rise),
-      .deadline_tile_hard_o       (plan_hard),
-      .deadline_tile_late_next_o  (plan_late_next),
-      .deadline_tile_hard_next_o  (plan_hard_next)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .link_sched_round_i          (link_sched_round_i),
+      .sched_soft_field_i          (sched_soft_field_i),
+      .sched_hard_field_i          (sched_hard_field_i),
+      .sched_hard_floor_i          (sched_hard_floor_i),
+      .tile_deadline_valid_i       (plan_valid_q),
+      .tile_deadline_stable_i      (plan_check_valid_q && !plan_update),
+      .tile_deadline_load_i        (plan_new || push),
+      .tile_deadline_load_fresh_i  (1'b0),
+      .tile_deadline_late_preset_i (1'b0),
+      .tile_deadline_aborted_i     (1'b0),
+      .tile_deadline_last_round_i  (plan_last_q),
+      .tile_deadline_load_elapsed_i('0),
+      .tile_deadline_distance_i    (plan_distance_q),
+      .deadline_tile_late_o        (plan_late),
+      .deadline_tile_late_rise_o   (plan_late_rise),
+      .deadline_tile_hard_o        (plan_hard),
+      .deadline_tile_late_next_o   (plan_late_next),
+      .deadline_tile_hard_next_o   (plan_hard_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -387,6 +380,44 @@ module psc_sched_tile
     end
   end
 
+  // Track the last committed round; rounds of an aborted window count as committed
+  round_t committed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '1;
+    end else if (pop) begin
+      committed_q <= slot_q[head_q].first_round + round_t'(slot_q[head_q].commit_layers) -
+          round_t'(1);
+    end
+  end
+
+  assign tile_sched_committed_round_o = committed_q;
+
+  // Track the commit end and last round of the newest queued window
+  round_t queued_commit_end_q;
+  round_t queued_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_commit_end_q <= '1;
+      queued_last_q <= '1;
+    end else if (push) begin
+      queued_commit_end_q <= push_window.first_round + round_t'(push_window.commit_layers) -
+          round_t'(1);
+      queued_last_q <= push_window.last_round;
+    end
+  end
+
+  assign tile_sched_queued_commit_end_o = queued_commit_end_q;
+  assign tile_sched_queued_last_round_o = queued_last_q;
+
+  // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle;
+  // the rounds elapsed since its last layer come from the planned window's flops
+  round_t push_elapsed;
+
+  assign push_elapsed = link_sched_round_i - plan_last_q;
+
   // Abort the oldest window while the link needs a slot that it holds
   logic head_link_abort;
 
@@ -397,16 +428,10 @@ module psc_sched_tile
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic slot_push;
     logic slot_pop;
-    round_t slot_last_round;
-    distance_t slot_distance;
 
     assign slot_push = push && (tail == SlotW'(i));
     assign slot_pop = pop && (head_q == SlotW'(i));
     assign slot_aborted[i] = slot_abort_q[i] || slot_hard[i];
-
-    // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle
-    assign slot_last_round = slot_push ? push_window.last_round : slot_q[i].last_round;
-    assign slot_distance = slot_push ? push_window.distance : slot_q[i].distance;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -424,25 +449,26 @@ module psc_sched_tile
     end
 
     psc_sched_deadline u_deadline (
-        .clk_i                      (clk_i),
-        .rst_ni                     (rst_ni),
-        .link_sched_round_i         (link_sched_round_i),
-        .sched_soft_field_i         (sched_soft_field_i),
-        .sched_hard_field_i         (sched_hard_field_i),
-        .sched_hard_floor_i         (sched_hard_floor_i),
-        .tile_deadline_valid_i      (slot_valid_q[i]),
-        .tile_deadline_stable_i     (slot_valid_q[i]),
-        .tile_deadline_load_i       (slot_push),
-        .tile_deadline_load_fresh_i (1'b1),
-        .tile_deadline_late_preset_i(plan_late_next),
-        .tile_deadline_aborted_i    (slot_aborted[i]),
-        .tile_deadline_last_round_i (slot_last_round),
-        .tile_deadline_distance_i   (slot_distance),
-        .deadline_tile_late_o       (slot_late[i]),
-        .deadline_tile_late_rise_o  (slot_late_rise[i]),
-        .deadline_tile_hard_o       (slot_hard[i]),
-        .deadline_tile_late_next_o  (slot_late_next[i]),
-        .deadline_tile_hard_next_o  (slot_hard_next[i])
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .link_sched_round_i          (link_sched_round_i),
+        .sched_soft_field_i          (sched_soft_field_i),
+        .sched_hard_field_i          (sched_hard_field_i),
+        .sched_hard_floor_i          (sched_hard_floor_i),
+        .tile_deadline_valid_i       (slot_valid_q[i]),
+        .tile_deadline_stable_i      (slot_valid_q[i]),
+        .tile_deadline_load_i        (slot_push),
+        .tile_deadline_load_fresh_i  (1'b1),
+        .tile_deadline_late_preset_i (plan_late_next),
+        .tile_deadline_aborted_i     (slot_aborted[i]),
+        .tile_deadline_last_round_i  (slot_q[i].last_round),
+        .tile_deadline_load_elapsed_i(push_elapsed),
+        .tile_deadline_distance_i    (slot_q[i].distance),
+        .deadline_tile_late_o        (slot_late[i]),
+        .deadline_tile_late_rise_o   (slot_late_rise[i]),
+        .deadline_tile_hard_o        (slot_hard[i]),
+        .deadline_tile_late_next_o   (slot_late_next[i]),
+        .deadline_tile_hard_next_o   (slot_hard_next[i])
     );
   end
 

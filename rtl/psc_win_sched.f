@@ -1,8 +1,12 @@
-// Window scheduler: package and wrappers, deadline tracker, tile, queues, scheduler, checker
+// Window scheduler: package and wrappers, deadline tracker, span planner, tile, queues, seam windows, scheduler, checker
 -F psc_common.f
 psc_sched_deadline.sv
+psc_sched_span.sv
 psc_sched_tile.sv
 psc_reg_fifo.sv
 psc_sched_events.sv
+psc_seam_sched.sv
 psc_win_sched.sv
 psc_win_sched_checker.sv
+psc_sched_span_checker.sv
+psc_seam_sched_checker.sv

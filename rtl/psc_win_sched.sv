@@ -13,6 +13,12 @@ module psc_win_sched
     input logic   [7:0] csr_sched_soft_deadline_i,
     input logic   [7:0] csr_sched_hard_deadline_i,
     input logic   [7:0] csr_sched_replay_deadline_i,
+    input logic   [3:0] csr_sched_ahead_rounds_i,
+
+    // Checked commands, as the frame unit sees them
+    input logic      cmd_sched_valid_i,
+    input cmd_word_t cmd_sched_cmd_i,
+    input logic      cmd_sched_accept_i,
 
     // Built rounds and the builder's release points
     input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
@@ -32,6 +38,18 @@ module psc_win_sched
     output logic      [NUM_TILES-1:0] sched_dec_done_ready_o,
     input  dec_done_t [NUM_TILES-1:0] dec_sched_done_i,
 
+    // Seam decoders
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    output seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input  dec_done_t   [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
+    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
+    input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+
     // Link receiver
     output round_t [NUM_TILES-1:0] sched_link_released_round_o,
     input  logic   [NUM_TILES-1:0] link_sched_abort_i,
@@ -42,6 +60,11 @@ module psc_win_sched
     input  logic        frame_sched_end_ready_i,
     output window_end_t sched_frame_end_o,
 
+    // Seam window results, to the frame unit
+    output logic         sched_frame_seam_valid_o,
+    input  logic         frame_sched_seam_ready_i,
+    output seam_result_t sched_frame_seam_o,
+
     // Health
     output logic          [NUM_LATE_SOURCES-1:0] sched_health_late_o,
     output logic                                 sched_health_window_done_o,
@@ -50,7 +73,10 @@ module psc_win_sched
     output logic                                 sched_health_window_restart_o,
     output logic                                 sched_health_fault_valid_o,
     input  logic                                 health_sched_fault_ready_i,
-    output fault_record_t                        sched_health_fault_o
+    output fault_record_t                        sched_health_fault_o,
+    output logic                                 sched_health_seam_fault_valid_o,
+    input  logic                                 health_sched_seam_fault_ready_i,
+    output fault_record_t                        sched_health_seam_fault_o
 );
 
   // Windows queued per tile. The link receiver never overwrites a round after the release point,
@@ -64,8 +90,10 @@ module psc_win_sched
   localparam int unsigned EndDepth = 4;
   localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
-  localparam int unsigned DoneCountW = $clog2(NUM_TILES + 1);
-  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + 1);
+  localparam int unsigned SeamEntries = NUM_LATE_SOURCES - NUM_TILES;
+  localparam int unsigned SeamLateW = $clog2(SeamEntries + 1);
+  localparam int unsigned DoneCountW = $clog2(NUM_TILES + 2);
+  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + SeamEntries + 1);
   localparam int unsigned PendingW = 10;
   localparam int unsigned FaultW = $bits(fault_record_t);
   localparam int unsigned EndW = $bits(window_end_t);
@@ -81,6 +109,7 @@ module psc_win_sched
   logic [7:0] soft_field_q;
   logic [7:0] hard_field_q;
   logic [8:0] hard_floor_q;
+  logic [3:0] ahead_rounds_q;
   logic [7:0] replay_deadline;
 
   assign replay_deadline = (csr_sched_replay_deadline_i == '0) ? 8'd1 : csr_sched_replay_deadline_i;
@@ -91,14 +120,77 @@ module psc_win_sched
       soft_field_q <= '0;
       hard_field_q <= '0;
       hard_floor_q <= 9'(REPLAY_DEADLINE_RESET) + 9'd2;
+      ahead_rounds_q <= AHEAD_ROUNDS_RESET;
     end else begin
       round_q <= link_sched_round_i;
       if (link_sched_round_i != round_q) begin
-        soft_field_q <= csr_sched_soft_deadline_i;
-        hard_field_q <= csr_sched_hard_deadline_i;
-        hard_floor_q <= 9'(replay_deadline) + 9'd2;
+        soft_field_q   <= csr_sched_soft_deadline_i;
+        hard_field_q   <= csr_sched_hard_deadline_i;
+        hard_floor_q   <= 9'(replay_deadline) + 9'd2;
+        ahead_rounds_q <= csr_sched_ahead_rounds_i;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merges
+  // ---------------------------------------------------------------------------
+
+  // Learn the split round E = S + L of each accepted MERGE on both of its tiles
+  logic [NUM_TILES-1:0] split_valid;
+  round_t split_round;
+
+  if (SURGERY_EN) begin : g_merge
+    logic merge_valid_q;
+    tile_t merge_tile_a_q;
+    tile_t merge_tile_b_q;
+    round_t merge_start_q;
+    logic [MERGE_LEN_W-1:0] merge_length_q;
+    logic split_valid_q;
+    tile_t split_tile_a_q;
+    tile_t split_tile_b_q;
+    round_t split_round_q;
+    logic unused_cmd;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        merge_valid_q <= 1'b0;
+        split_valid_q <= 1'b0;
+      end else begin
+        merge_valid_q <= cmd_sched_valid_i && cmd_sched_accept_i &&
+            (cmd_sched_cmd_i.opcode == OP_MERGE);
+        split_valid_q <= merge_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (cmd_sched_valid_i) begin
+        merge_tile_a_q <= tile_t'(cmd_sched_cmd_i.tile_a);
+        merge_tile_b_q <= tile_t'(cmd_sched_cmd_i.tile_b);
+        merge_start_q  <= cmd_sched_cmd_i.round;
+        merge_length_q <= cmd_sched_cmd_i.length;
+      end
+      if (merge_valid_q) begin
+        split_tile_a_q <= merge_tile_a_q;
+        split_tile_b_q <= merge_tile_b_q;
+        split_round_q  <= merge_start_q + round_t'(merge_length_q);
+      end
+    end
+
+    for (genvar t = 0; t < NUM_TILES; t++) begin : g_split
+      assign split_valid[t] = split_valid_q &&
+          ((split_tile_a_q == tile_t'(t)) || (split_tile_b_q == tile_t'(t)));
+    end
+
+    assign split_round = split_round_q;
+    assign unused_cmd = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.distance,
+        cmd_sched_cmd_i.reserved};
+  end else begin : g_no_merge
+    logic unused_cmd;
+
+    assign split_valid = '0;
+    assign split_round = '0;
+    assign unused_cmd  = ^{cmd_sched_valid_i, cmd_sched_cmd_i, cmd_sched_accept_i};
   end
 
   // ---------------------------------------------------------------------------
@@ -111,6 +203,9 @@ module psc_win_sched
   round_t [NUM_TILES-1:0] head_first_round;
   layers_t [NUM_TILES-1:0] head_commit_layers;
   logic [NUM_TILES-1:0] head_final;
+  round_t [NUM_TILES-1:0] committed_round;
+  round_t [NUM_TILES-1:0] queued_commit_end;
+  round_t [NUM_TILES-1:0] queued_last_round;
   logic [NUM_TILES-1:0] tile_late;
   logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
 
@@ -130,6 +225,8 @@ module psc_win_sched
         .build_sched_released_round_i   (build_sched_released_round_i[t]),
         .layout_sched_measure_valid_i   (layout_sched_measure_valid_i[t]),
         .layout_sched_measure_round_i   (layout_sched_measure_round_i[t]),
+        .merge_tile_split_valid_i       (split_valid[t]),
+        .merge_tile_split_round_i       (split_round),
         .sched_dec_job_valid_o          (sched_dec_job_valid_o[t]),
         .sched_dec_job_ready_i          (sched_dec_job_ready_i[t]),
         .sched_dec_job_o                (sched_dec_job_o[t]),
@@ -141,6 +238,9 @@ module psc_win_sched
         .tile_sched_head_first_round_o  (head_first_round[t]),
         .tile_sched_head_commit_layers_o(head_commit_layers[t]),
         .tile_sched_head_final_o        (head_final[t]),
+        .tile_sched_committed_round_o   (committed_round[t]),
+        .tile_sched_queued_commit_end_o (queued_commit_end[t]),
+        .tile_sched_queued_last_round_o (queued_last_round[t]),
         .sched_link_released_round_o    (sched_link_released_round_o[t]),
         .link_sched_abort_i             (link_sched_abort_i[t]),
         .link_sched_abort_round_i       (link_sched_abort_round_i[t]),
@@ -331,6 +431,77 @@ module psc_win_sched
   assign sched_frame_end_o = window_end_t'(end_word);
 
   // ---------------------------------------------------------------------------
+  // Seam windows
+  // ---------------------------------------------------------------------------
+
+  logic seam_done;
+  logic seam_abort;
+  logic seam_restart;
+  logic [SeamLateW-1:0] seam_late_events;
+  logic [SeamEntries-1:0] seam_late;
+
+  if (SURGERY_EN) begin : g_seam
+    psc_seam_sched #(
+        .ENTRIES(SeamEntries)
+    ) u_seam_sched (
+        .clk_i                        (clk_i),
+        .rst_ni                       (rst_ni),
+        .link_sched_round_i           (link_sched_round_i),
+        .sched_soft_field_i           (soft_field_q),
+        .sched_hard_field_i           (hard_field_q),
+        .sched_hard_floor_i           (hard_floor_q),
+        .sched_ahead_rounds_i         (ahead_rounds_q),
+        .build_sched_built_valid_i    (build_sched_built_valid_i),
+        .build_sched_built_i          (build_sched_built_i),
+        .tile_seam_committed_round_i  (committed_round),
+        .tile_seam_queued_commit_end_i(queued_commit_end),
+        .tile_seam_queued_last_round_i(queued_last_round),
+        .sched_seam_job_valid_o       (sched_seam_job_valid_o),
+        .seam_sched_job_ready_i       (seam_sched_job_ready_i),
+        .sched_seam_job_o             (sched_seam_job_o),
+        .sched_seam_abort_o           (sched_seam_abort_o),
+        .seam_sched_done_valid_i      (seam_sched_done_valid_i),
+        .sched_seam_done_ready_o      (sched_seam_done_ready_o),
+        .seam_sched_done_i            (seam_sched_done_i),
+        .seam_sched_commit_valid_i    (seam_sched_commit_valid_i),
+        .sched_seam_commit_ready_o    (sched_seam_commit_ready_o),
+        .seam_sched_commit_i          (seam_sched_commit_i),
+        .sched_frame_seam_valid_o     (sched_frame_seam_valid_o),
+        .frame_sched_seam_ready_i     (frame_sched_seam_ready_i),
+        .sched_frame_seam_o           (sched_frame_seam_o),
+        .seam_health_fault_valid_o    (sched_health_seam_fault_valid_o),
+        .health_seam_fault_ready_i    (health_sched_seam_fault_ready_i),
+        .seam_health_fault_o          (sched_health_seam_fault_o),
+        .seam_sched_done_o            (seam_done),
+        .seam_sched_abort_o           (seam_abort),
+        .seam_sched_restart_o         (seam_restart),
+        .seam_sched_late_events_o     (seam_late_events),
+        .seam_sched_late_o            (seam_late)
+    );
+  end else begin : g_no_seam
+    logic unused_seam;
+
+    assign sched_seam_job_valid_o = '0;
+    assign sched_seam_job_o = '0;
+    assign sched_seam_abort_o = '0;
+    assign sched_seam_done_ready_o = '0;
+    assign sched_seam_commit_ready_o = '0;
+    assign sched_frame_seam_valid_o = 1'b0;
+    assign sched_frame_seam_o = '0;
+    assign sched_health_seam_fault_valid_o = 1'b0;
+    assign sched_health_seam_fault_o = '0;
+    assign seam_done = 1'b0;
+    assign seam_abort = 1'b0;
+    assign seam_restart = 1'b0;
+    assign seam_late_events = '0;
+    assign seam_late = '0;
+    assign unused_seam = ^{seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
+        seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
+        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, queued_commit_end,
+        queued_last_round};
+  end
+
+  // ---------------------------------------------------------------------------
   // Health
   // ---------------------------------------------------------------------------
 
@@ -347,6 +518,8 @@ module psc_win_sched
       done_events = done_events + DoneCountW'(done_ok[t]);
       late_events = late_events + LateCountW'(tile_late_events[t]);
     end
+    done_events = done_events + DoneCountW'(seam_done);
+    late_events = late_events + LateCountW'(seam_late_events);
   end
 
   psc_sched_events #(
@@ -371,11 +544,34 @@ module psc_win_sched
       .pending_o(late_pending)
   );
 
-  assign sched_health_window_restart_o = record_restart;
-  assign sched_health_window_abort_o = window_abort;
+  // Add the seam windows' aborts and restarts to the tiles'
+  logic [3:0] abort_pending;
+  logic [3:0] restart_pending;
 
-  // Tile windows only; the seam windows' flags stay low
-  assign sched_health_late_o = {{(NUM_LATE_SOURCES - NUM_TILES) {1'b0}}, tile_late};
+  psc_sched_events #(
+      .COUNT_W  (2),
+      .PENDING_W(4)
+  ) u_abort_events (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .events_i ({1'b0, window_abort} + {1'b0, seam_abort}),
+      .pulse_o  (sched_health_window_abort_o),
+      .pending_o(abort_pending)
+  );
+
+  psc_sched_events #(
+      .COUNT_W  (2),
+      .PENDING_W(4)
+  ) u_restart_events (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .events_i ({1'b0, record_restart} + {1'b0, seam_restart}),
+      .pulse_o  (sched_health_window_restart_o),
+      .pending_o(restart_pending)
+  );
+
+  // Late flags: tile windows, then one per seam job queue entry
+  assign sched_health_late_o = {seam_late, tile_late};
 
   // Engine cycles go to the health unit from the decoders; variant B differs only in seam windows
   logic unused_inputs;
@@ -385,6 +581,7 @@ module psc_win_sched
     assign unused_cycles[t] = ^{dec_sched_done_i[t].cycles_z, dec_sched_done_i[t].cycles_x};
   end
 
-  assign unused_inputs = ^{SURGERY_EN, unused_cycles, done_pending, late_pending};
+  assign unused_inputs = ^{unused_cycles, done_pending, late_pending, abort_pending,
+      restart_pending};
 
 endmodule

@@ -3,6 +3,7 @@
 module psc_win_sched_checker
   import psc_pkg::*;
 #(
+    parameter bit          SURGERY_EN  = 1'b1,
     parameter int unsigned FAULT_DEPTH = 4,
     parameter int unsigned END_DEPTH   = 4,
     parameter int unsigned PENDING_W   = 10
@@ -175,13 +176,27 @@ module psc_win_sched_checker
       sched_dec_job_valid_o[t] && sched_dec_job_o[t].final_window |->
           (sched_dec_job_o[t].commit_layers == sched_dec_job_o[t].num_layers) &&
           (sched_dec_job_o[t].num_layers != '0) &&
-          (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(2 * sched_dec_job_o[t].distance)));
+          (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(MAX_LAYERS)));
 
+    // A window has a buffer of d layers and a commit region from ceil(d / 2) to 32 - d layers,
+    // which is d layers without merges
     a_job_full_layers :
     assert property (@(posedge clk_i) disable iff (checks_off)
       sched_dec_job_valid_o[t] && !sched_dec_job_o[t].final_window |->
-          (sched_dec_job_o[t].num_layers == LAYER_COUNT_W'(2 * sched_dec_job_o[t].distance)) &&
-          (sched_dec_job_o[t].commit_layers == LAYER_COUNT_W'(sched_dec_job_o[t].distance)));
+          (sched_dec_job_o[t].num_layers == sched_dec_job_o[t].commit_layers +
+              LAYER_COUNT_W'(sched_dec_job_o[t].distance)) &&
+          (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(MAX_LAYERS)) &&
+          (sched_dec_job_o[t].commit_layers >=
+              ((LAYER_COUNT_W'(sched_dec_job_o[t].distance) + LAYER_COUNT_W'(1)) >> 1)));
+
+    if (!SURGERY_EN) begin : g_static
+      a_job_static_layers :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        sched_dec_job_valid_o[t] |->
+            (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(2 * sched_dec_job_o[t].distance)) &&
+            (sched_dec_job_o[t].final_window ||
+                (sched_dec_job_o[t].commit_layers == LAYER_COUNT_W'(sched_dec_job_o[t].distance))));
+    end
 
     // Aborts only for the window in flight, held until its done
     a_abort_in_flight :
@@ -280,13 +295,21 @@ module psc_win_sched_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     (done_pending < PENDING_W'(200)) && (late_pending < PENDING_W'(200)));
 
-  a_seam_late_low :
-  assert property (@(posedge clk_i) disable iff (checks_off) seam_late == '0);
+  // Seam windows exist in variant A only
+  if (!SURGERY_EN) begin : g_no_seam
+    a_seam_late_low :
+    assert property (@(posedge clk_i) disable iff (checks_off) seam_late == '0);
+  end else begin : g_seam
+    logic unused_seam_late;
+    assign unused_seam_late = ^seam_late;
+  end
 
 endmodule
 
 // Binding into every window scheduler
-bind psc_win_sched psc_win_sched_checker u_checker (
+bind psc_win_sched psc_win_sched_checker #(
+    .SURGERY_EN(SURGERY_EN)
+) u_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .build_sched_built_valid_i(build_sched_built_valid_i),

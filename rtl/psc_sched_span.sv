@@ -1,0 +1,227 @@
+// Window scheduler span planner
+
+module psc_sched_span
+  import psc_pkg::*;
+#(
+    parameter int unsigned SPLITS = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Split rounds of accepted merges, in the order of the tile's commands
+    input logic   merge_span_split_valid_i,
+    input round_t merge_span_split_round_i,
+
+    // Planned window, its patch and the last built round
+    input logic      plan_span_valid_i,
+    input logic      plan_span_update_i,
+    input round_t    plan_span_first_i,
+    input distance_t plan_span_distance_i,
+    input logic      plan_span_readout_known_i,
+    input round_t    plan_span_readout_i,
+    input round_t    plan_span_built_last_i,
+
+    // Planned window, one cycle after the plan and the split queue's head last changed
+    output logic                       span_plan_valid_o,
+    output logic   [LAYER_COUNT_W-1:0] span_plan_commit_layers_o,
+    output logic   [LAYER_COUNT_W-1:0] span_plan_num_layers_o,
+    output round_t                     span_plan_last_round_o,
+    output logic                       span_plan_final_o,
+    output logic                       span_plan_past_o,
+    output logic                       span_plan_decided_o
+);
+
+  localparam int unsigned IndexW = $clog2(SPLITS);
+  localparam int unsigned CountW = $clog2(SPLITS + 1);
+
+  typedef logic [LAYER_COUNT_W-1:0] layers_t;
+
+  // Test whether a forward distance of less than half the round space is at least limit
+  function automatic logic at_least(round_t distance, layers_t limit);
+    return !distance[ROUND_W-1] &&
+        ((distance[ROUND_W-2:LAYER_COUNT_W] != '0) ||
+         (distance[LAYER_COUNT_W-1:0] >= limit));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Split queue
+  // ---------------------------------------------------------------------------
+
+  round_t [SPLITS-1:0] split_q;
+  logic [IndexW-1:0] head_q;
+  logic [CountW-1:0] count_q;
+  round_t split_head_q;
+  logic split_head_valid;
+  round_t split_head;
+  round_t split_ahead;
+  logic split_stale;
+  logic split_push;
+  logic split_pop;
+  logic split_change;
+
+  assign split_head_valid = (count_q != '0);
+  assign split_head = split_head_q;
+  assign split_ahead = split_head - plan_span_first_i;
+
+  // Drop a split that the planned window has passed
+  assign split_stale = split_head_valid && plan_span_valid_i && split_ahead[ROUND_W-1];
+  assign split_push = merge_span_split_valid_i;
+  assign split_pop = split_stale && !plan_span_update_i;
+  assign split_change = split_pop || (split_push && !split_head_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (split_pop) begin
+        head_q <= head_q + IndexW'(1);
+      end
+      count_q <= count_q + CountW'(split_push) - CountW'(split_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (split_push) begin
+      split_q[head_q+IndexW'(count_q)] <= merge_span_split_round_i;
+    end
+  end
+
+  // Keep a copy of the head, so that the rule starts from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_head_q <= '0;
+    end else if (split_pop) begin
+      split_head_q <= (count_q == CountW'(1)) ? merge_span_split_round_i :
+          split_q[head_q+IndexW'(1)];
+    end else if (!split_head_valid) begin
+      split_head_q <= merge_span_split_round_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit rule and final window, in one stage
+  // ---------------------------------------------------------------------------
+
+  // Distances from the first round, the split and the built rounds; a split after the known
+  // readout round belongs to a later patch
+  round_t readout_ahead;
+  round_t readout_after_split;
+  round_t built_ahead;
+  round_t built_after_split;
+  logic split_applies;
+  logic split_far;
+  layers_t left;
+
+  assign readout_ahead = plan_span_readout_i - plan_span_first_i;
+  assign readout_after_split = plan_span_readout_i - split_head;
+  assign built_ahead = plan_span_built_last_i - plan_span_first_i;
+  assign built_after_split = plan_span_built_last_i - split_head;
+
+  assign split_applies = split_head_valid && !split_ahead[ROUND_W-1] &&
+      !(plan_span_readout_known_i && readout_after_split[ROUND_W-1]);
+  assign split_far = !split_applies || (split_ahead[ROUND_W-2:LAYER_COUNT_W-1] != '0);
+  assign left = layers_t'(split_ahead[LAYER_COUNT_W-2:0]) + layers_t'(1);
+
+  // Pick the case of the rule: a window of 2d rounds, the last window of the span ending at
+  // E + d, or the window before it ending at E
+  layers_t distance_layers;
+  layers_t twice_distance;
+  logic    case_full;
+  logic    case_last;
+
+  assign distance_layers = layers_t'(plan_span_distance_i);
+  assign twice_distance = {distance_layers[LAYER_COUNT_W-2:0], 1'b0};
+  assign case_full = split_far || (left >= twice_distance);
+  assign case_last = !case_full && (left <= layers_t'(MAX_LAYERS) - distance_layers);
+
+  // Last round of each case, its reach of the readout round and of the built rounds
+  round_t  end_full;
+  round_t  end_last;
+  logic    readout_in_full;
+  logic    readout_in_last;
+  logic    readout_in_before;
+  logic    built_full;
+  logic    built_last;
+  logic    built_before;
+  logic    readout_in_span;
+  round_t  span_end;
+  logic    span_built;
+  layers_t span_commit;
+  layers_t span_layers;
+
+  assign end_full = plan_span_first_i + round_t'(twice_distance) - round_t'(1);
+  assign end_last = split_head + round_t'(plan_span_distance_i);
+
+  assign readout_in_full = !at_least(readout_ahead, twice_distance);
+  assign readout_in_last = !at_least(readout_after_split, distance_layers + layers_t'(1));
+  assign readout_in_before = (readout_after_split == '0);
+  assign built_full = at_least(built_ahead, twice_distance - layers_t'(1));
+  assign built_last = at_least(built_after_split, distance_layers);
+  assign built_before = !built_after_split[ROUND_W-1];
+
+  always_comb begin
+    if (case_full) begin
+      span_end = end_full;
+      span_commit = distance_layers;
+      span_layers = twice_distance;
+      readout_in_span = readout_in_full;
+      span_built = built_full;
+    end else if (case_last) begin
+      span_end = end_last;
+      span_commit = left;
+      span_layers = left + distance_layers;
+      readout_in_span = readout_in_last;
+      span_built = built_last;
+    end else begin
+      span_end = split_head;
+      span_commit = left - distance_layers;
+      span_layers = left;
+      readout_in_span = readout_in_before;
+      span_built = built_before;
+    end
+  end
+
+  // The window is final when its span holds the known readout round, and decided once the readout
+  // round is known or the built rounds have passed its span without a READOUT tag
+  logic final_d;
+
+  assign final_d = plan_span_readout_known_i && !readout_ahead[ROUND_W-1] && readout_in_span;
+
+  logic    valid_q;
+  logic    final_q;
+  logic    past_q;
+  logic    decided_q;
+  round_t  last_q;
+  layers_t layers_q;
+  layers_t commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      final_q <= 1'b0;
+      past_q <= 1'b0;
+      decided_q <= 1'b0;
+      last_q <= '0;
+      layers_q <= '0;
+      commit_q <= '0;
+    end else begin
+      valid_q <= plan_span_valid_i && !plan_span_update_i && !split_stale && !split_change;
+      final_q <= final_d;
+      past_q <= plan_span_readout_known_i && readout_ahead[ROUND_W-1];
+      decided_q <= plan_span_readout_known_i || span_built;
+      last_q <= final_d ? plan_span_readout_i : span_end;
+      layers_q <= final_d ? layers_t'(readout_ahead) + layers_t'(1) : span_layers;
+      commit_q <= span_commit;
+    end
+  end
+
+  assign span_plan_valid_o = valid_q;
+  assign span_plan_commit_layers_o = commit_q;
+  assign span_plan_num_layers_o = layers_q;
+  assign span_plan_last_round_o = last_q;
+  assign span_plan_final_o = final_q;
+  assign span_plan_past_o = past_q;
+  assign span_plan_decided_o = decided_q;
+
+endmodule

@@ -1,0 +1,743 @@
+// Seam window scheduler
+
+module psc_seam_sched
+  import psc_pkg::*;
+#(
+    parameter  int unsigned ENTRIES      = 8,
+    parameter  int unsigned RESULT_DEPTH = 4,
+    parameter  int unsigned FAULT_DEPTH  = 4,
+    localparam int unsigned LateEventsW  = $clog2(ENTRIES + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Current round and the thresholds of the last round boundary
+    input round_t       link_sched_round_i,
+    input logic   [7:0] sched_soft_field_i,
+    input logic   [7:0] sched_hard_field_i,
+    input logic   [8:0] sched_hard_floor_i,
+    input logic   [3:0] sched_ahead_rounds_i,
+
+    // Built rounds and the committed rounds of every tile
+    input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
+    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
+    input round_t       [NUM_TILES-1:0] tile_seam_committed_round_i,
+    input round_t       [NUM_TILES-1:0] tile_seam_queued_commit_end_i,
+    input round_t       [NUM_TILES-1:0] tile_seam_queued_last_round_i,
+
+    // Seam decoders
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    output seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input  dec_done_t   [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
+    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
+    input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+
+    // Seam results to the frame unit
+    output logic         sched_frame_seam_valid_o,
+    input  logic         frame_sched_seam_ready_i,
+    output seam_result_t sched_frame_seam_o,
+
+    // Fault records
+    output logic          seam_health_fault_valid_o,
+    input  logic          health_seam_fault_ready_i,
+    output fault_record_t seam_health_fault_o,
+
+    // Window events and late windows, one flag per entry
+    output logic                   seam_sched_done_o,
+    output logic                   seam_sched_abort_o,
+    output logic                   seam_sched_restart_o,
+    output logic [LateEventsW-1:0] seam_sched_late_events_o,
+    output logic [    ENTRIES-1:0] seam_sched_late_o
+);
+
+  localparam int unsigned EntryW = $clog2(ENTRIES);
+  localparam int unsigned EngineW = $clog2(NUM_SEAM_ENGINES);
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned ResultW = $bits(seam_result_t);
+  localparam int unsigned FaultW = $bits(fault_record_t);
+  localparam int unsigned ResultCountW = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned FaultCountW = $clog2(FAULT_DEPTH + 1);
+  localparam int unsigned Sources = NUM_SEAM_ENGINES + ENTRIES;
+  localparam int unsigned GridCols = 4;
+
+  typedef logic [LAYER_COUNT_W-1:0] layers_t;
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [EngineW-1:0] engine_t;
+
+  typedef struct packed {
+    tile_t owner;
+    tile_t partner;
+    logic vertical;
+    logic [1:0] merge_slot;
+    round_t merge_start;
+    distance_t distance;
+  } merge_t;
+
+  // Test whether round a has been reached by round b
+  function automatic logic reached(round_t a, round_t b);
+    round_t distance;
+    distance = b - a;
+    return !distance[ROUND_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Merge starts and splits
+  // ---------------------------------------------------------------------------
+
+  // Hold each owner's merge start until an entry takes it
+  logic   [NUM_TILES-1:0] start_seen;
+  logic   [NUM_TILES-1:0] split_seen;
+  logic   [NUM_TILES-1:0] start_pending_q;
+  merge_t [NUM_TILES-1:0] start_merge_q;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_owner
+    logic owner;
+    seam_phase_e phase;
+
+    assign owner = build_sched_built_valid_i[t] && build_sched_built_i[t].tag.seam_owner;
+    assign phase = build_sched_built_i[t].tag.seam_phase;
+    assign start_seen[t] = owner && (phase == SEAM_FIRST);
+    assign split_seen[t] = owner && (phase == SEAM_SPLIT);
+  end
+
+  logic start_take;
+  tile_t start_tile;
+  logic free_found;
+  entry_t free_entry;
+  logic [ENTRIES-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pending_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (start_seen[t]) begin
+          start_pending_q[t] <= 1'b1;
+        end else if (start_take && (start_tile == tile_t'(t))) begin
+          start_pending_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take the partner from the owner's merged side: east for a ZZ seam, south for an XX seam
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_start
+    logic vertical;
+
+    assign vertical = (build_sched_built_i[t].tag.merged_side == SIDE_SOUTH);
+
+    always_ff @(posedge clk_i) begin
+      if (start_seen[t]) begin
+        start_merge_q[t] <= '{
+            owner: tile_t'(t),
+            partner: vertical ? tile_t'(t + GridCols) : tile_t'(t + 1),
+            vertical: vertical,
+            merge_slot: build_sched_built_i[t].tag.seam_slot,
+            merge_start: build_sched_built_i[t].round,
+            distance: build_sched_built_i[t].distance
+        };
+      end
+    end
+  end
+
+  // Pick the lowest waiting owner and the lowest free entry
+  always_comb begin
+    start_tile = '0;
+    for (int t = NUM_TILES - 1; t >= 0; t--) begin
+      if (start_pending_q[t]) begin
+        start_tile = tile_t'(t);
+      end
+    end
+    free_found = 1'b0;
+    free_entry = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_found = 1'b1;
+        free_entry = entry_t'(i);
+      end
+    end
+  end
+
+  assign start_take = (|start_pending_q) && free_found;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  merge_t [ENTRIES-1:0] merge_q;
+  logic [ENTRIES-1:0] split_known_q;
+  round_t [ENTRIES-1:0] split_q;
+  round_t [ENTRIES-1:0] first_q;
+  logic [ENTRIES-1:0] clear_q;
+  logic [ENTRIES-1:0] sent_q;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
+
+  // Window of each entry, stage 1
+  round_t [ENTRIES-1:0] last_q;
+  round_t [ENTRIES-1:0] due_q;
+  logic [ENTRIES-1:0] due_valid_q;
+  round_t [ENTRIES-1:0] full_last_q;
+  round_t [ENTRIES-1:0] limit_q;
+  layers_t [ENTRIES-1:0] layers_q;
+  layers_t [ENTRIES-1:0] commit_q;
+  logic [ENTRIES-1:0] final_q;
+
+  // Stage 2
+  logic [ENTRIES-1:0] decided_q;
+  logic [ENTRIES-1:0] ready_q;
+  logic [ENTRIES-1:0] ring_q;
+
+  logic [ENTRIES-1:0] settled;
+  logic [ENTRIES-1:0] change;
+  logic [ENTRIES-1:0] late;
+  logic [ENTRIES-1:0] late_rise;
+  logic [ENTRIES-1:0] hard;
+  logic [ENTRIES-1:0] late_next;
+  logic [ENTRIES-1:0] hard_next;
+  logic [ENTRIES-1:0] abort_due;
+  logic [ENTRIES-1:0] end_here;
+  logic [ENTRIES-1:0] alloc;
+  logic [ENTRIES-1:0] advance;
+  logic [ENTRIES-1:0] retire;
+  logic [ENTRIES-1:0] restart;
+  logic [ENTRIES-1:0] dispatch;
+  logic [ENTRIES-1:0] window_ok;
+  logic [ENTRIES-1:0] window_ended;
+  engine_t [ENTRIES-1:0] dispatch_engine;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    logic [SettleCycles-1:0] change_q;
+    round_t split_ahead;
+    round_t full_last;
+    layers_t twice_distance;
+    logic final_d;
+    logic learn_split;
+
+    assign alloc[i] = start_take && (free_entry == entry_t'(i));
+    assign learn_split = valid_q[i] && !split_known_q[i] && split_seen[merge_q[i].owner];
+    assign change[i] = alloc[i] || advance[i] || retire[i] || learn_split;
+
+    // Entry state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[i] <= 1'b0;
+        split_known_q[i] <= 1'b0;
+        clear_q[i] <= 1'b0;
+        sent_q[i] <= 1'b0;
+      end else if (alloc[i]) begin
+        valid_q[i] <= 1'b1;
+        split_known_q[i] <= 1'b0;
+        clear_q[i] <= 1'b1;
+        sent_q[i] <= 1'b0;
+      end else if (retire[i]) begin
+        valid_q[i] <= 1'b0;
+        sent_q[i]  <= 1'b0;
+      end else begin
+        if (learn_split) begin
+          split_known_q[i] <= 1'b1;
+        end
+        if (dispatch[i]) begin
+          sent_q[i] <= 1'b1;
+        end else if (advance[i] || restart[i]) begin
+          sent_q[i] <= 1'b0;
+        end
+        if (advance[i]) begin
+          clear_q[i] <= !window_ok[i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc[i]) begin
+        merge_q[i] <= start_merge_q[start_tile];
+        first_q[i] <= start_merge_q[start_tile].merge_start;
+      end else if (advance[i]) begin
+        first_q[i] <= first_q[i] + round_t'(merge_q[i].distance);
+      end
+      if (learn_split) begin
+        split_q[i] <= build_sched_built_i[merge_q[i].owner].round;
+      end
+    end
+
+    // Mark every valid entry older than a new one
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        older_q[i] <= '0;
+      end else if (alloc[i]) begin
+        older_q[i] <= valid_q & ~retire;
+      end else begin
+        older_q[i] <= older_q[i] & ~retire;
+      end
+    end
+
+    // Stage 1: a full window of 2d layers, or the final window through the split round
+    assign twice_distance = layers_t'({merge_q[i].distance, 1'b0});
+    assign split_ahead = split_q[i] - first_q[i];
+    assign full_last = first_q[i] + round_t'(twice_distance) - round_t'(1);
+    assign final_d = split_known_q[i] && !split_ahead[ROUND_W-1] &&
+        (split_ahead < round_t'(twice_distance));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_q[i] <= '0;
+        full_last_q[i] <= '0;
+        limit_q[i] <= '0;
+        layers_q[i] <= '0;
+        commit_q[i] <= '0;
+        final_q[i] <= 1'b0;
+      end else begin
+        last_q[i] <= final_d ? split_q[i] : full_last;
+        full_last_q[i] <= full_last;
+        limit_q[i] <= first_q[i] + round_t'(RING_SLOTS - 1) - round_t'(sched_ahead_rounds_i);
+        layers_q[i] <= final_d ? layers_t'(split_ahead) + layers_t'(1) : twice_distance;
+        commit_q[i] <= final_d ? layers_t'(split_ahead) + layers_t'(1) :
+            layers_t'(merge_q[i].distance);
+        final_q[i] <= final_d;
+      end
+    end
+
+    // Stage 2: decided once the split is known or the owner has committed past a full window,
+    // which it cannot do before the split round is built; ready once both tiles have committed
+    // through the last layer
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        decided_q[i] <= 1'b0;
+        ready_q[i] <= 1'b0;
+        ring_q[i] <= 1'b0;
+      end else begin
+        decided_q[i] <= split_known_q[i] || reached(
+            full_last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
+        );
+        ready_q[i] <= reached(
+            last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
+        ) && reached(
+            last_q[i], tile_seam_committed_round_i[merge_q[i].partner]
+        );
+        ring_q[i] <= reached(limit_q[i], link_sched_round_i);
+      end
+    end
+
+    // Stage 3: the last layer of each tile's window that commits the seam window's last round. It
+    // is taken from the tile's newest queued window once that commits far enough, which is the
+    // window itself unless the tile has queued more since, and then only a later round.
+    logic   [1:0] cover_known_q;
+    round_t [1:0] cover_last_q;
+    tile_t  [1:0] cover_tile;
+
+    assign cover_tile = {merge_q[i].partner, merge_q[i].owner};
+
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cover_known_q[side] <= 1'b0;
+          cover_last_q[side]  <= '0;
+        end else if (change[i]) begin
+          cover_known_q[side] <= 1'b0;
+        end else if (settled[i] && !cover_known_q[side] && reached(
+                last_q[i], tile_seam_queued_commit_end_i[cover_tile[side]]
+            )) begin
+          cover_known_q[side] <= 1'b1;
+          cover_last_q[side]  <= tile_seam_queued_last_round_i[cover_tile[side]];
+        end
+      end
+    end
+
+    // Count the deadlines from the later of the two
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        due_valid_q[i] <= 1'b0;
+        due_q[i] <= '0;
+      end else begin
+        due_valid_q[i] <= &cover_known_q;
+        due_q[i] <= reached(cover_last_q[1], cover_last_q[0]) ? cover_last_q[0] : cover_last_q[1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        change_q <= '1;
+      end else begin
+        change_q <= {change_q[SettleCycles-2:0], change[i]};
+      end
+    end
+
+    // A window that changes now keeps its old values for this cycle, which stay safe to act on
+    assign settled[i] = valid_q[i] && (change_q == '0);
+
+    psc_sched_deadline u_deadline (
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .link_sched_round_i          (link_sched_round_i),
+        .sched_soft_field_i          (sched_soft_field_i),
+        .sched_hard_field_i          (sched_hard_field_i),
+        .sched_hard_floor_i          (sched_hard_floor_i),
+        .tile_deadline_valid_i       (valid_q[i]),
+        .tile_deadline_stable_i      (settled[i] && due_valid_q[i]),
+        .tile_deadline_load_i        (alloc[i] || advance[i]),
+        .tile_deadline_load_fresh_i  (1'b0),
+        .tile_deadline_late_preset_i (1'b0),
+        .tile_deadline_aborted_i     (abort_due[i]),
+        .tile_deadline_last_round_i  (due_q[i]),
+        .tile_deadline_load_elapsed_i('0),
+        .tile_deadline_distance_i    (merge_q[i].distance),
+        .deadline_tile_late_o        (late[i]),
+        .deadline_tile_late_rise_o   (late_rise[i]),
+        .deadline_tile_hard_o        (hard[i]),
+        .deadline_tile_late_next_o   (late_next[i]),
+        .deadline_tile_hard_next_o   (hard_next[i])
+    );
+
+    // Abort a decided window at its hard deadline or before the link can overwrite its first row
+    assign abort_due[i] = settled[i] && decided_q[i] && (hard[i] || ring_q[i]);
+    assign end_here[i]  = abort_due[i] && !sent_q[i];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_SEAM_ENGINES-1:0] busy_q;
+  logic [NUM_SEAM_ENGINES-1:0] offer_q;
+  logic [NUM_SEAM_ENGINES-1:0] dec_ready_q;
+  logic [NUM_SEAM_ENGINES-1:0] lock_q;
+  entry_t [NUM_SEAM_ENGINES-1:0] lock_entry_q;
+  entry_t [NUM_SEAM_ENGINES-1:0] flight_entry_q;
+  seam_job_t [NUM_SEAM_ENGINES-1:0] job_q;
+  logic [NUM_SEAM_ENGINES-1:0] pick_valid;
+  entry_t [NUM_SEAM_ENGINES-1:0] pick_entry;
+  logic [NUM_SEAM_ENGINES-1:0] engine_free;
+  logic [NUM_SEAM_ENGINES-1:0] engine_end;
+  logic [ENTRIES-1:0] waiting;
+
+  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due;
+
+  // Find the merges whose carry waits in a held engine
+  logic [ENTRIES-1:0][NUM_SEAM_ENGINES-1:0] holds;
+  logic [ENTRIES-1:0] needs_engine;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
+        holds[i][e] = lock_q[e] && (lock_entry_q[e] == entry_t'(i));
+      end
+      needs_engine[i] = (|holds[i]) && !clear_q[i];
+    end
+  end
+
+  // Pick the oldest waiting window that the engine may take: the engine is held for its merge,
+  // or the engine is not held and the merge's carry waits in no other engine
+  always_comb begin
+    logic [ENTRIES-1:0] taken;
+    taken = '0;
+    dispatch = '0;
+    dispatch_engine = '0;
+    for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      logic [ENTRIES-1:0] allowed;
+      engine_free[e] = !busy_q[e] && dec_ready_q[e];
+      for (int i = 0; i < ENTRIES; i++) begin
+        allowed[i] = waiting[i] && !taken[i] && (holds[i][e] || (!lock_q[e] && !needs_engine[i]));
+      end
+      pick_valid[e] = 1'b0;
+      pick_entry[e] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (allowed[i] && ((older_q[i] & allowed) == '0)) begin
+          pick_valid[e] = engine_free[e];
+          pick_entry[e] = entry_t'(i);
+        end
+      end
+      if (pick_valid[e]) begin
+        taken[pick_entry[e]] = 1'b1;
+        dispatch[pick_entry[e]] = 1'b1;
+        dispatch_engine[pick_entry[e]] = engine_t'(e);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
+    entry_t pick;
+    entry_t flight;
+    logic   job_taken;
+
+    assign pick = pick_entry[e];
+    assign flight = flight_entry_q[e];
+    assign job_taken = sched_seam_job_valid_o[e] && seam_sched_job_ready_i[e];
+
+    // Offer a job only to a decoder that was ready in the cycle before; hold it until taken
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dec_ready_q[e] <= 1'b0;
+        busy_q[e] <= 1'b0;
+        offer_q[e] <= 1'b0;
+        flight_entry_q[e] <= '0;
+      end else begin
+        dec_ready_q[e] <= seam_sched_job_ready_i[e];
+        if (pick_valid[e]) begin
+          busy_q[e] <= 1'b1;
+          offer_q[e] <= 1'b1;
+          flight_entry_q[e] <= pick;
+        end else begin
+          if (job_taken) begin
+            offer_q[e] <= 1'b0;
+          end
+          if (engine_end[e]) begin
+            busy_q[e] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pick_valid[e]) begin
+        job_q[e] <= '{
+            window: '{
+                tile: merge_q[pick].owner,
+                first_round: first_q[pick],
+                num_layers: layers_q[pick],
+                commit_layers: commit_q[pick],
+                distance: merge_q[pick].distance,
+                final_window: final_q[pick],
+                clear_carry: clear_q[pick]
+            },
+            partner: merge_q[pick].partner,
+            vertical: merge_q[pick].vertical,
+            merge_slot: merge_q[pick].merge_slot,
+            merge_start: merge_q[pick].merge_start
+        };
+      end
+    end
+
+    // Hold the engine for a merge whose carry continues into its next window, until the merge
+    // retires or moves to the other engine with a cleared carry
+    entry_t held;
+    logic   held_moved;
+
+    assign held = lock_entry_q[e];
+    assign held_moved = dispatch[held] && (dispatch_engine[held] != engine_t'(e));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_q[e] <= 1'b0;
+        lock_entry_q[e] <= '0;
+      end else if (pick_valid[e] && !final_q[pick]) begin
+        lock_q[e] <= 1'b1;
+        lock_entry_q[e] <= pick;
+      end else if (lock_q[e] && (retire[held] || held_moved)) begin
+        lock_q[e] <= 1'b0;
+      end
+    end
+
+    assign sched_seam_job_valid_o[e] = offer_q[e];
+    assign sched_seam_job_o[e] = job_q[e];
+    assign sched_seam_abort_o[e] = busy_q[e] && !offer_q[e] && settled[flight] &&
+        decided_q[flight] && (hard[flight] || ring_q[flight]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit records
+  // ---------------------------------------------------------------------------
+
+  // Keep the outcome cut and byproduct parities of the window in flight until its done
+  logic [NUM_SEAM_ENGINES-1:0] outcome_cut_q;
+  logic [NUM_SEAM_ENGINES-1:0] byproduct_q;
+
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_commit
+    graph_e measured;
+
+    assign measured = job_q[e].vertical ? GRAPH_X : GRAPH_Z;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outcome_cut_q[e] <= 1'b0;
+        byproduct_q[e]   <= 1'b0;
+      end else if (seam_sched_commit_valid_i[e]) begin
+        outcome_cut_q[e] <= seam_sched_commit_i[e].offset_parity[measured];
+        byproduct_q[e]   <= seam_sched_commit_i[e].cut_parity[!measured];
+      end
+    end
+
+    assign sched_seam_commit_ready_o[e] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window ends
+  // ---------------------------------------------------------------------------
+
+  // One end per cycle: dones of the engines first, then windows ended here, with room for their
+  // records
+  logic [Sources-1:0] end_request;
+  logic end_valid;
+  logic [$clog2(Sources)-1:0] end_source;
+  logic record_room;
+  logic [ResultCountW-1:0] result_count;
+  logic [FaultCountW-1:0] fault_count;
+  logic result_push_q;
+  logic fault_push_q;
+
+  assign end_request = {end_here, seam_sched_done_valid_i};
+
+  always_comb begin
+    end_valid  = 1'b0;
+    end_source = '0;
+    for (int s = Sources - 1; s >= 0; s--) begin
+      if (end_request[s]) begin
+        end_valid  = record_room;
+        end_source = ($clog2(Sources))'(s);
+      end
+    end
+  end
+
+  assign record_room = (result_count + ResultCountW'(result_push_q) < ResultCountW'(RESULT_DEPTH))
+      && (fault_count + FaultCountW'(fault_push_q) < FaultCountW'(FAULT_DEPTH));
+
+  // Outcome of the granted end
+  logic end_from_engine;
+  engine_t end_engine;
+  entry_t end_entry;
+  dec_status_e end_status;
+  logic end_ok;
+  logic end_restart;
+
+  assign end_from_engine = (end_source < ($clog2(Sources))'(NUM_SEAM_ENGINES));
+  assign end_engine = engine_t'(end_source);
+  assign end_entry = end_from_engine ? flight_entry_q[end_engine] : entry_t'(end_source - ($clog2(
+      Sources
+  ))'(NUM_SEAM_ENGINES));
+  assign end_status = end_from_engine ? seam_sched_done_i[end_engine].status : DEC_ABORTED;
+  assign end_ok = end_valid && (end_status == DEC_OK);
+  assign end_restart = end_valid && (end_status == DEC_TABLE_UNCORRECTABLE);
+
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_done
+    assign engine_end[e] = end_valid && end_from_engine && (end_engine == engine_t'(e));
+    assign sched_seam_done_ready_o[e] = engine_end[e];
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic granted;
+      granted = end_valid && (end_entry == entry_t'(i));
+      window_ended[i] = granted && !end_restart;
+      window_ok[i] = granted && end_ok;
+      restart[i] = granted && end_restart;
+      retire[i] = window_ended[i] && final_q[i];
+      advance[i] = window_ended[i] && !final_q[i];
+    end
+  end
+
+  // Record stage
+  seam_result_t result_q;
+  fault_record_t fault_q;
+  logic done_q;
+  logic abort_q;
+  logic restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_push_q <= 1'b0;
+      fault_push_q <= 1'b0;
+      done_q <= 1'b0;
+      abort_q <= 1'b0;
+      restart_q <= 1'b0;
+    end else begin
+      result_push_q <= end_valid && !end_restart;
+      fault_push_q <= end_valid && !end_ok;
+      done_q <= end_ok;
+      abort_q <= end_valid && !end_ok && !end_restart;
+      restart_q <= end_restart;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end_valid) begin
+      result_q <= '{
+          owner: merge_q[end_entry].owner,
+          partner: merge_q[end_entry].partner,
+          vertical: merge_q[end_entry].vertical,
+          merge_start: merge_q[end_entry].merge_start,
+          final_window: final_q[end_entry],
+          aborted: !end_ok,
+          outcome_cut: end_ok && outcome_cut_q[end_engine],
+          byproduct: end_ok && byproduct_q[end_engine]
+      };
+      fault_q.tile <= TILE_FIELD_W'(merge_q[end_entry].owner);
+      fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;
+      fault_q.round <= end_restart ? first_q[end_entry] : merge_q[end_entry].merge_start;
+    end
+  end
+
+  logic [ResultW-1:0] result_word;
+  logic [FaultW-1:0] fault_word;
+  logic result_empty;
+  logic fault_empty;
+
+  psc_reg_fifo #(
+      .DATA_W(ResultW),
+      .DEPTH (RESULT_DEPTH)
+  ) u_result_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (result_push_q),
+      .data_i (result_q),
+      .pop_i  (sched_frame_seam_valid_o && frame_sched_seam_ready_i),
+      .data_o (result_word),
+      .empty_o(result_empty),
+      .count_o(result_count)
+  );
+
+  psc_reg_fifo #(
+      .DATA_W(FaultW),
+      .DEPTH (FAULT_DEPTH)
+  ) u_fault_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (fault_push_q),
+      .data_i (fault_q),
+      .pop_i  (seam_health_fault_valid_o && health_seam_fault_ready_i),
+      .data_o (fault_word),
+      .empty_o(fault_empty),
+      .count_o(fault_count)
+  );
+
+  assign sched_frame_seam_valid_o = !result_empty;
+  assign sched_frame_seam_o = seam_result_t'(result_word);
+  assign seam_health_fault_valid_o = !fault_empty;
+  assign seam_health_fault_o = fault_record_t'(fault_word);
+
+  // ---------------------------------------------------------------------------
+  // Events and late windows
+  // ---------------------------------------------------------------------------
+
+  logic [LateEventsW-1:0] late_events;
+  logic [LateEventsW-1:0] late_events_q;
+
+  always_comb begin
+    late_events = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      late_events = late_events + LateEventsW'(late_rise[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_events_q <= '0;
+    end else begin
+      late_events_q <= late_events;
+    end
+  end
+
+  assign seam_sched_done_o = done_q;
+  assign seam_sched_abort_o = abort_q;
+  assign seam_sched_restart_o = restart_q;
+  assign seam_sched_late_events_o = late_events_q;
+  assign seam_sched_late_o = valid_q & late & ~hard & ~abort_due;
+
+  logic unused_signals;
+  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, late_next, hard_next};
+
+endmodule

@@ -1,0 +1,154 @@
+// Seam window scheduler checker
+
+module psc_seam_sched_checker
+  import psc_pkg::*;
+#(
+    parameter int unsigned ENTRIES      = 8,
+    parameter int unsigned RESULT_DEPTH = 4,
+    parameter int unsigned FAULT_DEPTH  = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Seam decoder handshakes
+    input logic      [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input logic      [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    input seam_job_t [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    input logic      [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input logic      [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    input logic      [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input logic      [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+
+    // Result stream
+    input logic         sched_frame_seam_valid_o,
+    input logic         frame_sched_seam_ready_i,
+    input seam_result_t sched_frame_seam_o,
+
+    // Internal state
+    input logic [NUM_TILES-1:0] start_seen,
+    input logic [NUM_TILES-1:0] split_seen,
+    input logic [NUM_TILES-1:0] start_pending_q,
+    input logic free_found,
+    input logic [NUM_SEAM_ENGINES-1:0] busy_q,
+    input logic [NUM_SEAM_ENGINES-1:0] offer_q,
+    input logic [NUM_SEAM_ENGINES-1:0][$clog2(ENTRIES)-1:0] flight_entry_q,
+    input logic result_push_q,
+    input logic fault_push_q,
+    input logic [$clog2(RESULT_DEPTH+1)-1:0] result_count,
+    input logic [$clog2(FAULT_DEPTH+1)-1:0] fault_count
+);
+
+  logic checks_on;
+  logic checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  assign checks_off = !checks_on || !rst_ni;
+
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
+    // Jobs held until taken, aborts only for the window in flight
+    a_job_stable :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seam_job_valid_o[e] && !seam_sched_job_ready_i[e] |=> sched_seam_job_valid_o[e] &&
+          $stable(
+        sched_seam_job_o[e]
+    ));
+
+    a_job_shape :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seam_job_valid_o[e] |-> (sched_seam_job_o[e].window.num_layers != '0) &&
+          (sched_seam_job_o[e].window.num_layers <=
+              LAYER_COUNT_W'(2 * sched_seam_job_o[e].window.distance)) &&
+          (sched_seam_job_o[e].window.final_window ==
+              (sched_seam_job_o[e].window.commit_layers == sched_seam_job_o[e].window.num_layers)));
+
+    a_abort_in_flight :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seam_abort_o[e] |-> busy_q[e] && !offer_q[e]);
+
+    // Seam decoder rules
+    a_done_in_flight :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      seam_sched_done_valid_i[e] |-> busy_q[e] && !offer_q[e]);
+
+    a_commit_in_flight :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      seam_sched_commit_valid_i[e] |-> busy_q[e] && !offer_q[e] && !seam_sched_done_valid_i[e]);
+  end
+
+  // The two engines never run the same merge at once
+  a_engines_apart :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (&busy_q) |-> (flight_entry_q[0] != flight_entry_q[1]));
+
+  // Every merge start finds an entry before the owner's next start or split
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    a_start_taken :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      (start_seen[t] || split_seen[t]) |-> !start_pending_q[t]);
+  end
+
+  a_entry_free :
+  assert property (@(posedge clk_i) disable iff (checks_off) (|start_pending_q) |-> free_found);
+
+  // Records never overflow their queues and the result stream holds its word
+  a_result_room :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    result_push_q |-> (result_count < ($clog2(
+      RESULT_DEPTH + 1
+  ))'(RESULT_DEPTH)));
+
+  a_fault_room :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    fault_push_q |-> (fault_count < ($clog2(
+      FAULT_DEPTH + 1
+  ))'(FAULT_DEPTH)));
+
+  a_result_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    sched_frame_seam_valid_o && !frame_sched_seam_ready_i |=> sched_frame_seam_valid_o &&
+        $stable(
+      sched_frame_seam_o
+  ));
+
+  logic unused_ready;
+  assign unused_ready = ^sched_seam_done_ready_o;
+
+endmodule
+
+// Binding into every seam window scheduler
+bind psc_seam_sched psc_seam_sched_checker #(
+    .ENTRIES     (ENTRIES),
+    .RESULT_DEPTH(RESULT_DEPTH),
+    .FAULT_DEPTH (FAULT_DEPTH)
+) u_checker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .sched_seam_job_valid_o   (sched_seam_job_valid_o),
+    .seam_sched_job_ready_i   (seam_sched_job_ready_i),
+    .sched_seam_job_o         (sched_seam_job_o),
+    .sched_seam_abort_o       (sched_seam_abort_o),
+    .seam_sched_done_valid_i  (seam_sched_done_valid_i),
+    .sched_seam_done_ready_o  (sched_seam_done_ready_o),
+    .seam_sched_commit_valid_i(seam_sched_commit_valid_i),
+    .sched_frame_seam_valid_o (sched_frame_seam_valid_o),
+    .frame_sched_seam_ready_i (frame_sched_seam_ready_i),
+    .sched_frame_seam_o       (sched_frame_seam_o),
+    .start_seen               (start_seen),
+    .split_seen               (split_seen),
+    .start_pending_q          (start_pending_q),
+    .free_found               (free_found),
+    .busy_q                   (busy_q),
+    .offer_q                  (offer_q),
+    .flight_entry_q           (flight_entry_q),
+    .result_push_q            (result_push_q),
+    .fault_push_q             (fault_push_q),
+    .result_count             (result_count),
+    .fault_count              (fault_count)
+);
