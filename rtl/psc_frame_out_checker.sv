@@ -16,15 +16,18 @@ module psc_frame_out_checker
     input logic [RESULT_INDEX_W-1:0] cmd_frame_slot_i,
 
     // Input streams
-    input logic        [NUM_TILES-1:0] dec_frame_commit_valid_i,
-    input logic        [NUM_TILES-1:0] frame_dec_commit_ready_o,
-    input commit_rec_t [NUM_TILES-1:0] dec_frame_commit_i,
-    input logic                        sched_frame_end_valid_i,
-    input logic                        frame_sched_end_ready_o,
-    input window_end_t                 sched_frame_end_i,
-    input logic                        build_frame_event_valid_i,
-    input logic                        frame_build_event_ready_o,
-    input raw_event_t                  build_frame_event_i,
+    input logic         [NUM_TILES-1:0] dec_frame_commit_valid_i,
+    input logic         [NUM_TILES-1:0] frame_dec_commit_ready_o,
+    input commit_rec_t  [NUM_TILES-1:0] dec_frame_commit_i,
+    input logic                         sched_frame_end_valid_i,
+    input logic                         frame_sched_end_ready_o,
+    input window_end_t                  sched_frame_end_i,
+    input logic                         build_frame_event_valid_i,
+    input logic                         frame_build_event_ready_o,
+    input raw_event_t                   build_frame_event_i,
+    input logic                         sched_frame_seam_valid_i,
+    input logic                         frame_sched_seam_ready_o,
+    input seam_result_t                 sched_frame_seam_i,
 
     // Output streams
     input logic                         res_tvalid_o,
@@ -35,22 +38,28 @@ module psc_frame_out_checker
     input fault_record_t                frame_health_fault_o,
 
     // Tile state and readout outcomes
-    input logic   [NUM_TILES-1:0] live_q,
-    input logic   [NUM_TILES-1:0] readout_valid_q,
-    input logic   [NUM_TILES-1:0] form,
-    input logic   [NUM_TILES-1:0] commit_valid_q,
-    input logic   [NUM_TILES-1:0] end_hit,
-    input logic   [NUM_TILES-1:0] head_valid,
-    input logic   [NUM_TILES-1:0] final_done_q,
-    input logic   [NUM_TILES-1:0] alloc_hit,
-    input logic   [NUM_TILES-1:0] alloc_park,
-    input logic   [NUM_TILES-1:0] alloc_pending_q,
-    input round_t [NUM_TILES-1:0] alloc_round_q,
-    input logic   [NUM_TILES-1:0] readout_park,
-    input logic   [NUM_TILES-1:0] readout_pending_q,
-    input round_t [NUM_TILES-1:0] readout_pending_round_q,
-    input round_t [NUM_TILES-1:0] readout_round_q,
-    input logic                   event_stall,
+    input logic        [NUM_TILES-1:0] live_q,
+    input logic        [NUM_TILES-1:0] readout_valid_q,
+    input logic        [NUM_TILES-1:0] form,
+    input logic        [NUM_TILES-1:0] commit_valid_q,
+    input logic        [NUM_TILES-1:0] commit_hold,
+    input logic        [NUM_TILES-1:0] commit_apply,
+    input commit_rec_t [NUM_TILES-1:0] commit_q,
+    input logic                        end_valid_q,
+    input logic                        end_hold,
+    input window_end_t                 end_q,
+    input logic        [NUM_TILES-1:0] end_hit,
+    input logic        [NUM_TILES-1:0] head_valid,
+    input logic        [NUM_TILES-1:0] final_done_q,
+    input logic        [NUM_TILES-1:0] alloc_hit,
+    input logic        [NUM_TILES-1:0] alloc_park,
+    input logic        [NUM_TILES-1:0] alloc_pending_q,
+    input round_t      [NUM_TILES-1:0] alloc_round_q,
+    input logic        [NUM_TILES-1:0] readout_park,
+    input logic        [NUM_TILES-1:0] readout_pending_q,
+    input round_t      [NUM_TILES-1:0] readout_pending_round_q,
+    input round_t      [NUM_TILES-1:0] readout_round_q,
+    input logic                        event_stall,
 
     // Result queue
     input logic  [  RESULT_SLOTS-1:0]                   used_q,
@@ -71,6 +80,8 @@ module psc_frame_out_checker
     input logic                                         order_pop,
     input logic  [  RESULT_INDEX_W:0]                   order_count,
     input logic  [  RESULT_SLOTS-1:0]                   release_q,
+    input logic  [  RESULT_SLOTS-1:0]                   drain_q,
+    input logic  [  RESULT_SLOTS-1:0]                   hold,
     input logic                                         next_valid_q,
     input logic  [RESULT_INDEX_W-1:0]                   next_slot_q,
     input logic                                         out_valid_q,
@@ -119,6 +130,12 @@ module psc_frame_out_checker
   assume property (@(posedge clk_i) disable iff (checks_off)
     sched_frame_end_valid_i && !frame_sched_end_ready_o |=> sched_frame_end_valid_i && $stable(
       sched_frame_end_i
+  ));
+
+  assume_seam_hold :
+  assume property (@(posedge clk_i) disable iff (checks_off)
+    sched_frame_seam_valid_i && !frame_sched_seam_ready_o |=> sched_frame_seam_valid_i && $stable(
+      sched_frame_seam_i
   ));
 
   assume_event_hold :
@@ -192,7 +209,8 @@ module psc_frame_out_checker
     held_count = CountW'(order_count) + CountW'(next_valid_q) + CountW'(out_valid_q);
     for (int s = 0; s < Slots; s++) begin
       used_count = used_count + CountW'(used_q[s]);
-      held_count = held_count + CountW'(taken_q[s]) + CountW'(pending_q[s]) + CountW'(release_q[s]);
+      held_count = held_count + CountW'(taken_q[s]) + CountW'(pending_q[s]) + CountW'(release_q[s]) +
+          CountW'(drain_q[s]);
     end
   end
 
@@ -210,6 +228,36 @@ module psc_frame_out_checker
 
   assert_release_used :
   assert property (@(posedge clk_i) disable iff (checks_off) (release_q & ~used_q) == '0);
+
+  // A draining merge slot is used, transferred and still held by its record
+  assert_drain_held :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    ((drain_q & ~used_q) == '0) && ((drain_q & pending_q) == '0));
+
+  assert_hold_used :
+  assert property (@(posedge clk_i) disable iff (checks_off) (hold & ~used_q) == '0);
+
+  // A held commit record and a held window end keep their contents
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_held
+    assert_commit_held :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_hold[t] |=> commit_valid_q[t] && $stable(
+        commit_q[t]
+    ));
+
+    assert_commit_apply_once :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_apply[t] |-> commit_valid_q[t] && !commit_hold[t]);
+  end
+
+  assert_end_held :
+  assert property (@(posedge clk_i) disable iff (checks_off) end_hold |=> end_valid_q && $stable(
+      end_q
+  ));
+
+  assert_end_behind_commit :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    end_hold |-> end_valid_q && commit_hold[end_q.tile]);
 
   // Ready order
   assert_order_room :
@@ -337,6 +385,9 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .build_frame_event_valid_i(build_frame_event_valid_i),
     .frame_build_event_ready_o(frame_build_event_ready_o),
     .build_frame_event_i(build_frame_event_i),
+    .sched_frame_seam_valid_i(sched_frame_seam_valid_i),
+    .frame_sched_seam_ready_o(frame_sched_seam_ready_o),
+    .sched_frame_seam_i(sched_frame_seam_i),
     .res_tvalid_o(res_tvalid_o),
     .res_tready_i(res_tready_i),
     .res_tdata_o(res_tdata_o),
@@ -347,6 +398,12 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .readout_valid_q(readout_valid_q),
     .form(form),
     .commit_valid_q(commit_valid_q),
+    .commit_hold(commit_hold),
+    .commit_apply(commit_apply),
+    .commit_q(commit_q),
+    .end_valid_q(end_valid_q),
+    .end_hold(end_hold),
+    .end_q(end_q),
     .end_hit(end_hit),
     .head_valid(head_valid),
     .final_done_q(final_done_q),
@@ -377,6 +434,8 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .order_pop(u_queue.order_pop),
     .order_count(u_queue.order_count),
     .release_q(u_queue.release_q),
+    .drain_q(u_queue.drain_q),
+    .hold(u_queue.frame_queue_hold_i),
     .next_valid_q(u_queue.next_valid_q),
     .next_slot_q(u_queue.next_slot_q),
     .out_valid_q(u_queue.out_valid_q),

@@ -24,6 +24,11 @@ module psc_result_queue
     input logic                              frame_queue_check_measure_i,
     input logic         [     NUM_TILES-1:0] frame_queue_check_tiles_i,
     input tile_t                             frame_queue_check_low_tile_i,
+    input logic                              frame_queue_check_split_wait_i,
+
+    // Splits that each slot still waits for, and merge slots that keep their record
+    input logic [RESULT_SLOTS-1:0] frame_queue_split_clear_i,
+    input logic [RESULT_SLOTS-1:0] frame_queue_hold_i,
 
     // Oldest unformed MEASURE of each tile and its readout outcome
     output logic   [NUM_TILES-1:0] queue_frame_head_valid_o,
@@ -31,6 +36,11 @@ module psc_result_queue
     input  logic   [NUM_TILES-1:0] frame_queue_form_i,
     input  logic   [NUM_TILES-1:0] frame_queue_form_value_i,
     input  logic   [NUM_TILES-1:0] frame_queue_form_untrusted_i,
+
+    // Formed merge outcomes
+    input logic [RESULT_SLOTS-1:0] frame_queue_merge_form_i,
+    input logic [RESULT_SLOTS-1:0] frame_queue_merge_value_i,
+    input logic [RESULT_SLOTS-1:0] frame_queue_merge_untrusted_i,
 
     // Result stream
     output logic                res_tvalid_o,
@@ -118,26 +128,34 @@ module psc_result_queue
   assign check_wait = pending_q & ~pick_mask_q & outcome_q & check_overlap;
 
   // Send ERROR, FRAME and a FENCE with nothing outstanding to the order at once
+  logic check_fence_wait;
+
+  assign check_fence_wait = (check_wait != '0) || frame_queue_check_split_wait_i;
+
   assign check_push = frame_queue_check_valid_i &&
-      (frame_queue_check_reply_i || (frame_queue_check_fence_i && (check_wait == '0)));
+      (frame_queue_check_reply_i || (frame_queue_check_fence_i && !check_fence_wait));
 
   assign check_pend = frame_queue_check_valid_i &&
-      (frame_queue_check_outcome_i || (frame_queue_check_fence_i && (check_wait != '0)));
+      (frame_queue_check_outcome_i || (frame_queue_check_fence_i && check_fence_wait));
 
   // Slot use
   slot_mask_t take_mask;
   slot_mask_t release_d;
   slot_mask_t release_q;
   slot_mask_t used_d;
+  slot_mask_t transfer_mask;
+  slot_mask_t drain_q;
   logic free_q;
   slot_index_t offer_q;
 
   assign take_mask = cmd_frame_slot_take_i ? (slot_mask_t'(1) << cmd_frame_slot_take_index_i) : '0;
+  assign transfer_mask = transfer ? (slot_mask_t'(1) << out_slot_q) : '0;
 
   // Return the slot of a command without a word, and of a transferred word, one cycle
-  // later, which keeps the result port's ready out of the free-slot pick
+  // later, which keeps the result port's ready out of the free-slot pick. A merge slot
+  // whose split is still pending drains until its record is done
   assign release_d = (frame_queue_check_release_i ? check_hit : '0) |
-      (transfer ? (slot_mask_t'(1) << out_slot_q) : '0);
+      ((transfer_mask | drain_q) & ~frame_queue_hold_i);
 
   assign used_d = (used_q | take_mask) & ~release_q;
 
@@ -145,11 +163,13 @@ module psc_result_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= '0;
+      drain_q <= '0;
       used_q <= '0;
       free_q <= 1'b0;
       offer_q <= '0;
     end else begin
       release_q <= release_d;
+      drain_q <= (transfer_mask | drain_q) & frame_queue_hold_i;
       used_q <= used_d;
       free_q <= frame_queue_run_i && (used_d != '1);
       offer_q <= onehot_index(lowest_bit(~used_d));
@@ -203,7 +223,8 @@ module psc_result_queue
 
   // Candidates of the next cycle
   for (genvar s = 0; s < Slots; s++) begin : g_cand
-    assign cand_d[s] = pending_q[s] && formed_q[s] && (wait_q[s] == '0) && !pick_mask_q[s];
+    assign cand_d[s] = pending_q[s] && formed_q[s] && (wait_q[s] == '0) &&
+        frame_queue_split_clear_i[s] && !pick_mask_q[s];
   end
 
   // List the tiles with a candidate OUTCOME
@@ -248,8 +269,10 @@ module psc_result_queue
     assign slot_info[s] = outcome_info_t'(word_q[s].info);
   end
 
+  // The head waits for the byproducts of the splits accepted before it
   for (genvar s = 0; s < Slots; s++) begin : g_unformed_head
-    assign unformed_head[s] = unformed[s] && ((wait_q[s] & unformed) == '0);
+    assign unformed_head[s] = unformed[s] && ((wait_q[s] & unformed) == '0) &&
+        frame_queue_split_clear_i[s];
   end
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_head
@@ -291,9 +314,9 @@ module psc_result_queue
   slot_mask_t form_untrusted;
 
   always_comb begin
-    form_hit = '0;
-    form_value = '0;
-    form_untrusted = '0;
+    form_hit = frame_queue_merge_form_i;
+    form_value = frame_queue_merge_value_i & frame_queue_merge_form_i;
+    form_untrusted = frame_queue_merge_untrusted_i & frame_queue_merge_form_i;
     for (int t = 0; t < NUM_TILES; t++) begin
       if (frame_queue_form_i[t]) begin
         form_hit[head_slot_q[t]] = 1'b1;

@@ -1,0 +1,566 @@
+// Merge outcomes and split byproducts
+
+module psc_frame_merge
+  import psc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Checked commands
+    input  logic                           frame_merge_check_valid_i,
+    input  logic      [RESULT_INDEX_W-1:0] frame_merge_check_slot_i,
+    input  cmd_word_t                      frame_merge_check_cmd_i,
+    input  logic                           frame_merge_check_merge_i,
+    input  logic                           frame_merge_check_split_i,
+    input  logic      [     NUM_TILES-1:0] frame_merge_check_tiles_i,
+    output logic                           merge_frame_check_wait_o,
+
+    // Raw seam parities of the builder
+    input logic       frame_merge_start_valid_i,
+    input logic       frame_merge_split_valid_i,
+    input raw_event_t frame_merge_event_i,
+
+    // Seam window results
+    input logic         frame_merge_seam_valid_i,
+    input seam_result_t frame_merge_seam_i,
+
+    // Commit records that hold a merge start, and the frame terms of their tiles
+    input  logic   [NUM_TILES-1:0]                 frame_merge_seg_request_i,
+    input  round_t [NUM_TILES-1:0]                 frame_merge_seg_round_i,
+    output logic   [NUM_TILES-1:0]                 merge_frame_seg_apply_o,
+    input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_term_i,
+    input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_high_i,
+    input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_offset_i,
+
+    // Tiles whose ALLOC takes effect
+    input logic [NUM_TILES-1:0] frame_merge_alloc_i,
+
+    // Aborted tile windows, and the frame terms of their tiles by measured graph
+    input logic                    frame_merge_end_valid_i,
+    input tile_t                   frame_merge_end_tile_i,
+    input round_t                  frame_merge_end_first_i,
+    input round_t                  frame_merge_end_round_i,
+    input logic   [NUM_GRAPHS-1:0] frame_merge_end_term_i,
+    input logic   [NUM_GRAPHS-1:0] frame_merge_end_high_i,
+    input logic   [NUM_GRAPHS-1:0] frame_merge_end_offset_i,
+
+    // Untrusted tiles
+    input logic [NUM_TILES-1:0] frame_merge_untrusted_i,
+
+    // Byproduct folded into the seam owner's frame
+    output logic  merge_frame_fold_valid_o,
+    output tile_t merge_frame_fold_owner_o,
+    output logic  merge_frame_fold_vertical_o,
+    output logic  merge_frame_fold_value_o,
+
+    // Tiles of an erased split round, an aborted seam window or a lost tile window
+    output logic [NUM_TILES-1:0] merge_frame_lost_o,
+
+    // Result slots
+    output logic [RESULT_SLOTS-1:0] merge_queue_split_clear_o,
+    output logic [RESULT_SLOTS-1:0] merge_queue_hold_o,
+    output logic [RESULT_SLOTS-1:0] merge_queue_form_o,
+    output logic [RESULT_SLOTS-1:0] merge_queue_form_value_o,
+    output logic [RESULT_SLOTS-1:0] merge_queue_form_untrusted_o
+);
+
+  localparam int unsigned Slots = RESULT_SLOTS;
+  localparam int unsigned SideOwner = 0;
+  localparam int unsigned SidePartner = 1;
+
+  typedef logic [Slots-1:0] slot_mask_t;
+
+  // Round a is later than round b, modulo 2^24
+  function automatic logic round_after(input round_t a, input round_t b);
+    round_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[ROUND_W-1];
+  endfunction
+
+  // Lowest set bit of a mask
+  function automatic slot_mask_t lowest_slot(input slot_mask_t mask);
+    return mask & ~(mask - slot_mask_t'(1));
+  endfunction
+
+  // Merge records, indexed by the result slot of the merge's OUTCOME word
+  slot_mask_t active_q;
+  tile_t [Slots-1:0] owner_q;
+  tile_t [Slots-1:0] partner_q;
+  logic [Slots-1:0][NUM_TILES-1:0] tiles_q;
+  slot_mask_t vertical_q;
+  round_t [Slots-1:0] start_q;
+  round_t [Slots-1:0] split_round_q;
+  slot_mask_t start_seen_q;
+  logic [Slots-1:0][1:0] sampled_q;
+  slot_mask_t seam_done_q;
+  slot_mask_t aborted_q;
+  slot_mask_t split_accepted_q;
+  slot_mask_t split_seen_q;
+  slot_mask_t folded_q;
+  slot_mask_t formed_q;
+  slot_mask_t value_q;
+  slot_mask_t untrusted_q;
+  slot_mask_t byproduct_q;
+
+  // Row s: the records whose split was pending when the command of slot s was checked
+  slot_mask_t [Slots-1:0] split_wait_q;
+
+  // Splits that were accepted and not yet folded
+  slot_mask_t split_busy;
+
+  assign split_busy = active_q & split_accepted_q & ~folded_q;
+
+  // Fold one byproduct a cycle, once its own merge has sampled the owner's frame
+  slot_mask_t fold_ready;
+  slot_mask_t fold_mask;
+  logic fold_valid;
+  tile_t fold_owner;
+  logic fold_vertical;
+  logic fold_value;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_fold_ready
+    assign fold_ready[s] = split_busy[s] && split_seen_q[s] && seam_done_q[s] &&
+        sampled_q[s][SideOwner];
+  end
+
+  assign fold_mask  = lowest_slot(fold_ready);
+  assign fold_valid = (fold_ready != '0);
+
+  always_comb begin
+    fold_owner = '0;
+    fold_vertical = 1'b0;
+    fold_value = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (fold_mask[s]) begin
+        fold_owner = fold_owner | owner_q[s];
+        fold_vertical = fold_vertical | vertical_q[s];
+        fold_value = fold_value | (byproduct_q[s] && !aborted_q[s]);
+      end
+    end
+  end
+
+  assign merge_frame_fold_valid_o = fold_valid;
+  assign merge_frame_fold_owner_o = fold_owner;
+  assign merge_frame_fold_vertical_o = fold_vertical;
+  assign merge_frame_fold_value_o = fold_value;
+
+  // Checked command
+  tile_t check_tile_a;
+  tile_t check_tile_b;
+  tile_t check_owner;
+  tile_t check_partner;
+  slot_mask_t check_hit;
+  slot_mask_t check_split_wait;
+  slot_mask_t split_find;
+
+  assign check_tile_a = frame_merge_check_cmd_i.tile_a[TILE_W-1:0];
+  assign check_tile_b = frame_merge_check_cmd_i.tile_b[TILE_W-1:0];
+  assign check_owner = (check_tile_b < check_tile_a) ? check_tile_b : check_tile_a;
+  assign check_partner = (check_tile_b < check_tile_a) ? check_tile_a : check_tile_b;
+  assign check_hit = frame_merge_check_valid_i ? (slot_mask_t'(1) << frame_merge_check_slot_i) : '0;
+
+  // Snapshot the splits of the command's tiles; a split folded in this cycle is done
+  for (genvar s = 0; s < Slots; s++) begin : g_check
+    assign check_split_wait[s] = split_busy[s] && !fold_mask[s] &&
+        ((tiles_q[s] & frame_merge_check_tiles_i) != '0);
+
+    // Find the open merge that a SPLIT closes
+    assign split_find[s] = frame_merge_check_valid_i && frame_merge_check_split_i &&
+        active_q[s] && !split_accepted_q[s] && (owner_q[s] == check_owner) &&
+        (partner_q[s] == check_partner);
+  end
+
+  assign merge_frame_check_wait_o = (check_split_wait != '0);
+
+  // Raw seam parities of the owner: the seam product at S and the seam readout at E
+  slot_mask_t start_hit;
+  slot_mask_t split_hit;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_event_hit
+    assign start_hit[s] = frame_merge_start_valid_i && active_q[s] && !start_seen_q[s] &&
+        (owner_q[s] == frame_merge_event_i.tile) && (start_q[s] == frame_merge_event_i.round);
+    assign split_hit[s] = frame_merge_split_valid_i && active_q[s] && !split_seen_q[s] &&
+        (owner_q[s] == frame_merge_event_i.tile) &&
+        (split_round_q[s] == frame_merge_event_i.round);
+  end
+
+  // Seam window results, registered
+  logic seam_valid_q;
+  seam_result_t seam_q;
+  slot_mask_t seam_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seam_valid_q <= 1'b0;
+    end else begin
+      seam_valid_q <= frame_merge_seam_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frame_merge_seam_valid_i) begin
+      seam_q <= frame_merge_seam_i;
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_seam_hit
+    assign seam_hit[s] = seam_valid_q && active_q[s] && !seam_done_q[s] &&
+        (owner_q[s] == seam_q.owner) && (start_q[s] == seam_q.merge_start);
+  end
+
+  // Last merge of each tile whose split round has been built, kept after its record retires
+  // for a tile window that ends late with a round in S - 1 to E + 1
+  logic [NUM_TILES-1:0] tail_valid_q;
+  tile_t [NUM_TILES-1:0] tail_partner_q;
+  round_t [NUM_TILES-1:0] tail_start_q;
+  round_t [NUM_TILES-1:0] tail_split_q;
+  logic tail_write;
+  tile_t tail_owner;
+  tile_t tail_partner;
+  round_t tail_start;
+  round_t tail_split;
+
+  always_comb begin
+    tail_write   = 1'b0;
+    tail_owner   = '0;
+    tail_partner = '0;
+    tail_start   = '0;
+    tail_split   = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (split_hit[s]) begin
+        tail_write   = 1'b1;
+        tail_owner   = tail_owner | owner_q[s];
+        tail_partner = tail_partner | partner_q[s];
+        tail_start   = tail_start | start_q[s];
+        tail_split   = tail_split | split_round_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)))) begin
+          tail_valid_q[t] <= 1'b1;
+        end else if (frame_merge_alloc_i[t] || frame_merge_alloc_i[tail_partner_q[t]]) begin
+          tail_valid_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)))) begin
+        tail_partner_q[t] <= (tail_owner == tile_t'(t)) ? tail_partner : tail_owner;
+        tail_start_q[t]   <= tail_start;
+        tail_split_q[t]   <= tail_split;
+      end
+    end
+  end
+
+  // Find the merges whose range S - 1 to E + 1 meets an aborted tile window
+  slot_mask_t end_lost;
+  logic end_tail_lost;
+  tile_t end_tail_partner;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_end_lost
+    assign end_lost[s] = frame_merge_end_valid_i && active_q[s] &&
+        tiles_q[s][frame_merge_end_tile_i] &&
+        !round_after(
+        frame_merge_end_first_i, split_round_q[s] + round_t'(1)
+    ) && !round_after(
+        start_q[s] - round_t'(1), frame_merge_end_round_i
+    );
+  end
+
+  assign end_tail_partner = tail_partner_q[frame_merge_end_tile_i];
+  assign end_tail_lost = frame_merge_end_valid_i && tail_valid_q[frame_merge_end_tile_i] &&
+      !round_after(
+      frame_merge_end_first_i, tail_split_q[frame_merge_end_tile_i] + round_t'(1)
+  ) && !round_after(
+      tail_start_q[frame_merge_end_tile_i] - round_t'(1), frame_merge_end_round_i
+  );
+
+  // Mark both tiles when the seam readouts, a seam window or the crossings of a tile window
+  // are lost, as soon as it is known
+  always_comb begin
+    merge_frame_lost_o = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if ((split_hit[s] && frame_merge_event_i.erased) || (seam_hit[s] && seam_q.aborted) ||
+          end_lost[s]) begin
+        merge_frame_lost_o = merge_frame_lost_o | tiles_q[s];
+      end
+    end
+    if (end_tail_lost) begin
+      merge_frame_lost_o[frame_merge_end_tile_i] = 1'b1;
+      merge_frame_lost_o[end_tail_partner] = 1'b1;
+    end
+  end
+
+  // Match one commit record that holds a merge start per cycle; the record waits in its
+  // tile's input register and is applied in the cycle after the match
+  logic [NUM_TILES-1:0] seg_request;
+  logic [NUM_TILES-1:0] seg_grant;
+  logic seg_grant_valid;
+  tile_t seg_tile;
+  round_t seg_round;
+  slot_mask_t seg_match;
+  logic match_valid_q;
+  tile_t match_tile_q;
+  slot_mask_t match_mask_q;
+
+  assign seg_request = frame_merge_seg_request_i &
+      ~(match_valid_q ? (NUM_TILES'(1) << match_tile_q) : '0);
+  assign seg_grant = seg_request & ~(seg_request - NUM_TILES'(1));
+  assign seg_grant_valid = (seg_request != '0);
+
+  always_comb begin
+    seg_tile  = '0;
+    seg_round = '0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (seg_grant[t]) begin
+        seg_tile  = seg_tile | tile_t'(t);
+        seg_round = seg_round | frame_merge_seg_round_i[t];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_seg_match
+    logic side_sampled;
+
+    assign side_sampled = (owner_q[s] == seg_tile) ? sampled_q[s][SideOwner] :
+        sampled_q[s][SidePartner];
+    assign seg_match[s] = active_q[s] && tiles_q[s][seg_tile] && !side_sampled &&
+        (start_q[s] == seg_round);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_valid_q <= 1'b0;
+      match_tile_q  <= '0;
+      match_mask_q  <= '0;
+    end else begin
+      match_valid_q <= seg_grant_valid;
+      match_tile_q  <= seg_tile;
+      match_mask_q  <= seg_grant_valid ? seg_match : '0;
+    end
+  end
+
+  assign merge_frame_seg_apply_o = match_valid_q ? (NUM_TILES'(1) << match_tile_q) : '0;
+
+  // Frame terms of the matched tile, by measured graph
+  logic [NUM_GRAPHS-1:0] match_term;
+  logic [NUM_GRAPHS-1:0] match_high;
+  logic [NUM_GRAPHS-1:0] match_offset;
+
+  assign match_term   = frame_merge_seg_term_i[match_tile_q];
+  assign match_high   = frame_merge_seg_high_i[match_tile_q];
+  assign match_offset = frame_merge_seg_offset_i[match_tile_q];
+
+  // Sample the frame through S - 1 now, from a matched record or from an aborted window
+  logic [Slots-1:0][1:0] sample_now;
+  slot_mask_t sample_value;
+  slot_mask_t sample_lost;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_sample
+    logic match_owner;
+    logic end_owner;
+    logic end_hit;
+    logic [1:0] end_sample;
+    graph_e measured;
+
+    assign measured = vertical_q[s] ? GRAPH_X : GRAPH_Z;
+    assign match_owner = (owner_q[s] == match_tile_q);
+
+    // An aborted window whose rounds reach S committed nothing from S - 1 on, so the frame
+    // is the sample, without a facing parity, and the outcome is untrusted
+    assign end_owner = (owner_q[s] == frame_merge_end_tile_i);
+    assign end_hit = frame_merge_end_valid_i && active_q[s] &&
+        tiles_q[s][frame_merge_end_tile_i] &&
+        !round_after(
+        start_q[s], frame_merge_end_round_i
+    );
+    assign end_sample[SideOwner] = end_hit && end_owner && !sampled_q[s][SideOwner];
+    assign end_sample[SidePartner] = end_hit && !end_owner && !sampled_q[s][SidePartner];
+
+    assign sample_now[s][SideOwner] = (match_mask_q[s] && match_owner) || end_sample[SideOwner];
+    assign sample_now[s][SidePartner] = (match_mask_q[s] && !match_owner) ||
+        end_sample[SidePartner];
+
+    // The owner merges on its east or south edge: its east X or south Z frame bit and its
+    // offset; the partner merges on its west or north edge: its X or Z frame bit
+    assign sample_value[s] = (match_mask_q[s] && (match_owner ?
+        (match_high[measured] ^ match_offset[measured]) : match_term[measured])) ^
+        ((end_sample != '0) && (end_owner ?
+        (frame_merge_end_high_i[measured] ^ frame_merge_end_offset_i[measured]) :
+        frame_merge_end_term_i[measured]));
+    assign sample_lost[s] = (end_sample != '0);
+  end
+
+  // Add a folded byproduct to every merge that waited for it and has already sampled the
+  // frame of its partner, which merges on its west or north edge; only a split of the other
+  // orientation changes the frame bit it samples. The owner's east and south frame bits take
+  // no byproduct
+  slot_mask_t fold_add;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_fold_add
+    logic waited;
+    logic partner_side;
+
+    assign waited = ((split_wait_q[s] & fold_mask) != '0);
+    assign partner_side = (partner_q[s] == fold_owner) &&
+        (sampled_q[s][SidePartner] || sample_now[s][SidePartner]);
+    assign fold_add[s] = fold_valid && waited && (vertical_q[s] != fold_vertical) &&
+        partner_side && fold_value;
+  end
+
+  // Form an outcome once every part is in and every earlier split of its tiles is folded
+  slot_mask_t split_clear;
+  slot_mask_t form;
+  slot_mask_t form_untrusted;
+  slot_mask_t retire;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_form
+    assign split_clear[s] = (split_wait_q[s] == '0);
+    assign form[s] = active_q[s] && !formed_q[s] && start_seen_q[s] && (&sampled_q[s]) &&
+        seam_done_q[s] && split_clear[s];
+    assign form_untrusted[s] = untrusted_q[s] || aborted_q[s] ||
+        frame_merge_untrusted_i[owner_q[s]] || frame_merge_untrusted_i[partner_q[s]];
+    assign retire[s] = active_q[s] && formed_q[s] && folded_q[s];
+  end
+
+  assign merge_queue_split_clear_o = split_clear;
+  assign merge_queue_hold_o = active_q;
+  assign merge_queue_form_o = form;
+  assign merge_queue_form_value_o = value_q;
+  assign merge_queue_form_untrusted_o = form_untrusted;
+
+  // Record state
+  round_t check_split_round;
+
+  assign check_split_round = frame_merge_check_cmd_i.round +
+      round_t'(frame_merge_check_cmd_i.length);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      start_seen_q <= '0;
+      sampled_q <= '0;
+      seam_done_q <= '0;
+      aborted_q <= '0;
+      split_accepted_q <= '0;
+      split_seen_q <= '0;
+      folded_q <= '0;
+      formed_q <= '0;
+      value_q <= '0;
+      untrusted_q <= '0;
+      byproduct_q <= '0;
+      split_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        // Open a record for an accepted MERGE
+        if (check_hit[s] && frame_merge_check_merge_i) begin
+          active_q[s] <= 1'b1;
+          start_seen_q[s] <= 1'b0;
+          sampled_q[s] <= '0;
+          seam_done_q[s] <= 1'b0;
+          aborted_q[s] <= 1'b0;
+          split_accepted_q[s] <= 1'b0;
+          split_seen_q[s] <= 1'b0;
+          folded_q[s] <= 1'b0;
+          formed_q[s] <= 1'b0;
+          value_q[s] <= 1'b0;
+          untrusted_q[s] <= 1'b0;
+          byproduct_q[s] <= 1'b0;
+        end else begin
+          if (retire[s]) begin
+            active_q[s] <= 1'b0;
+          end
+
+          // Seam product at S; the product of an erased round S is 0
+          if (start_hit[s]) begin
+            start_seen_q[s] <= 1'b1;
+          end
+
+          // Seam readout at E
+          if (split_hit[s]) begin
+            split_seen_q[s] <= 1'b1;
+          end
+
+          if (split_find[s]) begin
+            split_accepted_q[s] <= 1'b1;
+          end
+
+          // Seam window result
+          if (seam_hit[s]) begin
+            if (seam_q.final_window) begin
+              seam_done_q[s] <= 1'b1;
+            end
+            if (seam_q.aborted) begin
+              aborted_q[s] <= 1'b1;
+            end
+          end
+
+          sampled_q[s] <= sampled_q[s] | sample_now[s];
+
+          if (fold_mask[s]) begin
+            folded_q[s] <= 1'b1;
+          end
+
+          if (form[s]) begin
+            formed_q[s] <= 1'b1;
+          end
+
+          value_q[s] <= value_q[s] ^
+              (start_hit[s] && !frame_merge_event_i.erased && frame_merge_event_i.parity[0]) ^
+              (seam_hit[s] && !seam_q.aborted && seam_q.outcome_cut) ^ sample_value[s] ^
+              fold_add[s];
+          untrusted_q[s] <= untrusted_q[s] || sample_lost[s];
+          byproduct_q[s] <= byproduct_q[s] ^ (split_hit[s] && frame_merge_event_i.parity[0]) ^
+              (seam_hit[s] && !seam_q.aborted && seam_q.byproduct);
+        end
+
+        // Every checked command keeps the splits that it waits for
+        if (check_hit[s]) begin
+          split_wait_q[s] <= check_split_wait;
+        end else begin
+          split_wait_q[s] <= split_wait_q[s] & ~fold_mask;
+        end
+      end
+    end
+  end
+
+  // Record fields, written when the MERGE is checked
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (check_hit[s] && frame_merge_check_merge_i) begin
+        owner_q[s] <= check_owner;
+        partner_q[s] <= check_partner;
+        tiles_q[s] <= (NUM_TILES'(1) << check_owner) | (NUM_TILES'(1) << check_partner);
+        vertical_q[s] <= (frame_merge_check_cmd_i.basis == BASIS_X);
+        start_q[s] <= frame_merge_check_cmd_i.round;
+        split_round_q[s] <= check_split_round;
+      end
+    end
+  end
+
+  // The owner and the merge start name the merge, the builder carries a seam parity in bit 0,
+  // and the controller has checked the command fields that a record does not keep
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    frame_merge_check_cmd_i.opcode,
+    frame_merge_check_cmd_i.id,
+    frame_merge_check_cmd_i.distance,
+    frame_merge_check_cmd_i.reserved,
+    seam_q.partner,
+    seam_q.vertical,
+    frame_merge_event_i.kind,
+    frame_merge_event_i.basis,
+    frame_merge_event_i.parity[1]
+  };
+
+endmodule

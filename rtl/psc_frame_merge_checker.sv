@@ -1,0 +1,177 @@
+// Merge outcome checker
+
+module psc_frame_merge_checker
+  import psc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Inputs of the merge unit
+    input logic                      frame_merge_check_valid_i,
+    input logic [RESULT_INDEX_W-1:0] frame_merge_check_slot_i,
+    input logic                      frame_merge_check_merge_i,
+    input logic                      frame_merge_check_split_i,
+    input logic                      frame_merge_start_valid_i,
+    input logic                      frame_merge_split_valid_i,
+    input logic                      event_parity_x,
+    input logic [     NUM_TILES-1:0] frame_merge_seg_request_i,
+    input logic [     NUM_TILES-1:0] frame_merge_alloc_i,
+
+    // Record state
+    input logic  [RESULT_SLOTS-1:0]      active_q,
+    input logic  [RESULT_SLOTS-1:0]      formed_q,
+    input logic  [RESULT_SLOTS-1:0]      folded_q,
+    input logic  [RESULT_SLOTS-1:0]      split_accepted_q,
+    input logic  [RESULT_SLOTS-1:0][1:0] sampled_q,
+    input logic  [RESULT_SLOTS-1:0]      split_find,
+    input logic  [RESULT_SLOTS-1:0]      start_hit,
+    input logic  [RESULT_SLOTS-1:0]      split_hit,
+    input logic                          seam_valid_q,
+    input logic  [RESULT_SLOTS-1:0]      seam_hit,
+    input logic                          seg_grant_valid,
+    input logic  [RESULT_SLOTS-1:0]      seg_match,
+    input logic  [   NUM_TILES-1:0]      seg_grant,
+    input logic  [RESULT_SLOTS-1:0]      fold_mask,
+    input logic  [RESULT_SLOTS-1:0]      form,
+    input logic  [RESULT_SLOTS-1:0]      retire,
+    input logic                          tail_write,
+    input tile_t                         tail_owner,
+    input tile_t                         tail_partner,
+    input logic  [RESULT_SLOTS-1:0]      end_lost,
+    input logic                          end_tail_lost
+);
+
+  // Assertions start two edges after reset
+  logic [1:0] warmup_q;
+  logic checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warmup_q <= '0;
+    end else begin
+      warmup_q <= {warmup_q[0], 1'b1};
+    end
+  end
+
+  assign checks_off = !warmup_q[1] || !rst_ni;
+
+  // A MERGE opens a record in a slot that no record holds
+  assert_merge_slot_free :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    frame_merge_check_valid_i && frame_merge_check_merge_i |->
+        !active_q[frame_merge_check_slot_i]);
+
+  // An accepted SPLIT closes exactly one open merge
+  assert_split_finds_merge :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    frame_merge_check_valid_i && frame_merge_check_split_i |-> $onehot(
+      split_find
+  ));
+
+  // Every seam parity of the builder and every seam result belongs to exactly one record
+  assert_start_event_hit :
+  assert property (@(posedge clk_i) disable iff (checks_off) frame_merge_start_valid_i |-> $onehot(
+      start_hit
+  ));
+
+  assert_split_event_hit :
+  assert property (@(posedge clk_i) disable iff (checks_off) frame_merge_split_valid_i |-> $onehot(
+      split_hit
+  ));
+
+  assert_seam_event_parity :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    frame_merge_start_valid_i || frame_merge_split_valid_i |->
+        !event_parity_x);
+
+  assert_seam_result_hit :
+  assert property (@(posedge clk_i) disable iff (checks_off) seam_valid_q |-> $onehot(seam_hit));
+
+  // A commit record that holds a merge start samples exactly one side of one record
+  assert_segment_hit :
+  assert property (@(posedge clk_i) disable iff (checks_off) seg_grant_valid |-> $onehot(
+      seg_match
+  ));
+
+  assert_segment_grant :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (seg_grant & ~frame_merge_seg_request_i) == '0);
+
+  // A byproduct folds once, after its split was accepted and its owner's frame was sampled
+  for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_record
+    assert_fold_once :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      fold_mask[s] |-> active_q[s] && split_accepted_q[s] && !folded_q[s] && sampled_q[s][0]);
+
+    assert_form_once :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      form[s] |-> active_q[s] && !formed_q[s] && (&sampled_q[s]));
+
+    assert_retire_done :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      retire[s] |-> formed_q[s] && folded_q[s]);
+  end
+
+  assert_fold_one :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(fold_mask));
+
+  // Both tiles of a merge are live at its split round, so no ALLOC takes effect on them then
+  assert_tail_live :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    tail_write |-> !frame_merge_alloc_i[tail_owner] && !frame_merge_alloc_i[tail_partner] &&
+        (tail_owner != tail_partner));
+
+  // Cover a merge outcome, a fold and a record retiring
+  cover_form :
+  cover property (@(posedge clk_i) disable iff (checks_off) form != '0);
+
+  cover_fold :
+  cover property (@(posedge clk_i) disable iff (checks_off) fold_mask != '0);
+
+  cover_retire :
+  cover property (@(posedge clk_i) disable iff (checks_off) retire != '0);
+
+  // Cover a lost tile window found in a record and after its record retired
+  cover_end_lost :
+  cover property (@(posedge clk_i) disable iff (checks_off) end_lost != '0);
+
+  cover_end_tail_lost :
+  cover property (@(posedge clk_i) disable iff (checks_off) end_tail_lost && (end_lost == '0));
+
+endmodule
+
+// Binding into every merge unit
+bind psc_frame_merge psc_frame_merge_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .frame_merge_check_valid_i(frame_merge_check_valid_i),
+    .frame_merge_check_slot_i(frame_merge_check_slot_i),
+    .frame_merge_check_merge_i(frame_merge_check_merge_i),
+    .frame_merge_check_split_i(frame_merge_check_split_i),
+    .frame_merge_start_valid_i(frame_merge_start_valid_i),
+    .frame_merge_split_valid_i(frame_merge_split_valid_i),
+    .event_parity_x(frame_merge_event_i.parity[GRAPH_X]),
+    .frame_merge_seg_request_i(frame_merge_seg_request_i),
+    .frame_merge_alloc_i(frame_merge_alloc_i),
+    .active_q(active_q),
+    .formed_q(formed_q),
+    .folded_q(folded_q),
+    .split_accepted_q(split_accepted_q),
+    .sampled_q(sampled_q),
+    .split_find(split_find),
+    .start_hit(start_hit),
+    .split_hit(split_hit),
+    .seam_valid_q(seam_valid_q),
+    .seam_hit(seam_hit),
+    .seg_grant_valid(seg_grant_valid),
+    .seg_match(seg_match),
+    .seg_grant(seg_grant),
+    .fold_mask(fold_mask),
+    .form(form),
+    .retire(retire),
+    .tail_write(tail_write),
+    .tail_owner(tail_owner),
+    .tail_partner(tail_partner),
+    .end_lost(end_lost),
+    .end_tail_lost(end_tail_lost)
+);
