@@ -15,8 +15,10 @@ psc_cmd_check.sv
 psc_layout_table.sv
 psc_cmd_ctrl.sv
 psc_store_bank.sv
+psc_seam_store.sv
 psc_win_store.sv
 psc_adj_gen.sv
+psc_seam_adj.sv
 psc_uf_pipe.sv
 psc_uf_queue.sv
 psc_uf_union.sv
@@ -29,30 +31,41 @@ psc_uf_engine.sv
 psc_reg_fifo.sv
 psc_peel.sv
 psc_tile_decoder.sv
+psc_seam_reader.sv
+psc_seam_decoder.sv
 psc_csr_counters.sv
 psc_fault_log.sv
 psc_health_csr.sv
 psc_det_readout.sv
 psc_det_share.sv
+psc_det_seam.sv
 psc_det_lane.sv
 psc_det_build.sv
 psc_sched_deadline.sv
+psc_sched_span.sv
 psc_sched_tile.sv
 psc_sched_events.sv
+psc_seam_sched.sv
 psc_win_sched.sv
 psc_result_queue.sv
+psc_frame_merge.sv
 psc_frame_out.sv
 psc_event_merge.sv
 psc_top.sv
 psc_link_rx_checker.sv
 psc_cmd_ctrl_checker.sv
 psc_win_store_checker.sv
+psc_seam_store_checker.sv
+psc_seam_reader_checker.sv
 psc_health_csr_checker.sv
 psc_peel_checker.sv
 psc_uf_engine_checker.sv
 psc_decode_bind.sv
 psc_det_build_checker.sv
 psc_win_sched_checker.sv
+psc_sched_span_checker.sv
+psc_seam_sched_checker.sv
+psc_frame_merge_checker.sv
 psc_frame_out_checker.sv
 psc_top_checker.sv
 psc_event_merge_checker.sv

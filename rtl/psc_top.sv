@@ -96,30 +96,8 @@ module psc_top
   round_t        [        NUM_TILES-1:0]                  promote_round;
   logic          [        NUM_TILES-1:0]                  promote_done;
   logic          [        NUM_TILES-1:0]                  promoted;
-  logic          [        NUM_TILES-1:0]                  shadow_valid;
-  opcode_e       [        NUM_TILES-1:0]                  shadow_op;
-  round_t        [        NUM_TILES-1:0]                  shadow_round;
-  basis_e        [        NUM_TILES-1:0]                  shadow_basis;
-  distance_t     [        NUM_TILES-1:0]                  shadow_distance;
-  tile_t         [        NUM_TILES-1:0]                  shadow_partner;
-  round_t        [        NUM_TILES-1:0]                  shadow_end;
-  logic          [        NUM_TILES-1:0]                  active_live;
-  distance_t     [        NUM_TILES-1:0]                  active_distance;
-  basis_e        [        NUM_TILES-1:0]                  active_basis;
-  round_t        [        NUM_TILES-1:0]                  active_first_round;
-  logic          [        NUM_TILES-1:0]                  active_merge_valid;
-  logic          [        NUM_TILES-1:0]                  active_split_valid;
-  tile_t         [        NUM_TILES-1:0]                  active_partner;
-  side_e         [        NUM_TILES-1:0]                  active_merged_side;
-  logic          [        NUM_TILES-1:0]                  active_seam_owner;
-  logic          [        NUM_TILES-1:0][            1:0] active_seam_slot;
-  basis_e        [        NUM_TILES-1:0]                  active_merge_basis;
-  round_t        [        NUM_TILES-1:0]                  active_merge_start;
-  round_t        [        NUM_TILES-1:0]                  active_merge_end;
-  basis_e        [        NUM_TILES-1:0]                  active_split_basis;
-  logic          [        NUM_TILES-1:0]                  active_readout_valid;
-  basis_e        [        NUM_TILES-1:0]                  active_readout_basis;
-  round_t        [        NUM_TILES-1:0]                  active_readout_round;
+  layout_rec_t   [        NUM_TILES-1:0]                  shadow_rec;
+  layout_rec_t   [        NUM_TILES-1:0]                  active_rec;
   logic          [        NUM_TILES-1:0]                  sched_measure_valid;
   round_t        [        NUM_TILES-1:0]                  sched_measure_round;
 
@@ -308,30 +286,8 @@ module psc_top
       .build_cmd_promote_round_i  (promote_round),
       .cmd_build_promote_done_o   (promote_done),
       .cmd_build_promoted_o       (promoted),
-      .cmd_build_shadow_valid_o   (shadow_valid),
-      .cmd_build_shadow_op_o      (shadow_op),
-      .cmd_build_shadow_round_o   (shadow_round),
-      .cmd_build_shadow_basis_o   (shadow_basis),
-      .cmd_build_shadow_distance_o(shadow_distance),
-      .cmd_build_shadow_partner_o (shadow_partner),
-      .cmd_build_shadow_end_o     (shadow_end),
-      .cmd_build_live_o           (active_live),
-      .cmd_build_distance_o       (active_distance),
-      .cmd_build_basis_o          (active_basis),
-      .cmd_build_first_round_o    (active_first_round),
-      .cmd_build_merge_valid_o    (active_merge_valid),
-      .cmd_build_split_valid_o    (active_split_valid),
-      .cmd_build_partner_o        (active_partner),
-      .cmd_build_merged_side_o    (active_merged_side),
-      .cmd_build_seam_owner_o     (active_seam_owner),
-      .cmd_build_seam_slot_o      (active_seam_slot),
-      .cmd_build_merge_basis_o    (active_merge_basis),
-      .cmd_build_merge_start_o    (active_merge_start),
-      .cmd_build_merge_end_o      (active_merge_end),
-      .cmd_build_split_basis_o    (active_split_basis),
-      .cmd_build_readout_valid_o  (active_readout_valid),
-      .cmd_build_readout_basis_o  (active_readout_basis),
-      .cmd_build_readout_round_o  (active_readout_round),
+      .cmd_build_shadow_o         (shadow_rec),
+      .cmd_build_active_o         (active_rec),
       .layout_link_live_o         (layout_live),
       .layout_link_alloc_round_o  (layout_alloc_round),
       .layout_link_measure_valid_o(layout_measure_valid),
@@ -341,9 +297,9 @@ module psc_top
   // Take the readout round of the open patch, else of the first queued MEASURE
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
-      if (active_live[t] && active_readout_valid[t]) begin
+      if (active_rec[t].live && active_rec[t].readout_valid) begin
         sched_measure_valid[t] = 1'b1;
-        sched_measure_round[t] = active_readout_round[t];
+        sched_measure_round[t] = active_rec[t].readout_round;
       end else begin
         sched_measure_valid[t] = layout_measure_valid[t];
         sched_measure_round[t] = layout_measure_round[t];
@@ -366,30 +322,8 @@ module psc_top
       .build_cmd_promote_round_o      (promote_round),
       .cmd_build_promote_done_i       (promote_done),
       .cmd_build_promoted_i           (promoted),
-      .cmd_build_shadow_valid_i       (shadow_valid),
-      .cmd_build_shadow_op_i          (shadow_op),
-      .cmd_build_shadow_round_i       (shadow_round),
-      .cmd_build_shadow_basis_i       (shadow_basis),
-      .cmd_build_shadow_distance_i    (shadow_distance),
-      .cmd_build_shadow_partner_i     (shadow_partner),
-      .cmd_build_shadow_end_i         (shadow_end),
-      .cmd_build_live_i               (active_live),
-      .cmd_build_distance_i           (active_distance),
-      .cmd_build_basis_i              (active_basis),
-      .cmd_build_first_round_i        (active_first_round),
-      .cmd_build_merge_valid_i        (active_merge_valid),
-      .cmd_build_split_valid_i        (active_split_valid),
-      .cmd_build_partner_i            (active_partner),
-      .cmd_build_merged_side_i        (active_merged_side),
-      .cmd_build_seam_owner_i         (active_seam_owner),
-      .cmd_build_seam_slot_i          (active_seam_slot),
-      .cmd_build_merge_basis_i        (active_merge_basis),
-      .cmd_build_merge_start_i        (active_merge_start),
-      .cmd_build_merge_end_i          (active_merge_end),
-      .cmd_build_split_basis_i        (active_split_basis),
-      .cmd_build_readout_valid_i      (active_readout_valid),
-      .cmd_build_readout_basis_i      (active_readout_basis),
-      .cmd_build_readout_round_i      (active_readout_round),
+      .cmd_build_shadow_i             (shadow_rec),
+      .cmd_build_active_i             (active_rec),
       .build_store_req_valid_o        (build_req_valid),
       .store_build_req_ready_i        (build_req_ready),
       .build_store_req_write_o        (build_req_write),
@@ -410,8 +344,22 @@ module psc_top
       .build_health_fault_o           (fault[FAULT_SOURCE_BUILD])
   );
 
+  // Seam crossings from the tile decoders, declared ahead of the store that takes them
+  logic      [       NUM_TILES-1:0] seam_xor_valid;
+  logic      [       NUM_TILES-1:0] seam_xor_ready;
+  seam_xor_t [       NUM_TILES-1:0] seam_xor;
+
+  // Seam decoder reads of tile rows and seam store words
+  logic      [NUM_SEAM_ENGINES-1:0] seam_req_valid;
+  logic      [NUM_SEAM_ENGINES-1:0] seam_req_ready;
+  seam_req_t [NUM_SEAM_ENGINES-1:0] seam_req;
+  logic      [NUM_SEAM_ENGINES-1:0] seam_rsp_valid;
+  row_rsp_t  [NUM_SEAM_ENGINES-1:0] seam_rsp;
+
   // Window store
-  psc_win_store u_win_store (
+  psc_win_store #(
+      .SURGERY_EN(SURGERY_EN)
+  ) u_win_store (
       .clk_i                          (clk_i),
       .rst_ni                         (rst_n),
       .init_done_o                    (store_init_done),
@@ -435,61 +383,145 @@ module psc_top
       .dec_store_req_i                (dec_req),
       .store_dec_rsp_valid_o          (dec_rsp_valid),
       .store_dec_rsp_o                (dec_rsp),
+      .build_store_built_valid_i      (built_valid),
+      .build_store_built_i            (built),
+      .dec_store_xor_valid_i          (seam_xor_valid),
+      .store_dec_xor_ready_o          (seam_xor_ready),
+      .dec_store_xor_i                (seam_xor),
+      .seam_store_req_valid_i         (seam_req_valid),
+      .store_seam_req_ready_o         (seam_req_ready),
+      .seam_store_req_i               (seam_req),
+      .store_seam_rsp_valid_o         (seam_rsp_valid),
+      .store_seam_rsp_o               (seam_rsp),
       .store_unit_ecc_corrected_o     (ecc_corrected),
       .store_unit_ecc_uncorrectable_o (ecc_uncorrectable),
       .store_unit_ecc_requester_o     (ecc_requester),
       .store_unit_ecc_addr_o          (ecc_addr)
   );
 
+  // Seam results to the frame unit
+  logic                                seam_result_valid;
+  logic                                seam_result_ready;
+  seam_result_t                        seam_result;
+
+  // Seam decoder ports
+  logic         [NUM_SEAM_ENGINES-1:0] seam_job_valid;
+  logic         [NUM_SEAM_ENGINES-1:0] seam_job_ready;
+  seam_job_t    [NUM_SEAM_ENGINES-1:0] seam_job;
+  logic         [NUM_SEAM_ENGINES-1:0] seam_abort;
+  logic         [NUM_SEAM_ENGINES-1:0] seam_done_valid;
+  logic         [NUM_SEAM_ENGINES-1:0] seam_done_ready;
+  dec_done_t    [NUM_SEAM_ENGINES-1:0] seam_done;
+  logic         [NUM_SEAM_ENGINES-1:0] seam_commit_valid;
+  logic         [NUM_SEAM_ENGINES-1:0] seam_commit_ready;
+  commit_rec_t  [NUM_SEAM_ENGINES-1:0] seam_commit;
+
+  // Seam decoders; the correction trace is for checking only and is always taken
+  if (SURGERY_EN) begin : g_seam
+    for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
+      logic        trace_valid;
+      correction_t trace;
+      carry_row_t  carry;
+
+      psc_seam_decoder u_seam_decoder (
+          .clk_i                    (clk_i),
+          .rst_ni                   (rst_n),
+          .sched_seam_job_valid_i   (seam_job_valid[e]),
+          .seam_sched_job_ready_o   (seam_job_ready[e]),
+          .sched_seam_job_i         (seam_job[e]),
+          .sched_seam_abort_i       (seam_abort[e]),
+          .seam_store_req_valid_o   (seam_req_valid[e]),
+          .store_seam_req_ready_i   (seam_req_ready[e]),
+          .seam_store_req_o         (seam_req[e]),
+          .store_seam_rsp_valid_i   (seam_rsp_valid[e]),
+          .store_seam_rsp_i         (seam_rsp[e]),
+          .seam_sched_done_valid_o  (seam_done_valid[e]),
+          .sched_seam_done_ready_i  (seam_done_ready[e]),
+          .seam_sched_done_o        (seam_done[e]),
+          .seam_sched_commit_valid_o(seam_commit_valid[e]),
+          .sched_seam_commit_ready_i(seam_commit_ready[e]),
+          .seam_sched_commit_o      (seam_commit[e]),
+          .seam_trace_valid_o       (trace_valid),
+          .trace_seam_ready_i       (1'b1),
+          .seam_trace_o             (trace),
+          .seam_carry_o             (carry)
+      );
+
+      logic unused_seam_decoder;
+      assign unused_seam_decoder = ^{trace_valid, trace, carry};
+    end
+  end else begin : g_no_seam
+    // Variant B has no seam decoder
+    assign seam_job_ready = '0;
+    assign seam_done_valid = '0;
+    assign seam_done = '0;
+    assign seam_commit_valid = '0;
+    assign seam_commit = '0;
+    assign seam_req_valid = '0;
+    assign seam_req = '0;
+
+    logic unused_seam_decoders;
+    assign unused_seam_decoders = ^{seam_job_valid, seam_job, seam_abort, seam_done_ready,
+                                    seam_commit_ready, seam_req_ready, seam_rsp_valid, seam_rsp};
+  end
+
   // Window scheduler
   psc_win_sched #(
       .SURGERY_EN(SURGERY_EN)
   ) u_win_sched (
-      .clk_i                        (clk_i),
-      .rst_ni                       (rst_n),
-      .link_sched_round_i           (link_round),
-      .csr_sched_soft_deadline_i    (csr_sched_soft_deadline),
-      .csr_sched_hard_deadline_i    (csr_sched_hard_deadline),
-      .csr_sched_replay_deadline_i  (csr_link_replay_deadline),
-      .build_sched_built_valid_i    (built_valid),
-      .build_sched_built_i          (built),
-      .build_sched_released_round_i (build_released),
-      .layout_sched_measure_valid_i (sched_measure_valid),
-      .layout_sched_measure_round_i (sched_measure_round),
-      .sched_dec_job_valid_o        (job_valid),
-      .sched_dec_job_ready_i        (dec_job_ready),
-      .sched_dec_job_o              (job),
-      .sched_dec_abort_o            (dec_abort),
-      .dec_sched_done_valid_i       (done_valid),
-      .sched_dec_done_ready_o       (done_ready),
-      .dec_sched_done_i             (done),
-      .sched_link_released_round_o  (sched_released),
-      .link_sched_abort_i           (link_abort),
-      .link_sched_abort_round_i     (link_abort_round),
-      .sched_frame_end_valid_o      (window_end_valid),
-      .frame_sched_end_ready_i      (window_end_ready),
-      .sched_frame_end_o            (window_end),
-      .sched_health_late_o          (late),
-      .sched_health_window_done_o   (window_done_event),
-      .sched_health_window_late_o   (window_late_event),
-      .sched_health_window_abort_o  (window_abort_event),
-      .sched_health_window_restart_o(window_restart_event),
-      .sched_health_fault_valid_o   (fault_valid[FAULT_SOURCE_SCHED]),
-      .health_sched_fault_ready_i   (fault_ready[FAULT_SOURCE_SCHED]),
-      .sched_health_fault_o         (fault[FAULT_SOURCE_SCHED])
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_n),
+      .link_sched_round_i             (link_round),
+      .csr_sched_soft_deadline_i      (csr_sched_soft_deadline),
+      .csr_sched_hard_deadline_i      (csr_sched_hard_deadline),
+      .csr_sched_replay_deadline_i    (csr_link_replay_deadline),
+      .csr_sched_ahead_rounds_i       (csr_link_ahead_rounds),
+      .cmd_sched_valid_i              (checked_valid),
+      .cmd_sched_cmd_i                (checked_cmd),
+      .cmd_sched_accept_i             (checked_accept),
+      .build_sched_built_valid_i      (built_valid),
+      .build_sched_built_i            (built),
+      .build_sched_released_round_i   (build_released),
+      .layout_sched_measure_valid_i   (sched_measure_valid),
+      .layout_sched_measure_round_i   (sched_measure_round),
+      .sched_dec_job_valid_o          (job_valid),
+      .sched_dec_job_ready_i          (dec_job_ready),
+      .sched_dec_job_o                (job),
+      .sched_dec_abort_o              (dec_abort),
+      .dec_sched_done_valid_i         (done_valid),
+      .sched_dec_done_ready_o         (done_ready),
+      .dec_sched_done_i               (done),
+      .sched_seam_job_valid_o         (seam_job_valid),
+      .seam_sched_job_ready_i         (seam_job_ready),
+      .sched_seam_job_o               (seam_job),
+      .sched_seam_abort_o             (seam_abort),
+      .seam_sched_done_valid_i        (seam_done_valid),
+      .sched_seam_done_ready_o        (seam_done_ready),
+      .seam_sched_done_i              (seam_done),
+      .seam_sched_commit_valid_i      (seam_commit_valid),
+      .sched_seam_commit_ready_o      (seam_commit_ready),
+      .seam_sched_commit_i            (seam_commit),
+      .sched_link_released_round_o    (sched_released),
+      .link_sched_abort_i             (link_abort),
+      .link_sched_abort_round_i       (link_abort_round),
+      .sched_frame_end_valid_o        (window_end_valid),
+      .frame_sched_end_ready_i        (window_end_ready),
+      .sched_frame_end_o              (window_end),
+      .sched_frame_seam_valid_o       (seam_result_valid),
+      .frame_sched_seam_ready_i       (seam_result_ready),
+      .sched_frame_seam_o             (seam_result),
+      .sched_health_late_o            (late),
+      .sched_health_window_done_o     (window_done_event),
+      .sched_health_window_late_o     (window_late_event),
+      .sched_health_window_abort_o    (window_abort_event),
+      .sched_health_window_restart_o  (window_restart_event),
+      .sched_health_fault_valid_o     (fault_valid[FAULT_SOURCE_SCHED]),
+      .health_sched_fault_ready_i     (fault_ready[FAULT_SOURCE_SCHED]),
+      .sched_health_fault_o           (fault[FAULT_SOURCE_SCHED]),
+      .sched_health_seam_fault_valid_o(fault_valid[FAULT_SOURCE_SEAM]),
+      .health_sched_seam_fault_ready_i(fault_ready[FAULT_SOURCE_SEAM]),
+      .sched_health_seam_fault_o      (fault[FAULT_SOURCE_SEAM])
   );
-
-  // Seam crossings from the tile decoders into the seam store
-  logic      [NUM_TILES-1:0] seam_xor_valid;
-  logic      [NUM_TILES-1:0] seam_xor_ready;
-  seam_xor_t [NUM_TILES-1:0] seam_xor;
-
-  assign seam_xor_valid = '0;
-  assign seam_xor = '0;
-  assign seam_xor_ready = '1;
-
-  logic unused_seam_xor;
-  assign unused_seam_xor = ^{seam_xor_valid, seam_xor, seam_xor_ready};
 
   // Tile decoders, one per tile; the correction trace is for checking only and is always taken
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
@@ -518,7 +550,10 @@ module psc_top
         .dec_trace_valid_o     (trace_valid),
         .trace_dec_ready_i     (1'b1),
         .dec_trace_o           (trace),
-        .dec_carry_o           (carry)
+        .dec_carry_o           (carry),
+        .dec_seam_xor_valid_o  (seam_xor_valid[t]),
+        .seam_dec_xor_ready_i  (seam_xor_ready[t]),
+        .dec_seam_xor_o        (seam_xor[t])
     );
 
     logic unused_decoder;
@@ -550,6 +585,9 @@ module psc_top
       .build_frame_event_valid_i   (raw_event_valid),
       .frame_build_event_ready_o   (raw_event_ready),
       .build_frame_event_i         (raw_event),
+      .sched_frame_seam_valid_i    (seam_result_valid),
+      .frame_sched_seam_ready_o    (seam_result_ready),
+      .sched_frame_seam_i          (seam_result),
       .res_tvalid_o                (res_tvalid_o),
       .res_tready_i                (res_tready_i),
       .res_tdata_o                 (res_tdata_o),
@@ -559,10 +597,6 @@ module psc_top
       .health_frame_fault_ready_i  (fault_ready[FAULT_SOURCE_FRAME]),
       .frame_health_fault_o        (fault[FAULT_SOURCE_FRAME])
   );
-
-  // No seam engine reports a fault yet
-  assign fault_valid[FAULT_SOURCE_SEAM] = 1'b0;
-  assign fault[FAULT_SOURCE_SEAM] = '0;
 
   // Merge the ECC events of every bank and the erased rounds of two units
   logic ecc_corrected_event;
@@ -610,13 +644,17 @@ module psc_top
     health_events[CNT_WINDOW_RESTART] = window_restart_event;
   end
 
-  // Engine times of the tile decoders; the seam engines come with merges
+  // Engine times of the tile decoders, then of the seam decoders
   always_comb begin
     engine_done_valid = '0;
     engine_done = '0;
     for (int t = 0; t < NUM_TILES; t++) begin
       engine_done_valid[t] = done_valid[t] && done_ready[t];
       engine_done[t] = done[t];
+    end
+    for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      engine_done_valid[NUM_TILES+e] = seam_done_valid[e] && seam_done_ready[e];
+      engine_done[NUM_TILES+e] = seam_done[e];
     end
   end
 
