@@ -17,8 +17,9 @@
 #   commit tile first_round commit_layers final cut_z cut_x segment_valid segment_layer
 #     cut_late_z cut_late_x facing offset_z offset_x cut_high_z cut_high_x cut_high_late_z
 #     cut_high_late_x: one per committed tile window; an aborted window has none
-#   seam owner first_round commit_layers final outcome_cut byproduct: one per seam window,
-#     in the order the seam windows end (last layer, then owner)
+#   seam owner first_round commit_layers final outcome_cut byproduct: one per committed
+#     seam window, in the order the seam windows end (last layer, then owner); an aborted
+#     window has none
 #   merge id owner partner vertical S E: one per merge of the run
 #   byproduct owner E z x: what the split at E folds into the owner's frame; a frame
 #     state with through >= E lists it folded in, and a FRAME reply sent before the seam
@@ -780,6 +781,10 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
             z = 0 if merge.vertical else result.byproduct
             x = result.byproduct if merge.vertical else 0
             lines.append(f"byproduct {merge.owner} {merge.end} {z} {x}")
+            for record in result.seam_records:
+                if record.aborted:
+                    lines.append(f"# seam window of {merge.owner} at {record.first_round} "
+                                 f"is aborted")
         for record in model.seam_records():
             lines.append(f"seam {record.tile} {record.first_round} {record.commit_layers} "
                          f"{int(record.final)} {record.outcome_cut} {record.byproduct}")

@@ -889,16 +889,16 @@ class SeamGraphDecoder(GraphDecoder):
             zero = self.erased(r) or self.erased(r - 1)
             edges.append((EDGE_TD, FAR_NODE, far, far * 8 + EDGE_TU, zero))
 
-        # Seam qubit to k - 1, then the low tile-qubit edge
+        # Low tile-qubit edge, then the seam qubit to k - 1 (indices of both ends add to 5)
+        if not self.measured and k == 0:
+            edges.append((EDGE_UL, FAR_BOUNDARY_LOW, -1, node * 8 + EDGE_UL,
+                          context.edge_erased(r, self.geometry.chain_tile(0))))
         if k > 0:
-            edges.append((EDGE_UL, FAR_NODE, node - 1, (node - 1) * 8 + EDGE_DL,
+            edges.append((EDGE_UR, FAR_NODE, node - 1, (node - 1) * 8 + EDGE_DL,
                           context.seam_erased(r, k if not self.measured else k - 1)))
         elif not self.measured:
-            edges.append((EDGE_UL, FAR_BOUNDARY_LOW, -1, node * 8 + EDGE_UL,
-                          context.seam_erased(r, 0)))
-        if not self.measured and k == 0:
             edges.append((EDGE_UR, FAR_BOUNDARY_LOW, -1, node * 8 + EDGE_UR,
-                          context.edge_erased(r, self.geometry.chain_tile(0))))
+                          context.seam_erased(r, 0)))
 
         # Seam qubit to k + 1, then the high tile-qubit edge
         if k < last_k:

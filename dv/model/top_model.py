@@ -763,11 +763,15 @@ class TopModel:
         return sorted(packets, key=lambda item: (item[1], item[0]))
 
     def seam_records(self):
-        """Seam window commit records of every merge, in the order the windows end."""
+        """Seam window commit records of every merge, in the order the windows end.
+
+        An aborted seam window commits nothing and is not listed.
+        """
         if self.surgery is None:
             return []
         records = [record for merge in self.merges
-                   for record in self.surgery.merge_results[merge.key].seam_records]
+                   for record in self.surgery.merge_results[merge.key].seam_records
+                   if not record.aborted]
         return sorted(records, key=lambda record: (record.last_round, record.tile))
 
     def commits(self, tile):

@@ -70,6 +70,37 @@ package psc_tb_top_pkg;
     bit final_window;
   } window_rec_t;
 
+  // Seam window commit record: owner, rounds, and the two parities that the frame unit takes
+  typedef struct {
+    int unsigned owner;
+    round_t first_round;
+    int unsigned commit_layers;
+    bit final_window;
+    bit outcome_cut;
+    bit byproduct;
+  } seam_rec_t;
+
+  // Merge of the plan; distance comes from the owner's last ALLOC at or before S
+  typedef struct {
+    int unsigned id;
+    int unsigned owner;
+    int unsigned partner;
+    bit vertical;
+    round_t start;
+    round_t stop;
+    int unsigned distance;
+  } merge_rec_t;
+
+  // Byproduct of a split at E into the owner's frame, and the owner's seam record that ends
+  // the merge (-1 when the merge has none)
+  typedef struct {
+    int unsigned owner;
+    round_t stop;
+    bit z;
+    bit x;
+    int final_seam;
+  } byproduct_rec_t;
+
   typedef struct {
     round_t through;
     bit live;
@@ -91,6 +122,50 @@ package psc_tb_top_pkg;
     end
   endfunction
 
+  // Read n decimal fields from fields[first] on; every field must be digits only
+  function automatic bit read_decimals(input string fields[$], input int first, input int n,
+                                       output int unsigned value[]);
+    value = new[n];
+    if (fields.size() < first + n) begin
+      return 1'b0;
+    end
+    for (int i = 0; i < n; i++) begin
+      if (fields[first+i].len() == 0 || fields[first+i].len() > 9) begin
+        return 1'b0;
+      end
+      for (int c = 0; c < fields[first+i].len(); c++) begin
+        if (!(fields[first+i][c] inside {["0" : "9"]})) begin
+          return 1'b0;
+        end
+      end
+      value[i] = fields[first+i].atoi();
+    end
+    return 1'b1;
+  endfunction
+
+  // Test that value[first] to value[last] are all 0 or 1
+  function automatic bit flags_only(int unsigned value[], int first, int last);
+    for (int i = first; i <= last; i++) begin
+      if (value[i] > 1) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic longint tile_round_key(int unsigned tile, round_t round);
+    return (longint'(tile) << ROUND_W) | longint'(round);
+  endfunction
+
+  // Every field of a tile window's commit record
+  function automatic string commit_text(commit_rec_t record);
+    return $sformatf(
+        "tile %0d first round %0d, %0d layers, final %0d, cuts x/z %b, segment %0d at layer %0d, late cuts x/z %b, facing %0d, offsets x/z %b, high cuts x/z %b, late high cuts x/z %b",
+        record.tile, record.first_round, record.commit_layers, record.final_window,
+        record.cut_parity, record.segment_valid, record.segment_layer, record.cut_parity_late,
+        record.facing_parity, record.offset_parity, record.cut_high, record.cut_high_late);
+  endfunction
+
   // Scenario file: every record, read before the run starts
   class scenario_c;
     string path;
@@ -105,6 +180,11 @@ package psc_tb_top_pkg;
     logic [RESULT_W-1:0] frame_words[$];
     frame_state_t frames[NUM_TILES][$];
     commit_rec_t commits[NUM_TILES][$];
+    seam_rec_t seams[NUM_TILES][$];
+    merge_rec_t merges[$];
+    byproduct_rec_t byproducts[NUM_TILES][$];
+    bit corrupt_keys[longint];
+    bit drop_keys[longint];
     window_rec_t window_plan[NUM_TILES][$];
     int unsigned windows;
     csr_rec_t csrs[$];
@@ -156,6 +236,7 @@ package psc_tb_top_pkg;
         report_c::fail($sformatf("%s: no rounds record", path));
       end
       check_references();
+      check_merges();
       pkts.sort() with ((longint'(item.round) << 8) | longint'(item.tile));
       return variant_seen && rounds_seen;
     endfunction
@@ -197,8 +278,53 @@ package psc_tb_top_pkg;
       end
     endfunction
 
+    // Give every merge the distance of its owner and check that every seam record has a merge
+    function void check_merges();
+      cmd_word_t command;
+      foreach (merges[i]) begin
+        foreach (cmds[j]) begin
+          command = cmds[j].word;
+          if (command.opcode == OP_ALLOC && int'(command.tile_a) == merges[i].owner &&
+              command.round <= merges[i].start) begin
+            merges[i].distance = command.distance;
+          end
+        end
+        if (merges[i].distance == 0) begin
+          report_c::fail($sformatf("%s: merge id %0d of tile %0d at round %0d has no earlier ALLOC",
+                                   path, merges[i].id, merges[i].owner, merges[i].start));
+        end
+      end
+      for (int t = 0; t < NUM_TILES; t++) begin
+        for (int j = 0; j < seams[t].size(); j++) begin
+          if (merge_of_seam(seams[t][j]) < 0) begin
+            report_c::fail($sformatf("%s: seam record of tile %0d at round %0d lies in no merge",
+                                     path, t, seams[t][j].first_round));
+          end
+        end
+        for (int i = 0; i < byproducts[t].size(); i++) begin
+          for (int j = 0; j < seams[t].size(); j++) begin
+            if (seams[t][j].final_window && merge_of_seam(seams[t][j]) >= 0 &&
+                merges[merge_of_seam(seams[t][j])].stop == byproducts[t][i].stop) begin
+              byproducts[t][i].final_seam = j;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Merge whose rounds S to E hold a seam window's first round
+    function int merge_of_seam(seam_rec_t record);
+      foreach (merges[i]) begin
+        if (merges[i].owner == record.owner && record.first_round >= merges[i].start &&
+            record.first_round <= merges[i].stop) begin
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
     function void parse(int number, string line, string fields[$]);
-      int count;
+      int unsigned value[];
       string name;
       name = fields[0];
       case (name)
@@ -211,39 +337,39 @@ package psc_tb_top_pkg;
           surgery_en = fields[1] == "A";
         end
         "rounds": begin
-          if (fields.size() != 2 || $sscanf(fields[1], "%d", rounds) != 1) begin
+          if (fields.size() != 2 || !read_decimals(fields, 1, 1, value)) begin
             bad_line(number, line, "expected 'rounds N'");
             return;
           end
+          rounds = value[0];
           rounds_seen = 1'b1;
         end
         "expect_hold": begin
-          int value;
-          if (fields.size() != 2 || $sscanf(fields[1], "%d", value) != 1 || value > 1) begin
+          if (fields.size() != 2 || !read_decimals(fields, 1, 1, value) || value[0] > 1) begin
             bad_line(number, line, "expected 'expect_hold 0|1'");
             return;
           end
-          expect_hold = value == 1;
+          expect_hold = value[0] == 1;
         end
         "expect_aborts": begin
-          int value;
-          if (fields.size() != 2 || $sscanf(fields[1], "%d", value) != 1 || value < 0) begin
+          if (fields.size() != 2 || !read_decimals(fields, 1, 1, value)) begin
             bad_line(number, line, "expected 'expect_aborts N'");
             return;
           end
-          expect_aborts = value;
+          expect_aborts = value[0];
         end
         "csr": begin
           csr_rec_t record;
-          if (fields.size() != 4 || fields[2].len() > CSR_ADDR_W / 4 ||
-              fields[3].len() > CSR_DATA_W / 4) begin
+          int count;
+          if (fields.size() != 4 || !read_decimals(fields, 1, 1, value) ||
+              fields[2].len() > CSR_ADDR_W / 4 || fields[3].len() > CSR_DATA_W / 4) begin
             bad_line(number, line, "expected 'csr send_round address data'");
             return;
           end
-          count = $sscanf(fields[1], "%d", record.send_round);
-          count += $sscanf(fields[2], "%h", record.addr);
+          record.send_round = value[0];
+          count = $sscanf(fields[2], "%h", record.addr);
           count += $sscanf(fields[3], "%h", record.data);
-          if (count != 3 || record.addr[1:0] != 2'b00) begin
+          if (count != 2 || record.addr[1:0] != 2'b00) begin
             bad_line(number, line, "unreadable field");
             return;
           end
@@ -255,32 +381,24 @@ package psc_tb_top_pkg;
         end
         "cmd": begin
           cmd_rec_t record;
-          if (fields.size() != 3 || fields[2].len() != 16) begin
+          if (fields.size() != 3 || !read_decimals(fields, 1, 1, value) ||
+              fields[2].len() != 16 || $sscanf(fields[2], "%h", record.word) != 1) begin
             bad_line(number, line, "expected 'cmd send_round word'");
             return;
           end
-          count = $sscanf(fields[1], "%d", record.send_round);
-          count += $sscanf(fields[2], "%h", record.word);
-          if (count != 2) begin
-            bad_line(number, line, "unreadable field");
-            return;
-          end
+          record.send_round = value[0];
           record.after_id = -1;
           cmds.push_back(record);
         end
         "cmd_after": begin
           cmd_rec_t record;
-          if (fields.size() != 4 || fields[3].len() != 16) begin
+          if (fields.size() != 4 || !read_decimals(fields, 1, 2, value) || value[1] > 255 ||
+              fields[3].len() != 16 || $sscanf(fields[3], "%h", record.word) != 1) begin
             bad_line(number, line, "expected 'cmd_after send_round fence_id word'");
             return;
           end
-          count = $sscanf(fields[1], "%d", record.send_round);
-          count += $sscanf(fields[2], "%d", record.after_id);
-          count += $sscanf(fields[3], "%h", record.word);
-          if (count != 3 || record.after_id < 0 || record.after_id > 255) begin
-            bad_line(number, line, "unreadable field");
-            return;
-          end
+          record.send_round = value[0];
+          record.after_id = value[1];
           cmds.push_back(record);
         end
         "frame_exact": begin
@@ -299,25 +417,20 @@ package psc_tb_top_pkg;
         "pkt": begin
           pkt_rec_t record;
           logic [SYN_DATA_W-1:0] beat;
-          int unsigned round;
-          if (fields.size() != 7) begin
+          if (fields.size() != 7 || !read_decimals(fields, 1, 2, value) ||
+              value[0] >= NUM_TILES) begin
             bad_line(number, line, "expected 'pkt tile round beat0 beat1 beat2 beat3'");
             return;
           end
-          count = $sscanf(fields[1], "%d", record.tile);
-          count += $sscanf(fields[2], "%d", round);
-          record.round = round_t'(round);
+          record.tile = value[0];
+          record.round = round_t'(value[1]);
           for (int b = 0; b < PKT_BEATS; b++) begin
-            if (fields[3+b].len() != SYN_DATA_W / 4) begin
+            if (fields[3+b].len() != SYN_DATA_W / 4 || $sscanf(fields[3+b], "%h", beat) != 1)
+            begin
               bad_line(number, line, "beat is not 32 hex digits");
               return;
             end
-            count += $sscanf(fields[3+b], "%h", beat);
             record.bits[SYN_DATA_W*b+:SYN_DATA_W] = beat;
-          end
-          if (count != 6 || record.tile >= NUM_TILES) begin
-            bad_line(number, line, "unreadable field");
-            return;
           end
           pkts.push_back(record);
         end
@@ -336,18 +449,9 @@ package psc_tb_top_pkg;
         end
         "frame": begin
           frame_state_t state;
-          int unsigned value[6];
-          if (fields.size() != 7) begin
+          if (fields.size() != 7 || !read_decimals(fields, 1, 6, value) ||
+              value[0] >= NUM_TILES || !flags_only(value, 2, 5)) begin
             bad_line(number, line, "expected 'frame tile through live untrusted z x'");
-            return;
-          end
-          count = 0;
-          for (int i = 0; i < 6; i++) begin
-            count += $sscanf(fields[1+i], "%d", value[i]);
-          end
-          if (count != 6 || value[0] >= NUM_TILES || value[2] > 1 || value[3] > 1 || value[4] > 1 ||
-              value[5] > 1) begin
-            bad_line(number, line, "unreadable field");
             return;
           end
           state.through = round_t'(value[1]);
@@ -358,41 +462,95 @@ package psc_tb_top_pkg;
           frames[value[0]].push_back(state);
         end
         "commit": begin
-          commit_rec_t record = '0;
-          int unsigned value[6];
-          if (fields.size() != 7) begin
-            bad_line(number, line, "expected 'commit tile first_round commit_layers final cut_z cut_x'");
+          commit_rec_t record;
+          if (fields.size() != 18 || !read_decimals(fields, 1, 17, value) ||
+              value[0] >= NUM_TILES || value[2] > MAX_LAYERS || value[7] >= MAX_LAYERS ||
+              !flags_only(value, 3, 6) || !flags_only(value, 8, 16)) begin
+            bad_line(number, line, {"expected 'commit tile first_round commit_layers final cut_z ",
+                                    "cut_x segment_valid segment_layer cut_late_z cut_late_x ",
+                                    "facing offset_z offset_x cut_high_z cut_high_x ",
+                                    "cut_high_late_z cut_high_late_x'"});
             return;
           end
-          count = 0;
-          for (int i = 0; i < 6; i++) begin
-            count += $sscanf(fields[1+i], "%d", value[i]);
-          end
-          if (count != 6 || value[0] >= NUM_TILES || value[2] > MAX_LAYERS || value[3] > 1 ||
-              value[4] > 1 || value[5] > 1) begin
-            bad_line(number, line, "unreadable field");
-            return;
-          end
+          record = '0;
           record.tile = tile_t'(value[0]);
           record.first_round = round_t'(value[1]);
           record.commit_layers = LAYER_COUNT_W'(value[2]);
           record.final_window = value[3][0];
           record.cut_parity = {value[5][0], value[4][0]};
+          record.segment_valid = value[6][0];
+          record.segment_layer = LAYER_W'(value[7]);
+          record.cut_parity_late = {value[9][0], value[8][0]};
+          record.facing_parity = value[10][0];
+          record.offset_parity = {value[12][0], value[11][0]};
+          record.cut_high = {value[14][0], value[13][0]};
+          record.cut_high_late = {value[16][0], value[15][0]};
           commits[value[0]].push_back(record);
+        end
+        "seam": begin
+          seam_rec_t record;
+          if (fields.size() != 7 || !read_decimals(fields, 1, 6, value) || value[0] >= NUM_TILES ||
+              value[2] == 0 || value[2] > MAX_LAYERS || !flags_only(value, 3, 5)) begin
+            bad_line(number, line,
+                     "expected 'seam owner first_round commit_layers final outcome_cut byproduct'");
+            return;
+          end
+          record.owner = value[0];
+          record.first_round = round_t'(value[1]);
+          record.commit_layers = value[2];
+          record.final_window = value[3][0];
+          record.outcome_cut = value[4][0];
+          record.byproduct = value[5][0];
+          seams[value[0]].push_back(record);
+        end
+        "merge": begin
+          merge_rec_t record;
+          if (fields.size() != 7 || !read_decimals(fields, 1, 6, value) || value[0] > 255 ||
+              value[1] >= NUM_TILES || value[2] >= NUM_TILES || value[3] > 1 ||
+              value[5] <= value[4]) begin
+            bad_line(number, line, "expected 'merge id owner partner vertical S E'");
+            return;
+          end
+          record.id = value[0];
+          record.owner = value[1];
+          record.partner = value[2];
+          record.vertical = value[3][0];
+          record.start = round_t'(value[4]);
+          record.stop = round_t'(value[5]);
+          record.distance = 0;
+          merges.push_back(record);
+        end
+        "byproduct": begin
+          byproduct_rec_t record;
+          if (fields.size() != 5 || !read_decimals(fields, 1, 4, value) || value[0] >= NUM_TILES ||
+              !flags_only(value, 2, 3)) begin
+            bad_line(number, line, "expected 'byproduct owner E z x'");
+            return;
+          end
+          record.owner = value[0];
+          record.stop = round_t'(value[1]);
+          record.z = value[2][0];
+          record.x = value[3][0];
+          record.final_seam = -1;
+          byproducts[value[0]].push_back(record);
+        end
+        "corrupt", "drop": begin
+          if (fields.size() != 3 || !read_decimals(fields, 1, 2, value) ||
+              value[0] >= NUM_TILES) begin
+            bad_line(number, line, $sformatf("expected '%s tile round'", name));
+            return;
+          end
+          if (name == "corrupt") begin
+            corrupt_keys[tile_round_key(value[0], round_t'(value[1]))] = 1'b1;
+          end else begin
+            drop_keys[tile_round_key(value[0], round_t'(value[1]))] = 1'b1;
+          end
         end
         "window": begin
           window_rec_t record;
-          int unsigned value[5];
-          if (fields.size() != 6) begin
+          if (fields.size() != 6 || !read_decimals(fields, 1, 5, value) ||
+              value[0] >= NUM_TILES || value[2] == 0 || value[4] > 1) begin
             bad_line(number, line, "expected 'window tile first_round layers commit_layers final'");
-            return;
-          end
-          count = 0;
-          for (int i = 0; i < 5; i++) begin
-            count += $sscanf(fields[1+i], "%d", value[i]);
-          end
-          if (count != 5 || value[0] >= NUM_TILES || value[2] == 0 || value[4] > 1) begin
-            bad_line(number, line, "unreadable field");
             return;
           end
           record.first_round = round_t'(value[1]);
@@ -415,11 +573,21 @@ package psc_tb_top_pkg;
       return total;
     endfunction
 
+    function int unsigned seam_count();
+      int unsigned total;
+      total = 0;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        total += seams[t].size();
+      end
+      return total;
+    endfunction
+
     function string summary();
       return $sformatf(
-          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d register writes, %0d results, %0d exact frames, %0d commits, %0d windows",
+          "%s: variant %s, %0d rounds, %0d packets, %0d commands, %0d register writes, %0d results, %0d exact frames, %0d commits, %0d windows, %0d merges, %0d seam commits, %0d corrupted and %0d dropped packets",
           path, surgery_en ? "A" : "B", rounds, pkts.size(), cmds.size(), csrs.size(),
-          results.size(), frame_words.size(), commit_count(), windows);
+          results.size(), frame_words.size(), commit_count(), windows, merges.size(),
+          seam_count(), corrupt_keys.num(), drop_keys.num());
     endfunction
   endclass
 
@@ -447,6 +615,9 @@ package psc_tb_top_pkg;
 
     // Commit records seen, their cycles, and the frame state each one reaches
     int unsigned commits_seen[NUM_TILES];
+    int unsigned seams_seen[NUM_TILES];
+    longint seam_cycles[NUM_TILES][$];
+    bit seam_tap;
     longint commit_cycles[NUM_TILES][$];
     int commit_state[NUM_TILES][$];
     int unsigned results_seen;
@@ -473,8 +644,10 @@ package psc_tb_top_pkg;
         reply = sc.frame_words[i];
         exact_frames[int'(reply.id)] = sc.frame_words[i];
       end
+      seam_tap = 1'b0;
       for (int t = 0; t < NUM_TILES; t++) begin
         commits_seen[t] = 0;
+        seams_seen[t] = 0;
         map_commit_states(t);
       end
     endfunction
@@ -638,12 +811,31 @@ package psc_tb_top_pkg;
       return tokens_seen.exists(id);
     endfunction
 
+    // Byproducts of splits at or before through that the owner's frame may still lack for a
+    // FRAME sent at sent: their merge's last seam record was not seen well before it
+    function automatic void pending_byproducts(int t, round_t through, longint sent,
+                                               output int pending[$]);
+      int j;
+      pending.delete();
+      for (int i = 0; i < sc.byproducts[t].size(); i++) begin
+        if (sc.byproducts[t][i].stop > through) begin
+          continue;
+        end
+        j = sc.byproducts[t][i].final_seam;
+        if (j < 0 || j >= seam_cycles[t].size() || seam_cycles[t][j] + FrameCommitMargin > sent)
+        begin
+          pending.push_back(i);
+        end
+      end
+    endfunction
+
     function void check_frame(int index, result_word_t reply);
       int t;
       int low;
       int high;
       bit found;
       frame_info_t info;
+      int pending[$];
       t = int'(reply.tile_a);
 
       // Compare a predictable reply word for word
@@ -658,13 +850,24 @@ package psc_tb_top_pkg;
       high = frame_index_high(t);
       found = 1'b0;
       for (int s = low; s <= high; s++) begin
-        info = '0;
-        info.live = sc.frames[t][s].live;
-        info.untrusted = sc.frames[t][s].untrusted;
-        info.frame_z = sc.frames[t][s].z;
-        info.frame_x = sc.frames[t][s].x;
-        if (reply.info == RESULT_INFO_W'(info) && reply.round == sc.frames[t][s].through) begin
-          found = 1'b1;
+        pending_byproducts(t, sc.frames[t][s].through, cmds[index].sent_cycle, pending);
+
+        // Try the state without each subset of the byproducts that may not be folded in yet
+        for (int subset = 0; subset < (1 << pending.size()); subset++) begin
+          info = '0;
+          info.live = sc.frames[t][s].live;
+          info.untrusted = sc.frames[t][s].untrusted;
+          info.frame_z = sc.frames[t][s].z;
+          info.frame_x = sc.frames[t][s].x;
+          foreach (pending[i]) begin
+            if (subset[i]) begin
+              info.frame_z ^= sc.byproducts[t][pending[i]].z;
+              info.frame_x ^= sc.byproducts[t][pending[i]].x;
+            end
+          end
+          if (reply.info == RESULT_INFO_W'(info) && reply.round == sc.frames[t][s].through) begin
+            found = 1'b1;
+          end
         end
       end
       frames_checked++;
@@ -755,20 +958,46 @@ package psc_tb_top_pkg;
     function void commit(int t, commit_rec_t record, longint cycle);
       commit_rec_t wanted;
       if (commits_seen[t] >= sc.commits[t].size()) begin
-        report_c::fail($sformatf(
-                       "tile %0d: extra commit record: first round %0d, %0d layers, final %0d, cuts %b",
-                       t, record.first_round, record.commit_layers, record.final_window,
-                       record.cut_parity));
+        report_c::fail($sformatf("tile %0d: extra commit record: %s", t, commit_text(record)));
         return;
       end
       wanted = sc.commits[t][commits_seen[t]];
-      report_c::check(record === wanted, $sformatf(
-                      "tile %0d commit %0d: saw first round %0d, %0d layers, final %0d, cuts %b (tile %0d); expected %0d, %0d, %0d, %b",
-                      t, commits_seen[t], record.first_round, record.commit_layers,
-                      record.final_window, record.cut_parity, record.tile, wanted.first_round,
-                      wanted.commit_layers, wanted.final_window, wanted.cut_parity));
+      report_c::check(record === wanted, $sformatf("tile %0d commit %0d: saw %s; expected %s", t,
+                                                   commits_seen[t], commit_text(record),
+                                                   commit_text(wanted)));
       commits_seen[t]++;
       commit_cycles[t].push_back(cycle);
+    endfunction
+
+    // Take one commit record of seam engine e; tile is the seam owner
+    function void seam_commit(int engine, commit_rec_t record, longint cycle);
+      seam_rec_t wanted;
+      int merge;
+      int measured;
+      int owner;
+      bit same;
+      owner = int'(record.tile);
+      if (owner >= NUM_TILES || seams_seen[owner] >= sc.seams[owner].size()) begin
+        report_c::fail($sformatf("seam engine %0d: extra commit record: %s", engine,
+                                 commit_text(record)));
+        return;
+      end
+      wanted = sc.seams[owner][seams_seen[owner]];
+      merge = sc.merge_of_seam(wanted);
+      measured = sc.merges[merge].vertical ? GRAPH_X : GRAPH_Z;
+      same = record.first_round == wanted.first_round &&
+          record.commit_layers == LAYER_COUNT_W'(wanted.commit_layers) &&
+          record.final_window === wanted.final_window &&
+          record.offset_parity[measured] === wanted.outcome_cut &&
+          record.cut_parity[1-measured] === wanted.byproduct;
+      report_c::check(same, $sformatf(
+                      "seam engine %0d, owner %0d, seam commit %0d (%s merge with tile %0d from %0d): saw %s; expected first round %0d, %0d layers, final %0d, outcome cut %0d, byproduct %0d",
+                      engine, owner, seams_seen[owner], sc.merges[merge].vertical ? "XX" : "ZZ",
+                      sc.merges[merge].partner, sc.merges[merge].start, commit_text(record),
+                      wanted.first_round, wanted.commit_layers, wanted.final_window,
+                      wanted.outcome_cut, wanted.byproduct));
+      seams_seen[owner]++;
+      seam_cycles[owner].push_back(cycle);
     endfunction
 
     function int unsigned commits_total();
@@ -776,6 +1005,15 @@ package psc_tb_top_pkg;
       total = 0;
       for (int t = 0; t < NUM_TILES; t++) begin
         total += commits_seen[t];
+      end
+      return total;
+    endfunction
+
+    function int unsigned seams_total();
+      int unsigned total;
+      total = 0;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        total += seams_seen[t];
       end
       return total;
     endfunction
@@ -792,7 +1030,8 @@ package psc_tb_top_pkg;
     endfunction
 
     function bit complete();
-      return expected_left == 0 && frames_pending() == 0 && commits_total() == sc.commit_count();
+      return expected_left == 0 && frames_pending() == 0 && commits_total() == sc.commit_count() &&
+          (!seam_tap || seams_total() == sc.seam_count());
     endfunction
 
     // Report everything that is still missing as a failure
@@ -813,6 +1052,11 @@ package psc_tb_top_pkg;
           report_c::fail($sformatf("tile %0d: %0d of %0d commit records arrived, next first round %0d",
                                    t, commits_seen[t], sc.commits[t].size(),
                                    sc.commits[t][commits_seen[t]].first_round));
+        end
+        if (seam_tap && seams_seen[t] < sc.seams[t].size()) begin
+          report_c::fail($sformatf("owner %0d: %0d of %0d seam commit records arrived, next first round %0d",
+                                   t, seams_seen[t], sc.seams[t].size(),
+                                   sc.seams[t][seams_seen[t]].first_round));
         end
       end
     endfunction

@@ -37,6 +37,7 @@ module psc_top_frontend
     packet_bits_t bits;
     longint release_cycle;
     bit replay;
+    bit damaged;
     int unsigned tile;
     round_t round;
   } transmission_t;
@@ -60,6 +61,9 @@ module psc_top_frontend
   round_t history_rounds[NUM_TILES][$];
   bit in_scenario[longint];
 
+  // Cycle of the last beat of each tile-round's first undamaged transmission
+  longint delivered_cycle[longint];
+
   // Statistics
   int unsigned packets_sent;
   int unsigned first_sent;
@@ -67,10 +71,7 @@ module psc_top_frontend
   int unsigned corrupted;
   int unsigned requests_seen;
   int unsigned requests_ignored;
-
-  function automatic longint key(int unsigned tile, round_t round);
-    return (longint'(tile) << ROUND_W) | longint'(round);
-  endfunction
+  int unsigned drop_requests;
 
   // Forget everything, as the front end must after a reset of the block
   function automatic void flush();
@@ -78,6 +79,7 @@ module psc_top_frontend
     outgoing.delete();
     history.delete();
     in_scenario.delete();
+    delivered_cycle.delete();
     for (int t = 0; t < NUM_TILES; t++) begin
       history_rounds[t].delete();
     end
@@ -88,6 +90,7 @@ module psc_top_frontend
     corrupted = 0;
     requests_seen = 0;
     requests_ignored = 0;
+    drop_requests = 0;
   endfunction
 
   // Start the packets of a scenario, timed from the START write
@@ -97,7 +100,7 @@ module psc_top_frontend
     corrupt_permille = permille;
     next_pkt = 0;
     foreach (sc.pkts[i]) begin
-      in_scenario[key(sc.pkts[i].tile, sc.pkts[i].round)] = 1'b1;
+      in_scenario[tile_round_key(sc.pkts[i].tile, sc.pkts[i].round)] = 1'b1;
     end
     running = 1'b1;
   endfunction
@@ -108,9 +111,16 @@ module psc_top_frontend
     item.bits = bits;
     item.release_cycle = 0;
     item.replay = 1'b0;
+    item.damaged = 1'b0;
     item.tile = NUM_TILES;
     item.round = '0;
     outgoing.push_front(item);
+  endfunction
+
+  // Cycle of the last beat of a tile-round's packet as the block first took it whole, or -1
+  function automatic longint delivered(int unsigned tile, round_t round);
+    return delivered_cycle.exists(tile_round_key(tile, round)) ?
+        delivered_cycle[tile_round_key(tile, round)] : -1;
   endfunction
 
   function automatic bit done();
@@ -133,7 +143,7 @@ module psc_top_frontend
     outgoing.insert(position, item);
   endfunction
 
-  // Release every scenario packet whose send cycle has come
+  // Release every scenario packet whose send cycle has come; a dropped packet never goes out
   function automatic void schedule(longint now);
     transmission_t item;
     longint due;
@@ -143,9 +153,15 @@ module psc_top_frontend
       if (due > now) begin
         break;
       end
+      if (sc.drop_keys.exists(tile_round_key(sc.pkts[next_pkt].tile, sc.pkts[next_pkt].round)))
+      begin
+        next_pkt++;
+        continue;
+      end
       item.bits = sc.pkts[next_pkt].bits;
       item.release_cycle = due + longint'($urandom_range(JitterCycles));
       item.replay = 1'b0;
+      item.damaged = 1'b0;
       item.tile = sc.pkts[next_pkt].tile;
       item.round = sc.pkts[next_pkt].round;
       enqueue(item);
@@ -153,20 +169,22 @@ module psc_top_frontend
     end
   endfunction
 
-  // Keep a first transmission and flip one bit of it at the configured rate
+  // Keep a first transmission and flip one bit of it when the scenario marks it, else at the
+  // configured rate
   function automatic void first_transmission(ref transmission_t item);
     longint entry;
     int unsigned position;
-    entry = key(item.tile, item.round);
+    entry = tile_round_key(item.tile, item.round);
     history[entry] = item.bits;
     history_rounds[item.tile].push_back(item.round);
     if (history_rounds[item.tile].size() > HistoryRounds) begin
-      history.delete(key(item.tile, history_rounds[item.tile].pop_front()));
+      history.delete(tile_round_key(item.tile, history_rounds[item.tile].pop_front()));
     end
     first_sent++;
-    if ($urandom_range(999) < corrupt_permille) begin
+    if (sc.corrupt_keys.exists(entry) || $urandom_range(999) < corrupt_permille) begin
       position = $urandom_range(PKT_BITS - 1);
       item.bits[position] = ~item.bits[position];
+      item.damaged = 1'b1;
       corrupted++;
     end
   endfunction
@@ -181,7 +199,11 @@ module psc_top_frontend
       report_c::fail($sformatf("replay request %08h has a bad tile or reserved field", word));
       return;
     end
-    entry = key(word.tile, word.round);
+    entry = tile_round_key(word.tile, word.round);
+    if (sc != null && sc.drop_keys.exists(entry)) begin
+      drop_requests++;
+      return;
+    end
     if (!in_scenario.exists(entry)) begin
       report_c::fail($sformatf("replay request for tile %0d round %0d, which the scenario never sends",
                                word.tile, word.round));
@@ -198,6 +220,7 @@ module psc_top_frontend
     item.bits[PKT_CRC_LSB+:PKT_CRC_W] = crc32_packet(item.bits);
     item.release_cycle = now + longint'($urandom_range(ReplayDelayMax, ReplayDelayMin));
     item.replay = 1'b1;
+    item.damaged = 1'b0;
     item.tile = word.tile;
     item.round = word.round;
     replays_sent++;
@@ -237,6 +260,10 @@ module psc_top_frontend
         if (beat == PKT_BEATS - 1) begin
           active = 1'b0;
           packets_sent++;
+          if (current.tile < NUM_TILES && !current.damaged &&
+              !delivered_cycle.exists(tile_round_key(current.tile, current.round))) begin
+            delivered_cycle[tile_round_key(current.tile, current.round)] = cycle_i;
+          end
           idle_until = cycle_i + longint'($urandom_range(IdleMax));
         end else begin
           beat++;

@@ -21,6 +21,7 @@ module tb_top;
   localparam longint SettleCycles = 100;
   localparam longint MidPacketWait = 2 * RoundCycles;
   localparam logic [1:0] RespOkay = 2'd0;
+  localparam longint ReactionRequirement = 3840;
   localparam logic [CSR_DATA_W-1:0] ConfigValue = {16'd0, 4'(MAX_DISTANCE), 4'd4, 4'd2, 3'd0,
                                                      SURGERY_EN};
 
@@ -80,6 +81,7 @@ module tb_top;
   logic hold_history[8];
   int unsigned corrupt_permille;
   int unsigned res_block_until_round;
+  int unsigned reaction_limit;
 
   // CURRENT_ROUND reads of the running scenario
   int unsigned round_reads;
@@ -228,6 +230,23 @@ module tb_top;
     end
   end
 
+  // Rising edges and cycles high of the hold output, whatever the scenario expects
+  longint hold_rises;
+  longint hold_cycles;
+  logic hold_last;
+
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+      if (hold === 1'b1) begin
+        hold_cycles++;
+        if (hold_last !== 1'b1) begin
+          hold_rises++;
+        end
+      end
+      hold_last = hold;
+    end
+  end
+
   // Commit records of every tile decoder
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
     always @(posedge clk) begin
@@ -241,6 +260,145 @@ module tb_top;
       end
     end
   end
+
+  // First cycle in which each result word was offered, and the OUTCOME offers of merges
+  longint res_offer_cycle;
+  bit res_offered;
+  longint merge_outcome_cycle[$];
+
+  always @(posedge clk) begin
+    result_word_t reply;
+    if (!rst_n) begin
+      res_offered = 1'b0;
+    end else begin
+      if (res_tvalid === 1'b1 && !res_offered) begin
+        res_offered = 1'b1;
+        res_offer_cycle = cycle;
+      end
+      if (res_tvalid === 1'b1 && res_tready === 1'b1) begin
+        res_offered = 1'b0;
+        reply = res_tdata;
+        if (started && sb != null && reply.kind == RES_OUTCOME) begin
+          note_merge_outcome(reply, res_offer_cycle);
+        end
+      end
+    end
+  end
+
+  // Record the offer cycle of a merge OUTCOME, the first one of its id, tiles and round S
+  function automatic void note_merge_outcome(result_word_t reply, longint offered);
+    outcome_info_t info;
+    info = reply.info;
+    if (info.readout) begin
+      return;
+    end
+    foreach (sb.sc.merges[i]) begin
+      if (int'(reply.id) == sb.sc.merges[i].id && reply.round == sb.sc.merges[i].start &&
+          ((int'(reply.tile_a) == sb.sc.merges[i].owner &&
+            int'(reply.tile_b) == sb.sc.merges[i].partner) ||
+           (int'(reply.tile_b) == sb.sc.merges[i].owner &&
+            int'(reply.tile_a) == sb.sc.merges[i].partner)) &&
+          merge_outcome_cycle[i] < 0) begin
+        merge_outcome_cycle[i] = offered;
+        return;
+      end
+    end
+  endfunction
+
+  // Cycle, after since, at which tile t committed the window that holds round r; -1 if none
+  function automatic longint commit_delay(int t, round_t r, longint since);
+    for (int j = 0; j < sb.commit_cycles[t].size() && j < sb.sc.commits[t].size(); j++) begin
+      if (r >= sb.sc.commits[t][j].first_round &&
+          r < sb.sc.commits[t][j].first_round + round_t'(sb.sc.commits[t][j].commit_layers)) begin
+        return sb.commit_cycles[t][j] - since;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Cycle, after since, at which the last seam window of a merge committed; -1 if none
+  function automatic longint seam_delay(merge_rec_t merge, longint since);
+    int j;
+    for (int i = 0; i < sb.sc.byproducts[merge.owner].size(); i++) begin
+      if (sb.sc.byproducts[merge.owner][i].stop == merge.stop) begin
+        j = sb.sc.byproducts[merge.owner][i].final_seam;
+        if (j >= 0 && j < sb.seam_cycles[merge.owner].size()) begin
+          return sb.seam_cycles[merge.owner][j] - since;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Print the reaction time of every merge and check it against the limit when one is set
+  task automatic report_reaction(scenario_c sc);
+    longint sum;
+    longint worst;
+    longint packet_cycle;
+    longint owner_cycle;
+    longint partner_cycle;
+    longint reaction;
+    int unsigned measured;
+    round_t late_round;
+    merge_rec_t merge;
+
+    sum = 0;
+    worst = 0;
+    measured = 0;
+    foreach (sc.merges[i]) begin
+      merge = sc.merges[i];
+      late_round = merge.stop + round_t'(merge.distance);
+      owner_cycle = u_frontend.delivered(merge.owner, late_round);
+      partner_cycle = u_frontend.delivered(merge.partner, late_round);
+      // A scenario that ends before round E + d has no reaction time for that merge
+      if (!u_frontend.in_scenario.exists(tile_round_key(merge.owner, late_round)) ||
+          !u_frontend.in_scenario.exists(tile_round_key(merge.partner, late_round))) begin
+        $display("merge id %0d, tiles %0d and %0d, S %0d, E %0d: the scenario sends no round %0d",
+                 merge.id, merge.owner, merge.partner, merge.start, merge.stop, late_round);
+        continue;
+      end
+      if (merge_outcome_cycle[i] < 0 || owner_cycle < 0 || partner_cycle < 0) begin
+        $display("merge id %0d, tiles %0d and %0d, S %0d, E %0d: no reaction time (%s)", merge.id,
+                 merge.owner, merge.partner, merge.start, merge.stop,
+                 merge_outcome_cycle[i] < 0 ? "no OUTCOME seen" :
+                 $sformatf("no packet of round %0d of both tiles", late_round));
+        if (reaction_limit != 0) begin
+          report_c::fail($sformatf("merge id %0d at S %0d: reaction time not measured", merge.id,
+                                   merge.start));
+        end
+        continue;
+      end
+      packet_cycle = owner_cycle > partner_cycle ? owner_cycle : partner_cycle;
+      reaction = merge_outcome_cycle[i] - packet_cycle;
+      $display("merge id %0d, tiles %0d and %0d, S %0d, E %0d, d %0d: reaction time %0d cycles",
+               merge.id, merge.owner, merge.partner, merge.start, merge.stop, merge.distance,
+               reaction);
+      sum += reaction;
+      if (measured == 0 || reaction > worst) begin
+        worst = reaction;
+      end
+      measured++;
+      if (reaction_limit != 0) begin
+        report_c::check(reaction <= longint'(reaction_limit), $sformatf(
+                        "merge id %0d of tiles %0d and %0d at S %0d: reaction time %0d cycles, above the requirement of %0d",
+                        merge.id, merge.owner, merge.partner, merge.start, reaction,
+                        reaction_limit));
+        // Show where the time went in a merge above the limit
+        if (reaction > longint'(reaction_limit)) begin
+          $display("merge id %0d after the packet: window of round E committed by tile %0d at %0d and tile %0d at %0d cycles, last seam window at %0d cycles (-1: not seen)",
+                   merge.id, merge.owner, commit_delay(merge.owner, merge.stop, packet_cycle),
+                   merge.partner, commit_delay(merge.partner, merge.stop, packet_cycle),
+                   seam_delay(merge, packet_cycle));
+        end
+      end
+    end
+    if (measured != 0) begin
+      $display("reaction time: %0d of %0d merges measured, mean %0d, max %0d cycles (requirement %0d)",
+               measured, sc.merges.size(), sum / measured, worst, ReactionRequirement);
+    end else if (sc.merges.size() != 0) begin
+      $display("reaction time: none of %0d merges measured", sc.merges.size());
+    end
+  endtask
 
   // Engine times of every decode that ended cleanly
   int unsigned engine_cycles[$];
@@ -265,20 +423,60 @@ module tb_top;
     return (a > b) ? a : b;
   endfunction
 
-  // Print the engine times per graph and check ENGINE_CYCLES_MAX against them
-  task automatic report_engine_cycles();
-    logic [CSR_DATA_W-1:0] data;
-    longint handshake;
+  // Engine times of the seam decoders' clean decodes, both graphs; ENGINE_CYCLES_MAX covers them
+  int unsigned seam_engine_cycles[$];
+
+  function automatic void note_seam_engine(dec_done_t done);
+    seam_engine_cycles.push_back(done.cycles_z);
+    seam_engine_cycles.push_back(done.cycles_x);
+    engine_cycles_max = max_cycles(engine_cycles_max, done.cycles_z);
+    engine_cycles_max = max_cycles(engine_cycles_max, done.cycles_x);
+  endfunction
+
+  // Commit records and engine times of both seam decoders of variant A
+  localparam bit SeamTap = SURGERY_EN;
+
+  if (SURGERY_EN) begin : g_seam_tap
+    for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
+      always @(posedge clk) begin
+        if (rst_n && dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_valid_o &&
+            dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_commit_ready_i) begin
+          if (sb == null) begin
+            report_c::fail($sformatf("seam engine %0d: commit record before the scenario started",
+                                     e));
+          end else begin
+            sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle);
+          end
+        end
+        if (rst_n && started && dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_valid_o &&
+            dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_done_ready_i &&
+            dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o.status == DEC_OK) begin
+          note_seam_engine(dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o);
+        end
+      end
+    end
+  end
+
+  // Print the 99th percentile, mean and maximum of a list of engine times
+  function automatic void print_engine_cycles(string what, int unsigned times[$]);
     longint sum;
     int unsigned sorted[$];
-    sorted = engine_cycles;
+    sorted = times;
     sorted.sort();
     sum = 0;
     foreach (sorted[i]) sum += sorted[i];
     if (sorted.size() > 0) begin
-      $display("engine cycles per graph: %0d graphs, mean %0d, p99 %0d, max %0d", sorted.size(),
+      $display("%s: %0d graphs, mean %0d, p99 %0d, max %0d", what, sorted.size(),
                sum / sorted.size(), sorted[(sorted.size() * 99) / 100], sorted[$]);
     end
+  endfunction
+
+  // Print the engine times per graph and check ENGINE_CYCLES_MAX against them
+  task automatic report_engine_cycles();
+    logic [CSR_DATA_W-1:0] data;
+    longint handshake;
+    print_engine_cycles("engine cycles per graph", engine_cycles);
+    print_engine_cycles("seam engine cycles per graph", seam_engine_cycles);
     read_register(CSR_ENGINE_CYCLES_MAX, data, handshake);
     report_c::check_equal("ENGINE_CYCLES_MAX against the decoders' engine times", data,
                           engine_cycles_max);
@@ -474,6 +672,14 @@ module tb_top;
                           u_cpu.commands_sent);
     report_c::check_equal("CMD_REJECT against expected ERROR words", count[CNT_CMD_REJECT],
                           sb.error_words);
+
+    // Every dropped packet erases its tile-round at the replay deadline
+    if (sb.sc.drop_keys.num() != 0) begin
+      $display("dropped packets: %0d, replay requests for them %0d", sb.sc.drop_keys.num(),
+               u_frontend.drop_requests);
+      report_c::check_equal("ROUND_ERASED against dropped packets", count[CNT_ROUND_ERASED],
+                            sb.sc.drop_keys.num());
+    end
   endtask
 
   // Every window aborted at its hard deadline: counters, untrusted flags and the fault log
@@ -599,6 +805,19 @@ module tb_top;
     started = 1'b1;
     expect_hold = sc.expect_hold;
     hold_high_cycles = 0;
+    hold_rises = 0;
+    hold_cycles = 0;
+    hold_last = 1'b0;
+    merge_outcome_cycle.delete();
+    foreach (sc.merges[i]) begin
+      merge_outcome_cycle.push_back(-1);
+    end
+    sb.seam_tap = SeamTap;
+    if (sc.seam_count() != 0 && !SeamTap) begin
+      report_c::fail($sformatf(
+                     "%0d seam commit records expected and variant B has no seam decoder",
+                     sc.seam_count()));
+    end
     slots_held_max_blocked = 0;
     slots_full_stall_cycles = 0;
     round_reads = 0;
@@ -663,6 +882,9 @@ module tb_top;
       check_aborts(sc);
     end
     check_slots_and_frames(sc);
+    $display("hold_logical_clock_o: %0d rising edges, %0d cycles high, expect_hold %0d",
+             hold_rises, hold_cycles, expect_hold);
+    report_reaction(sc);
     report_engine_cycles();
     $display("syndrome port: %0d stall cycles, longest stall %0d cycles", syn_stall_cycles,
              syn_stall_longest);
@@ -693,6 +915,7 @@ module tb_top;
     rst_n = 1'b0;
     started = 1'b0;
     engine_cycles.delete();
+    seam_engine_cycles.delete();
     engine_cycles_max = 0;
     u_frontend.flush();
     u_cpu.flush();
@@ -790,6 +1013,9 @@ module tb_top;
     if (!$value$plusargs("res_block_until_round=%d", res_block_until_round)) begin
       res_block_until_round = 0;
     end
+    if (!$value$plusargs("reaction_limit=%d", reaction_limit)) begin
+      reaction_limit = 0;
+    end
     if (!$value$plusargs("scenario=%s", path)) begin
       $fatal(1, "FAIL: no +scenario=FILE");
     end
@@ -798,8 +1024,9 @@ module tb_top;
     end
     u_cpu.res_ready_permille = res_ready_permille;
     u_cpu.res_block_until_round = res_block_until_round;
-    $display("tb_top: seed %0d, SURGERY_EN %0d, corrupt %0d/1000, result ready %0d/1000, result port held until round %0d",
-             seed, SURGERY_EN, corrupt_permille, res_ready_permille, res_block_until_round);
+    $display("tb_top: seed %0d, SURGERY_EN %0d, corrupt %0d/1000, result ready %0d/1000, result port held until round %0d, reaction limit %0d, seam tap %0d",
+             seed, SURGERY_EN, corrupt_permille, res_ready_permille, res_block_until_round,
+             reaction_limit, SeamTap);
 
     // Read every scenario before the run
     sc = new(path);
