@@ -403,14 +403,16 @@ module psc_seam_store
     end
   end
 
+  // Take a whole 2,048-word macro: the platform has no 256 x 39 shape, and 256 words of
+  // flops are past the synthesis limit for one array. The upper 1,792 words stay unused.
   psc_ram_sp #(
-      .DEPTH(SEAM_STORE_WORDS),
+      .DEPTH(BANK_WORDS),
       .WIDTH(CODE_W)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (access_s1_q.valid),
       .we_i   (access_s1_q.kind == KIND_WRITE),
-      .addr_i (access_s1_q.addr),
+      .addr_i ({{(BANK_ADDR_W - SEAM_STORE_ADDR_W) {1'b0}}, access_s1_q.addr}),
       .wdata_i(access_code_s1_q),
       .rdata_o(ram_rdata_s2)
   );

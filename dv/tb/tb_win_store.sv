@@ -323,15 +323,15 @@ module tb_win_store;
   assign seam_claim_any = u_dut.g_seam.u_seam_store.claim_any;
 
   function automatic logic [CodeW-1:0] seam_peek(input int unsigned addr);
-    return u_dut.g_seam.u_seam_store.u_ram.g_model.peek(SEAM_STORE_ADDR_W'(addr));
+    return u_dut.g_seam.u_seam_store.u_ram.g_model.peek(BANK_ADDR_W'(addr));
   endfunction
 
   function automatic void seam_poke(input int unsigned addr, input logic [CodeW-1:0] value);
-    u_dut.g_seam.u_seam_store.u_ram.g_model.poke(SEAM_STORE_ADDR_W'(addr), value);
+    u_dut.g_seam.u_seam_store.u_ram.g_model.poke(BANK_ADDR_W'(addr), value);
   endfunction
 
   function automatic void seam_flip(input int unsigned addr, input int unsigned index);
-    u_dut.g_seam.u_seam_store.u_ram.g_model.flip_bit(SEAM_STORE_ADDR_W'(addr), BitW'(index));
+    u_dut.g_seam.u_seam_store.u_ram.g_model.flip_bit(BANK_ADDR_W'(addr), BitW'(index));
   endfunction
 
   // Ready rules of the port list
