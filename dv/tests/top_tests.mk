@@ -7,7 +7,7 @@ TOP_VECTOR_DIR := $(BUILD)/vectors/top
 TOP_MERGE_SCENARIOS := merge_noiseless merge_edges_d3 merge_edges_d5 merge_edges_d13 merge_replay \
   merge_erased_first split_at_d merge_back_to_back chain_commit_seam review_r2 review_r3 \
   review_r4 review_r5 review_r7 review_r10 review_r11 merge_east_edge split_chain \
-  seam_abort_pending backlog_short
+  seam_abort_pending tile_abort_in_merge erased_alloc_merge backlog_short
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact aborts $(TOP_MERGE_SCENARIOS) backlog
 
@@ -108,6 +108,11 @@ $(eval $(call top_test,top_split_chain,1,$(call top_vec,split_chain),$(TOP_REACT
 # Seam window aborted by a short hard deadline, its pending split completed untrusted
 $(eval $(call top_test,top_seam_abort_pending,1,$(call top_vec,seam_abort_pending),,1))
 
+# A tile window of a merge aborted by a short hard deadline; round A of an X-basis tile erased
+# before a ZZ merge on its east edge
+$(eval $(call top_test,top_tile_abort_in_merge,1,$(call top_vec,tile_abort_in_merge),,1))
+$(eval $(call top_test,top_erased_alloc_merge,1,$(call top_vec,erased_alloc_merge),,1))
+
 # Eight tiles at d = 13 with four overlapping merges throughout: 300 rounds here, and 2,000
 # rounds in top_backlog, which runs only when a goal names it
 $(eval $(call top_test,top_backlog_short,1,$(call top_vec,backlog_short),$(TOP_REACTION),1))
@@ -120,7 +125,7 @@ TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top
   top_merge_replay top_merge_erased_first top_split_at_d top_merge_back_to_back \
   top_chain_commit_seam top_review_r2 top_review_r3 top_review_r4 top_review_r5 top_review_r7 \
   top_review_r10 top_review_r11 top_merge_east_edge top_split_chain top_seam_abort_pending \
-  top_backlog_short
+  top_tile_abort_in_merge top_erased_alloc_merge top_backlog_short
 
 # Tests of variant A run the Verilator build of top_static_a
 TOP_VL_SHARED := top_smoke top_eight_d13 top_reset top_random_init top_mutant top_slots \
