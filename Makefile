@@ -11,7 +11,7 @@ BUILD ?= build
 # Tops linted and elaborated, as A and B where the top takes SURGERY_EN
 LINT_TOPS ?= psc_ram_sp psc_reset_sync psc_secded_enc psc_secded_dec psc_tile_decoder \
   psc_cmd_ctrl psc_health_csr psc_win_store psc_link_rx psc_det_build psc_win_sched psc_frame_out \
-  psc_top
+  psc_seam_decoder psc_top
 ELAB_TOPS ?= $(LINT_TOPS)
 
 # File list of a top: FLIST_TOP, else rtl/TOP.f where it exists, else DESIGN_F
