@@ -124,20 +124,19 @@ the frame unit read.
 Build status
 ------------
 
-In this release all ten units are built and connected in ``psc_top`` for the
-static-patch path: allocation, syndrome rounds, tile windows, frames, readout,
-FRAME, FENCE and every command check. The top-level tests drive whole patches
-through the ports and compare every result word and every commit record with
-the reference model.
+In this release all ten units are built and connected in ``psc_top`` in both
+variants. Variant A adds merges and splits: the builder writes the seam words
+and seam events, tile decoders decode tile windows during merges and XOR their
+crossings into the seam store, the scheduler plans windows in spans that end
+at every split and runs seam windows on the two seam decoders, and the frame
+unit forms merge outcomes and folds split byproducts. The top-level tests
+drive patches and merges through the ports and compare every result word and
+every tile and seam commit record with the reference model.
 
-Merges are not built. The command controller checks and queues MERGE and SPLIT
-in variant A, but the builder does not rewire the graphs, the decode core
-produces no seam crossings or outcome cuts, the seam decoders and the seam
-store do not exist, and an accepted MERGE keeps its result slot without an
-outcome. The recovery paths that need the builder to rebuild a window, and the
-seam paths of the error table, are not built either. The known-issues list
-names each missing piece. Every budget below that no test has measured is
-marked as an estimate.
+The recovery paths that need the builder to rebuild a window, and the rest of
+the error table at the top level, are not built yet. The known-issues list
+names each missing piece and each known fault of the merge rules. Every
+budget below that no test has measured is marked as an estimate.
 
 Top level
 ---------
@@ -335,7 +334,9 @@ Seam store
 ~~~~~~~~~~
 
 Variant A adds one seam store of 256 words of 39 bits, indexed
-{merge slot, round[5:0]}. A word holds the artificial defects of one merged
+{merge slot, round[5:0]}. It takes one 2,048 x 39 macro, because the platform
+has no smaller macro of that width and 256 words of flops are past the
+synthesis limit for one array. A word holds the artificial defects of one merged
 round: the measured graph's seam nodes in bits 13:0, the facing nodes of the
 west or north tile in bits 19:14 and those of the east or south tile in bits
 25:20. Tile peeling XORs its seam crossings into these words by a read and a
@@ -574,9 +575,9 @@ layer of the later tile window that commits its last round.
 The rows of a seam window stay intact until the rows of its first round + 64
 replace them, because both the tile rings and the seam store are indexed by
 round[5:0]. A seam window that has not finished before then is aborted with
-``FAULT_SEAM_ABORT`` and both tiles' frames are marked untrusted. When the
-last seam window of a merge ends, the seam store words of the merge's rounds
-are cleared. An assertion checks that no write reaches the seam rows of a
+``FAULT_SEAM_ABORT`` and both tiles' frames are marked untrusted. The first
+build of a merged round by either tile claims its seam store word, which then
+reads as zero until the first crossing writes it. An assertion checks that no write reaches the seam rows of a
 merge whose seam windows have been retired.
 
 Tile windows treat an edge into the seam region as a boundary edge. A

@@ -365,11 +365,12 @@ contains a merge start S gives each of them twice per graph: once for its
 layers below round S and once for round S and later. This lets the frame unit
 sample the frame through round S - 1.
 
-Where rules meet, the seam edge wins: the TU edge of a facing-row node of round
-S - 1 in the last layer of a window is a seam edge, not an open top, and the
-TD edge of a facing-row node of round E + 1 in layer 0 of a window does not
-exist, as every TD edge of layer 0, because the window that ended at E has
-committed it.
+Where rules meet, the TD edge of a facing-row node of round E + 1 in layer 0
+of a window does not exist, as every TD edge of layer 0, because the window
+that ended at E has committed it. The TU edge of a facing-row node of round
+S - 1 in the last layer of a window stays an open top, because the window is
+decoded before round S is built. It lies in the buffer, so it is never
+committed, and it grows and peels as a seam edge would.
 
 A tile window that is aborted, or ended by the scheduler without a decode,
 while one of its rounds lies in S - 1 to E + 1 of a merge loses crossings that
@@ -411,10 +412,13 @@ its tile XOR the seam readouts k' and k' + 1, which close the weight-4 facing
 stabilizers. A timelike edge weighs zero when one of its rounds is erased in
 the stream of either tile of the merge.
 
-The canonical edge order of a seam node or chain node k is TD, the seam-qubit
-edge to k - 1, the low tile-qubit boundary edge, the seam-qubit edge to
-k + 1, the high tile-qubit boundary edge and TU, in the index positions of TD,
-UL, UR, DL, DR and TU. A node address is {layer, row = k, h = 0}.
+The canonical edge order of a seam node or chain node k is TD, the low
+tile-qubit boundary edge, the seam-qubit edge to k - 1 (or the low boundary of
+seam qubit 0), the seam-qubit edge to k + 1 (or the high boundary of seam
+qubit d - 1), the high tile-qubit boundary edge and TU, in the index positions
+of TD, UL, UR, DL, DR and TU. The edge to k - 1 sits at UR and the edge to
+k + 1 at DL, so the two ends of an edge have indices that add up to 5, as in
+tile graphs. A node address is {layer, row = k, h = 0}.
 
 A seam decoder reads, for each layer, the header (word 0), word 15 and the
 facing detector word of both tiles' detector rows and the seam store word. The
@@ -435,10 +439,11 @@ untrusted. A seam window is late and aborted by the deadline rules counted from
 the last layer of the later of the two tile windows that commit its last
 round, because it cannot be ready before those windows. It is also aborted when
 the current round reaches its first round + 64 - ``AHEAD_ROUNDS`` - 1, before
-the link can overwrite its first round. When the last seam window of a merge
-ends, committed or aborted, the seam store words of rounds S to E of its merge
-slot are cleared, so the next merge in that slot starts from zero artificial
-defects.
+the link can overwrite its first round. The seam store word of a merged
+round is claimed by the first build of that round by either tile of the merge:
+from then on it reads as zero until the first crossing into it, which writes
+the word instead of XORing into it. The next merge in a slot therefore starts
+from zero artificial defects, whichever tile builds a round first.
 
 A merge ends at E = S + L whether or not its SPLIT command has been accepted.
 The SPLIT gives the basis of the seam readouts, which the BAD_BASIS rule

@@ -338,3 +338,127 @@ cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
      - An ALLOC takes effect in the frame unit only after the previous
        readout outcome.
      - ``top_realloc``, ``top_frame_exact``
+
+
+Review of the merge plan
+------------------------
+
+The rules for merges, splits and seam windows were reviewed before their RTL
+was finished, by a reviewer who had no part in them and read only the
+specifications and the package. The reviewer checked every single data and
+measurement error of a ZZ merge at d = 3 and 5 and of an XX merge at d = 3,
+in rounds S - 1 to E + 1, against the stabilizers of the merged lattice. M1 to
+M14 come from that review. M15 was found by the reference model's tableau
+simulation after the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 28 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - An X error on the east column of the west tile before S is corrected
+       on the east boundary, so the X frame bit does not change, but the raw
+       seam product flips. The outcome was wrong.
+     - wrong outcome
+     - Windows report high cut parities, and the frame unit keeps an east X
+       and a south Z frame bit for merges on those edges.
+     - ``decoder_merge`` (high cut parities against the model); the model's
+       single-fault sweep against its tableau simulation (``make
+       model-full``); ``top_merge_east_edge``
+   * - M2
+     - Nothing cleared a seam store word after use, so the next merge in the
+       same slot read old artificial defects.
+     - data corruption
+     - The first build of a merged round by either tile claims its word,
+       which reads as zero until the first crossing writes it.
+     - ``store_seam``; slot reuse in ``top_review_r7`` and
+       ``top_merge_back_to_back``
+   * - M3
+     - A tile window of the partner aborted during a merge left only the
+       partner untrusted, while the owner's byproduct could be wrong.
+     - wrong outcome
+     - An aborted tile window with a round in S - 1 to E + 1 marks both tiles
+       of the merge untrusted.
+     - ``top_tile_abort_in_merge``
+   * - M4
+     - An erased allocation round left the offset without its raw product.
+     - wrong outcome
+     - The allocation event is sent with the products of round A + 1.
+     - ``top_erased_alloc_merge``
+   * - M5
+     - Seam deadlines counted from the seam window's own last layer, which
+       the window cannot reach before the tiles' buffers are built, so every
+       merge at d = 3 was late.
+     - target miss
+     - Seam deadlines count from the last layer of the tile window that
+       commits the seam window's last round.
+     - ``top_seam_abort_pending``; the scheduler takes the newest queued tile
+       window, which the known-issues list names
+   * - M6
+     - The S + 64 limit aborted every long merge's final seam window.
+     - wrong outcome
+     - The limit is counted per seam window from its first round.
+     - the scheduler's bench (not committed)
+   * - M7
+     - Two tiles' crossings into one seam store word could interleave their
+       read-modify-writes and lose one.
+     - data corruption
+     - One serialized read-modify-write pipeline that holds a record or read
+       of a word in flight.
+     - ``store_seam``
+   * - M8
+     - The seam decoder's read list left out the row headers, which hold the
+       erased flags.
+     - wrong outcome
+     - Headers of both tiles are read.
+     - ``top_merge_erased_first``
+   * - M9
+     - The seam readouts at E could be applied by the builder and again by
+       the seam decoder.
+     - wrong outcome
+     - The builder writes plain detectors, and the seam decoder alone closes
+       the facing stabilizers.
+     - ``top_review_r4``
+   * - M10
+     - Sliding seam windows of a long merge had no queue entry before E.
+     - hang
+     - A merge enters the seam job queue at S.
+     - the scheduler's bench (not committed)
+   * - M11
+     - The same pair merged again at E + 1 leaves the timelike edge of the
+       facing nodes between E and E + 1 in neither window.
+     - minor
+     - none yet
+     - not covered; listed as a known issue
+   * - M12
+     - Precedence of the seam edge against the layer-0 and open-top rules
+       was not stated.
+     - specification gap
+     - Stated in the decoding chapter, section Tile windows during a merge.
+     - ``adj_gen``
+   * - M13
+     - The merge slot rule was not stated.
+     - specification gap
+     - A fixed slot per neighbour pair, from the tile with odd row plus
+       column.
+     - ``cmd_merges_a``
+   * - M14
+     - A merge whose SPLIT is never accepted had no defined end.
+     - specification gap
+     - Decoding ends at E = S + L. The projected state keeps the merge open
+       until its SPLIT, so the tiles stay busy.
+     - not covered
+   * - M15
+     - A tile merged on its south edge after a ZZ split (or on its east edge
+       after an XX split): the split changes the product of its facing
+       stabilizers, which neither the offset nor the south frame bit takes.
+     - wrong outcome
+     - Proposed: add each tile's closure parity at the split to its offset.
+       Not built.
+     - the model's expected failure in ``test_surgery``; listed as a known
+       issue

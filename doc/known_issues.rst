@@ -13,17 +13,63 @@ Features not built yet
 
    * - item
      - reason
-   * - merges, splits, seam windows and seam store
-     - Not built. In variant A the command controller checks and queues MERGE
-       and SPLIT, but the builder does not rewire the graphs, the adjacency
-       generator ties its seam outputs to zero, the decode core produces one
-       cut parity per graph rather than one per layout segment, and no seam
-       decoder or seam store exists. An accepted MERGE keeps its result slot
-       and never gets its OUTCOME, so a later MEASURE or FENCE of its tiles
-       never leaves either. Send no MERGE to this release.
-   * - frame offset bits
-     - The frame unit keeps no offset bits yet. They matter only for merges
-       on an east or south edge.
+   * - merge on a south or east edge after a split of the other type
+     - A split closes the tile's facing stabilizers with the seam readouts and
+       so changes the product of that graph's stabilizers, which the offset
+       bit does not follow. A tile that is XX-merged on its south edge after
+       a ZZ merge, or ZZ-merged on its east edge after an XX merge, gets a
+       wrong outcome about half the time, also without noise (review M15).
+       Byproducts are also not folded into the east X and south Z frame bits.
+       The reference model has the same rule, so the top-level tests agree
+       with the design. The model's tableau check keeps the case as an
+       expected failure.
+   * - the same pair merged again at E + 1
+     - The timelike edge of the facing nodes between E and E + 1 belongs to
+       neither merge's seam window (review M11).
+   * - a MERGE without its SPLIT
+     - Decoding ends at E, but the projected state keeps the merge open, so
+       the tiles stay busy until a SPLIT is accepted (review M14).
+   * - reaction time with four merges splitting in one round
+     - ``top_backlog_short`` measured 4,115 cycles from the packet of round
+       E + d to the OUTCOME, above the 3,840 of the requirements. The tile
+       windows that end at E committed within 1,123 cycles; the rest went to
+       the seam windows of four merges that split in the same round, queued
+       on two seam decoders with seam engine times up to 1,557 cycles per
+       graph. No attempt to shorten it has been made. The test runs in the
+       ``known`` target and stays out of the CI gate.
+   * - seam window deadline reference
+     - The scheduler counts a seam window's deadlines from the newest queued
+       window of each tile once that window commits far enough, not from the
+       tile window that commits the seam window's last round, so a deadline
+       can come later than specified.
+   * - single faults near a seam
+     - The reference model's sweep of every single fault at d = 3 and 5
+       (``make model-full``) gives the right outcome for all of them, but 5
+       to 18 faults per sweep leave a frame or byproduct that differs from the
+       tableau simulation: a tile defect equally far from a seam edge and a
+       boundary goes to the boundary by the canonical order, and the seam
+       window then matches the rest to the opposite boundary.
+   * - model against its own simulated truth
+     - In ``split_chain`` (generator seed 59) and ``merge_east_edge`` (seed
+       43) every merge outcome of tile 1 differs from the tableau's value,
+       while other seeds and the noiseless runs agree. The design agrees with
+       the model there. The cause has not been found.
+   * - erased rounds A and A + 1 together
+     - The builder then sends the allocation event erased with parity 0, the
+       frame unit sets the committed-through round to A - 2, and the offset
+       of the other graph is not known.
+   * - rebuild of merged rounds
+     - No window is rebuilt yet (see below), and the seam store claims a word
+       on every build pulse of a round, so a future rebuild must not pulse
+       again.
+   * - seam store ECC events
+     - The seam store reports its corrected and uncorrectable events through
+       bank 0's event outputs, in cycles where bank 0 has none, behind a
+       4-bit pending counter that nothing checks for overflow.
+   * - top-level merge tests
+     - Each merge scenario runs on one seed, in variant A only. The 2,000-round
+       backlog run (``make test-top_backlog``) is outside CI and its figures
+       are not in the README unless it names them.
    * - rebuild of a window after an uncorrectable detector-ring word
      - The builder has no rebuild path. Until it has, such a window ends as
        an aborted window, its frame is untrusted, and
@@ -34,7 +80,7 @@ Features not built yet
        round, but no test aborts a window in the decoder or checks the timing
        of the hold output. The recovery target of the requirements has not
        been measured.
-   * - SymbiYosys proofs, the pnr, synth and coverage targets
+   * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
    * - full register set at the top level
      - Only the reset values, ``CTRL.START``, ``STATUS``, ``CURRENT_ROUND``,
@@ -42,12 +88,6 @@ Features not built yet
        ``top_aborts`` ``DEADLINES``, ``UNTRUSTED`` and the fault log are
        checked at the top level. Register changes while traffic runs are not
        tested.
-   * - The reference model's builder for an erased allocation round
-     - The model substitutes zeros for the other type at A + 1, where the
-       specification now moves that type's bottom boundary to A + 2. The
-       generator never erases round A, so no test depends on it.
-   * - backlog and reaction-time targets
-     - They need merges and have not been measured.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -80,10 +120,20 @@ Weaknesses found by tests and reasoning
        (about 50,000 rounds at 20 ppm), no packet anchors it again and you
        must reset the block. The protocol model keeps this case as an expected
        violation.
-   * - Command controller timing
-     - A trial synthesis on the slow corner met 480 MHz in variant B and missed
-       by 16 ps in variant A, on the path from the promote register to the
-       queue write enables. It was not run in CI and no fix is in yet.
+   * - Timing at 480 MHz
+     - ``make synth`` (slow corner, ideal clock, before placement) misses the
+       clock in variant A by 371 ps. The worst paths per unit are in the link
+       receiver (-371 ps, release base to scan round, after two attempts),
+       the tile decoders (-262 ps, node-table write data into the macro, not
+       attempted), the scheduler (-110 ps, planned first round to the span's
+       last round, after two attempts) and the frame unit (-93 ps, merge
+       record to the result order, not attempted). The synthesis tool's own
+       layout estimate meets the clock with 39 ps to spare, which is not a
+       sign-off figure. Variant B misses by 244 ps (tile decoders -244 ps,
+       link receiver -156 ps, scheduler -94 ps). No placement has been run.
+   * - Area of the defect words
+     - About a third of the registers are the decoders' 128 x 32 defect word
+       arrays, kept in flops. A register file or macro would be smaller.
    * - Node-table ECC events
      - The ECC counters count the window store banks only. The node tables and
        peeling queues of the decoders report no corrected or uncorrectable
@@ -125,10 +175,6 @@ Weaknesses found by tests and reasoning
      - The windowed and whole-history decoders fail on almost the same shots
        (8 of 286 shots differ at d = 5), so the factor-of-1.5 check can only
        find a gross windowing fault.
-   * - SRAM macro model
-     - The platform's simulation model of the 2,048 x 39 macro is not used.
-       The RAM wrapper has its own behavioural model, and the macro branch of
-       the wrapper has been neither linted nor simulated.
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a

@@ -7,11 +7,12 @@ SystemVerilog for one 480 MHz clock on ASAP7. Variant A (`SURGERY_EN=1`) adds
 lattice surgery between neighbouring tiles; variant B (`SURGERY_EN=0`) is the
 quantum-memory build without merges.
 
-This release decodes static patches end to end through the top level
-`psc_top` in both variants: allocation, syndrome rounds with replays of
-corrupted packets, windowed decoding, frames, readout outcomes, FRAME and FENCE
-replies and every command check. Merges and splits, the seam windows and the
-recovery paths that rebuild a window are not built yet;
+This release decodes static patches and, in variant A, merges and splits end
+to end through the top level `psc_top`: allocation, syndrome rounds with
+replays of corrupted packets, windowed decoding of tiles and seams, frames,
+merge and readout outcomes, split byproducts, FRAME and FENCE replies and
+every command check. The recovery paths that rebuild a window are not built
+yet, and some merge sequences still give wrong outcomes;
 `doc/known_issues.rst` lists them.
 
 ## Block diagram
@@ -36,23 +37,31 @@ adjacency generator behind one job interface.
 | unit | RTL | tested by |
 |---|---|---|
 | package, RAM, reset and SECDED wrappers | built | `secded` |
-| adjacency generator `psc_adj_gen` | built | `adj_gen` (every node at every odd d against edges derived from stabilizer supports) |
-| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, tile windows only | `decoder_windows`, `decoder_faults`, `decoder_mutant` (bit for bit against the reference model) |
-| command and layout controller `psc_cmd_ctrl` | built | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round` |
+| adjacency generator `psc_adj_gen` | built, with merged rounds | `adj_gen` (every node at every odd d against edges derived from stabilizer supports, and directed merge cases) |
+| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds | `decoder_windows`, `decoder_faults`, `decoder_mutant`, `decoder_merge` (bit for bit against the reference model) |
+| command and layout controller `psc_cmd_ctrl` | built | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b` |
 | link receiver `psc_link_rx` | built | `link_directed` (each counterexample of the protocol model as a case), `link_random` |
-| window store `psc_win_store`, without the seam store | built | `store_directed`, `store_random` |
+| window store `psc_win_store` with the seam store | built | `store_directed`, `store_random`, `store_seam` |
 | health and CSR unit `psc_health_csr` | built | `health_csr_a`, `health_csr_b`, `health_csr_soak` |
-| detector builder `psc_det_build` | built, static patches | top-level tests |
-| window scheduler `psc_win_sched` | built, tile windows | top-level tests |
-| frame and outcome unit `psc_frame_out` | built, readout outcomes | top-level tests |
-| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant` |
-| seam decoders, seam store | not built | |
+| detector builder `psc_det_build` | built, with merged rounds | top-level tests |
+| window scheduler `psc_win_sched` | built, tile and seam windows | top-level tests |
+| frame and outcome unit `psc_frame_out` | built, readout and merge outcomes | top-level tests |
+| seam decoders `psc_seam_decoder` | built (variant A) | top-level merge tests (seam commit records against the model) |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, and 20 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_backlog_short`) |
 
 The top-level tests drive the ports with models of the readout front end
 (packets from the NumPy noise generator, backpressure, corrupted first
 transmissions answered by replays) and of the control processor, and compare
-every result word and every tile window's commit record with the Python
-reference model. They run in the team simulator and in Verilator.
+every result word and every tile and seam window's commit record with the
+Python reference model. They run in the team simulator and in Verilator. The
+merge tests cover the five corner cases of the requirements, merges on every
+edge at d = 3, 5 and 13, noiseless merges, and the review cases of
+`doc/design_review.rst`. The reference model checks its packets and the
+outcomes of noiseless merges against a stabilizer tableau simulation of its
+own.
+
+`top_backlog_short` fails its reaction-time check and runs only in
+`make known`; `doc/known_issues.rst` gives the figure.
 
 The register header `sw/psc_regs.h` is checked against the register map of
 the interface specification and the package by `regs`. The lattice
@@ -87,6 +96,14 @@ reference model has tests of its own (`model`).
   outcomes, FRAME and FENCE replies, and the 32-slot result FIFO with the
   specified result order.
 - A tile allocated again in the round after its readout.
+- Merges and splits in variant A, up to four at once, one tile merged back to
+  back with two different neighbours: layout changes at the exact round,
+  seam words and seam events from the builder, seam and outcome-cut edges in
+  tile windows with crossings into a seam store with SECDED, windows planned
+  so that a commit region ends at every split, seam windows on two seam
+  decoders with their own deadlines and aborts, merge outcomes with offsets
+  and east and south frame bits, and split byproducts kept pending with their
+  rounds.
 
 ## Build and test
 
@@ -104,6 +121,9 @@ make mutants       # planted one-line faults, each applied to a copy of rtl/
 make perf-decoder  # engine time at d = 13, p = 0.1 % (outside CI)
 make ler           # logical failure rates of the reference decoders (outside CI)
 make model         # Murphi models of the replay protocol (outside CI, needs rumur)
+make model-full    # single-fault sweeps of merges in the reference model (outside CI)
+make known         # known failing tests, reported without failing
+make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 ```
 
 `bash .ci/run` runs `make ci` the way CI does.
@@ -117,10 +137,32 @@ make model         # Murphi models of the replay protocol (outside CI, needs rum
 | replay protocol model checks | no violation | messages model 5,216,408 states, pipeline model 4,909,294 states, both pass | `make model` |
 | engine time per graph at the top level, eight tiles at d = 13, p = 0.1 %, 240 graphs | p99 below 3,000 cycles | p99 1,085, mean 575, max 1,214 (both simulators) | `make test-top_eight_d13` |
 | syndrome port stalls, eight tiles at d = 13, one round per 480 cycles | none | 0 stall cycles | `make test-top_eight_d13` |
-| mutants of the ten units in CI (deliberate one-line faults, 3 per unit) | all killed, at most two waived | 28 of 30 killed; M024 and M025 survive and are waived with their reasons in `dv/mutants/waivers.tsv` | `make mutants` |
+| hold output, eight tiles at d = 13, p = 0.1 %, four overlapping merges, 300 rounds | never asserted | never asserted (0 rising edges) | `make test-top_backlog_short` |
+| reaction time from the packet of round E + d to the OUTCOME, same run, 32 merges | at most 3,840 cycles | mean 2,018, max 4,115 cycles: missed, see `doc/known_issues.rst` | `make test-top_backlog_short` |
+| seam engine time per graph, same run, 128 graphs | none stated | p99 1,109, mean 317, max 1,557 cycles | `make test-top_backlog_short` |
+| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit) | all killed, at most two waived | 30 of 32 killed; M024 and M025 survive and are waived with their reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 
-The other targets of the requirements (backlog, reaction time, recovery)
-need merges or the recovery paths and have not been measured.
+The recovery target of the requirements needs the recovery paths and has not
+been measured.
+
+## Synthesis
+
+`make synth` synthesizes `psc_top` flat for ASAP7 at the slow corner (SS,
+RVT) at 480 MHz (2,083 ps), with every 39-bit RAM whose depth is a multiple of
+2,048 words on the platform's `fakeram7_2048x39` macros, and prints worst
+slack, total negative slack, cell area, macro count and the worst path of each
+unit. The slack is the synthesis tool's timing of the netlist with an ideal
+clock and before buffering; no placement has been run.
+
+| variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack |
+|---|---|---|---|---|---|
+| A | 1,376,123 (317,404) | 635,357 um2, 432,648 um2 | 129 | -371 ps | -53,590 ps |
+| B | 1,073,271 (252,389) | 507,735 um2, 348,801 um2 | 104 | -244 ps | -20,785 ps |
+
+Both variants miss 480 MHz before placement; `doc/known_issues.rst` lists the
+failing paths. The tool's own layout estimate meets the clock in both (39 ps
+and 33 ps to spare), which is not a sign-off figure. `tools/README.rst` names
+the tool and its options.
 
 ## Documents
 
