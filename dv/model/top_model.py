@@ -700,7 +700,8 @@ class TopModel:
         self.by_measure = {(r.patch.tile, r.patch.measure_round): r for r in self.patch_results}
         self.by_merge = {}
         if self.surgery is not None:
-            self.by_merge = {m.command_id: self.surgery.merge_results[m.key]
+            # Command ids repeat in long runs, so a merge is found by its id and round
+            self.by_merge = {(m.command_id, m.start): self.surgery.merge_results[m.key]
                              for m in self.merges}
 
     def frame_states(self, tile):
@@ -726,7 +727,7 @@ class TopModel:
                     for tile in pair:
                         outstanding[tile].append(None)
                     continue
-                result = self.by_merge[command.id]
+                result = self.by_merge[(command.id, command.round)]
                 word = outcome_word(command.id, command.tile_a, command.round, command.basis,
                                     result.value, readout=0, untrusted=result.untrusted,
                                     tile_b=command.tile_b)
