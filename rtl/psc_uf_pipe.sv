@@ -81,15 +81,17 @@ module psc_uf_pipe
   stage2_t s2_q;
   stage3_t s3_q;
   stage3_t s3_d;
+  code_word_t s3_code_d;
+  code_word_t s3_code_q;
 
   logic hist_valid_q;
-  node_addr_t hist_addr_q;
   node_word_t hist_word_q;
+  logic forward_s3_match_q;
+  logic forward_hist_match_q;
 
   logic write_now;
   logic issue_read;
-  node_word_t encode_data;
-  code_word_t encode_code;
+  code_word_t direct_code;
   node_word_t decode_data;
   logic decode_corrected;
   logic decode_uncorrectable;
@@ -108,11 +110,9 @@ module psc_uf_pipe
   assign port_free_o = !write_now;
   assign issue_read  = issue_valid_i && (issue_op_i.kind != UOP_NOP) && !write_now && !flush_i;
 
-  assign encode_data = write_now ? s3_q.new_word : direct_wdata_i;
-
-  psc_secded_enc u_encode (
-      .data_i(encode_data),
-      .code_o(encode_code)
+  psc_secded_enc u_encode_direct (
+      .data_i(direct_wdata_i),
+      .code_o(direct_code)
   );
 
   always_comb begin
@@ -132,7 +132,7 @@ module psc_uf_pipe
     end
   end
 
-  assign table_wdata_o = encode_code;
+  assign table_wdata_o = write_now ? s3_code_q : direct_code;
 
   // Stage 1: decode the read word
   psc_secded_dec u_decode (
@@ -176,9 +176,22 @@ module psc_uf_pipe
     end
   end
 
+  // Compare the forwarding addresses a cycle early. The stages never stall, so the next stage-2
+  // address is the stage-1 address of now, and the next stage-3 and hist addresses are the stage-2
+  // and stage-3 addresses of now. A flush clears the valids that gate both matches.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_s3_match_q   <= 1'b0;
+      forward_hist_match_q <= 1'b0;
+    end else begin
+      forward_s3_match_q   <= s2_q.op.addr == s1_q.op.addr;
+      forward_hist_match_q <= s3_q.op.addr == s1_q.op.addr;
+    end
+  end
+
   // Stage 2: take the newest value of the word, then change it
-  assign forward_s3   = s3_q.valid && s3_q.write && (s3_q.op.addr == s2_q.op.addr);
-  assign forward_hist = hist_valid_q && (hist_addr_q == s2_q.op.addr);
+  assign forward_s3   = s3_q.valid && s3_q.write && forward_s3_match_q;
+  assign forward_hist = hist_valid_q && forward_hist_match_q;
 
   always_comb begin
     if (forward_s3) begin
@@ -311,6 +324,12 @@ module psc_uf_pipe
     end
   end
 
+  // Encode the write-back word here so that the port sees only a mux
+  psc_secded_enc u_encode_s3 (
+      .data_i(s3_d.new_word),
+      .code_o(s3_code_d)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_full_q <= 1'b1;
@@ -330,18 +349,24 @@ module psc_uf_pipe
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_code_q <= '0;
+    end else if (s3_d.write) begin
+      s3_code_q <= s3_code_d;
+    end
+  end
+
   // Remember the last write for reads that were issued before it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_valid_q <= 1'b0;
-      hist_addr_q  <= '0;
       hist_word_q  <= '0;
     end else if (flush_i) begin
       hist_valid_q <= 1'b0;
     end else begin
       hist_valid_q <= write_now;
       if (write_now) begin
-        hist_addr_q <= s3_q.op.addr;
         hist_word_q <= s3_q.new_word;
       end
     end
