@@ -124,13 +124,18 @@ Weaknesses found by tests and reasoning
      - ``make synth`` (slow corner, ideal clock, before placement) misses the
        clock in variant A by 371 ps. The worst paths per unit are in the link
        receiver (-371 ps, release base to scan round, after two attempts),
-       the tile decoders (-262 ps, node-table write data into the macro, not
-       attempted), the scheduler (-110 ps, planned first round to the span's
+       the tile decoders (-262 ps, node-table write data into the macro), the
+       scheduler (-110 ps, planned first round to the span's
        last round, after two attempts) and the frame unit (-93 ps, merge
        record to the result order, not attempted). The synthesis tool's own
        layout estimate meets the clock with 39 ps to spare, which is not a
        sign-off figure. Variant B misses by 244 ps (tile decoders -244 ps,
-       link receiver -156 ps, scheduler -94 ps). No placement has been run.
+       link receiver -156 ps, scheduler -94 ps). These figures were measured
+       before one attempt on the decoders' path, which now encodes the
+       stage-3 node word a cycle early: a synthesis of the tile decoder alone
+       moved that path from -20 ps to +579 ps, and its worst path is now the
+       defect word read (-63 ps). The whole top has not been synthesized
+       again since. No placement has been run.
    * - Area of the defect words
      - About a third of the registers are the decoders' 128 x 32 defect word
        arrays, kept in flops. A register file or macro would be smaller.

@@ -160,7 +160,8 @@ clock and before buffering; no placement has been run.
 | B | 1,073,271 (252,389) | 507,735 um2, 348,801 um2 | 104 | -244 ps | -20,785 ps |
 
 Both variants miss 480 MHz before placement; `doc/known_issues.rst` lists the
-failing paths. The tool's own layout estimate meets the clock in both (39 ps
+failing paths. The table predates the last change to the decoders' node-table
+write path, which `doc/known_issues.rst` describes. The tool's own layout estimate meets the clock in both (39 ps
 and 33 ps to spare), which is not a sign-off figure. `tools/README.rst` names
 the tool and its options.
 
