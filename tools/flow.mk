@@ -7,6 +7,8 @@ GATESYN ?= gatesyn
 
 # Wall-clock limit of one build or run, in seconds
 TEST_TIMEOUT ?= 900
+# The top-level Verilator build with ten decoders takes several minutes on a busy machine
+VL_BUILD_TIMEOUT ?= 2400
 VL_BUILD_JOBS ?= 2
 TIMESCALE ?= 1ns/1ps
 
@@ -49,10 +51,10 @@ variant_gen = $(if $(filter A,$(1)),-GSURGERY_EN=1,$(if $(filter B,$(1)),-GSURGE
 src_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-F $(f),$(f)))
 
 # Run a logged command; on failure show the log tail and stop
-# $(1): label, $(2): log, $(3): command
+# $(1): label, $(2): log, $(3): command, $(4): time limit in seconds (default TEST_TIMEOUT)
 define logged
 	@mkdir -p $(dir $(2))
-	@if timeout -k 10 $(TEST_TIMEOUT) $(3) > $(2) 2>&1; then \
+	@if timeout -k 10 $(or $(4),$(TEST_TIMEOUT)) $(3) > $(2) 2>&1; then \
 	  echo "$(1): pass"; \
 	else \
 	  rc=$$?; tail -n 40 $(2); echo "$(1): fail (exit $$rc, log $(2))"; exit 1; \
@@ -114,7 +116,7 @@ $(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
 
 $(BUILD)/test/verilator/$(1)/sim: $(RTL_FILES) $(DV_FILES) lint/waivers.vlt
 	@rm -rf $$($(1)_vdir)/obj
-	$$(call logged,test $(1) verilator build,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources))
+	$$(call logged,test $(1) verilator build,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources),$(VL_BUILD_TIMEOUT))
 
 $(BUILD)/test/verilator/$(1)/s%.ok: $$($(1)_vbin) $$($(1)_DEPS)
 	$$(call seed_run,$$($(1)_vdir)/s$$*,test $(1) verilator seed $$*,$$($(1)_vbin) $$(call VL_RUN_FLAGS,$$*) $$($(1)_ARGS),test -x $$($(1)_vbin))
