@@ -180,6 +180,10 @@ Weaknesses found by tests and reasoning
      - The windowed and whole-history decoders fail on almost the same shots
        (8 of 286 shots differ at d = 5), so the factor-of-1.5 check can only
        find a gross windowing fault.
+   * - CI time
+     - ``bash .ci/run`` took 16 min 20 s on an 8-core machine, above the aim of
+       ten minutes. The Verilator build of the top-level testbench with ten
+       decoders and the merge tests in both simulators take most of it.
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a
