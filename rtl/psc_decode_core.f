@@ -7,6 +7,7 @@ psc_secded_enc.sv
 psc_secded_dec.sv
 psc_adj_gen.sv
 psc_seam_adj.sv
+psc_adj_select.sv
 psc_uf_pipe.sv
 psc_uf_queue.sv
 psc_uf_union.sv

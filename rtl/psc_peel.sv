@@ -780,70 +780,39 @@ module psc_peel
   assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_advance_w3)
       : (!adj_valid || node_done_f2);
 
-  // Seam decoders take the adjacency of the seam graphs
-  if (SEAM_MODE) begin : g_seam_adj
-    psc_seam_adj u_adj_gen (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .en_i           (adj_en || engine_peel_abort_i || fail || start),
-        .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
-        .graph_i        (GRAPH),
-        .distance_i     (engine_peel_job_i.distance),
-        .node_i         (adj_node),
-        .num_layers_i   (engine_peel_job_i.num_layers),
-        .commit_layers_i(engine_peel_job_i.commit_layers),
-        .final_window_i (engine_peel_job_i.final_window),
-        .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
-        .tag_i          (engine_peel_tags_i[adj_node.layer]),
-        .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
-        .erasure_i      ('0),
-        .valid_o        (adj_valid),
-        .node_present_o (adj_present),
-        .exists_o       (adj_exists),
-        .far_kind_o     (adj_far_kind),
-        .far_node_o     (adj_far_node),
-        .owner_o        (adj_owner),
-        .zero_weight_o  (adj_zero_weight),
-        .qubit_row_o    (adj_qubit_row),
-        .qubit_col_o    (adj_qubit_col),
-        .committed_o    (adj_committed),
-        .cut_o          (adj_cut),
-        .carry_o        (adj_carry),
-        .seam_o         (adj_seam),
-        .outcome_cut_o  (adj_outcome_cut)
-    );
-  end else begin : g_tile_adj
-    psc_adj_gen u_adj_gen (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .en_i           (adj_en || engine_peel_abort_i || fail || start),
-        .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
-        .graph_i        (GRAPH),
-        .distance_i     (engine_peel_job_i.distance),
-        .node_i         (adj_node),
-        .num_layers_i   (engine_peel_job_i.num_layers),
-        .commit_layers_i(engine_peel_job_i.commit_layers),
-        .final_window_i (engine_peel_job_i.final_window),
-        .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
-        .tag_i          (engine_peel_tags_i[adj_node.layer]),
-        .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
-        .erasure_i      ('0),
-        .valid_o        (adj_valid),
-        .node_present_o (adj_present),
-        .exists_o       (adj_exists),
-        .far_kind_o     (adj_far_kind),
-        .far_node_o     (adj_far_node),
-        .owner_o        (adj_owner),
-        .zero_weight_o  (adj_zero_weight),
-        .qubit_row_o    (adj_qubit_row),
-        .qubit_col_o    (adj_qubit_col),
-        .committed_o    (adj_committed),
-        .cut_o          (adj_cut),
-        .carry_o        (adj_carry),
-        .seam_o         (adj_seam),
-        .outcome_cut_o  (adj_outcome_cut)
-    );
-  end
+  // Tile graphs, or the seam graphs in a seam decoder
+  psc_adj_select #(
+      .SEAM_MODE(SEAM_MODE)
+  ) u_adj_gen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .en_i           (adj_en || engine_peel_abort_i || fail || start),
+      .valid_i        (adj_valid_in && !engine_peel_abort_i && !fail && !start),
+      .graph_i        (GRAPH),
+      .distance_i     (engine_peel_job_i.distance),
+      .node_i         (adj_node),
+      .num_layers_i   (engine_peel_job_i.num_layers),
+      .commit_layers_i(engine_peel_job_i.commit_layers),
+      .final_window_i (engine_peel_job_i.final_window),
+      .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
+      .tag_i          (engine_peel_tags_i[adj_node.layer]),
+      .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
+      .erasure_i      ('0),
+      .valid_o        (adj_valid),
+      .node_present_o (adj_present),
+      .exists_o       (adj_exists),
+      .far_kind_o     (adj_far_kind),
+      .far_node_o     (adj_far_node),
+      .owner_o        (adj_owner),
+      .zero_weight_o  (adj_zero_weight),
+      .qubit_row_o    (adj_qubit_row),
+      .qubit_col_o    (adj_qubit_col),
+      .committed_o    (adj_committed),
+      .cut_o          (adj_cut),
+      .carry_o        (adj_carry),
+      .seam_o         (adj_seam),
+      .outcome_cut_o  (adj_outcome_cut)
+  );
 
   // Select per-edge outputs by a 3-bit index through views padded to eight edges
   assign adj_far_kind_pad = {{(EdgeSlots - NODE_EDGES) {FAR_NONE}}, adj_far_kind};

@@ -19,6 +19,7 @@ psc_seam_store.sv
 psc_win_store.sv
 psc_adj_gen.sv
 psc_seam_adj.sv
+psc_adj_select.sv
 psc_uf_pipe.sv
 psc_uf_queue.sv
 psc_uf_union.sv

@@ -138,70 +138,39 @@ module psc_uf_expand
     end
   end
 
-  // Seam decoders take the adjacency of the seam graphs
-  if (SEAM_MODE) begin : g_seam_adj
-    psc_seam_adj u_adj (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .en_i           (adj_en),
-        .valid_i        (pre_valid_q && !flush_i),
-        .graph_i        (GRAPH),
-        .distance_i     (job_i.distance),
-        .node_i         (pre_node_q),
-        .num_layers_i   (job_i.num_layers),
-        .commit_layers_i(job_i.commit_layers),
-        .final_window_i (job_i.final_window),
-        .tag_below_i    (pre_tag_below_q),
-        .tag_i          (pre_tag_q),
-        .tag_above_i    (pre_tag_above_q),
-        .erasure_i      (scan_phase ? erasure_i : '0),
-        .valid_o        (adj_valid),
-        .node_present_o (adj_present),
-        .exists_o       (adj_exists),
-        .far_kind_o     (adj_far_kind),
-        .far_node_o     (adj_far_node),
-        .owner_o        (adj_owner),
-        .zero_weight_o  (adj_zero_weight),
-        .qubit_row_o    (adj_qubit_row),
-        .qubit_col_o    (adj_qubit_col),
-        .committed_o    (adj_committed),
-        .cut_o          (adj_cut),
-        .carry_o        (adj_carry),
-        .seam_o         (adj_seam),
-        .outcome_cut_o  (adj_outcome_cut)
-    );
-  end else begin : g_tile_adj
-    psc_adj_gen u_adj (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .en_i           (adj_en),
-        .valid_i        (pre_valid_q && !flush_i),
-        .graph_i        (GRAPH),
-        .distance_i     (job_i.distance),
-        .node_i         (pre_node_q),
-        .num_layers_i   (job_i.num_layers),
-        .commit_layers_i(job_i.commit_layers),
-        .final_window_i (job_i.final_window),
-        .tag_below_i    (pre_tag_below_q),
-        .tag_i          (pre_tag_q),
-        .tag_above_i    (pre_tag_above_q),
-        .erasure_i      (scan_phase ? erasure_i : '0),
-        .valid_o        (adj_valid),
-        .node_present_o (adj_present),
-        .exists_o       (adj_exists),
-        .far_kind_o     (adj_far_kind),
-        .far_node_o     (adj_far_node),
-        .owner_o        (adj_owner),
-        .zero_weight_o  (adj_zero_weight),
-        .qubit_row_o    (adj_qubit_row),
-        .qubit_col_o    (adj_qubit_col),
-        .committed_o    (adj_committed),
-        .cut_o          (adj_cut),
-        .carry_o        (adj_carry),
-        .seam_o         (adj_seam),
-        .outcome_cut_o  (adj_outcome_cut)
-    );
-  end
+  // Tile graphs, or the seam graphs in a seam decoder
+  psc_adj_select #(
+      .SEAM_MODE(SEAM_MODE)
+  ) u_adj (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .en_i           (adj_en),
+      .valid_i        (pre_valid_q && !flush_i),
+      .graph_i        (GRAPH),
+      .distance_i     (job_i.distance),
+      .node_i         (pre_node_q),
+      .num_layers_i   (job_i.num_layers),
+      .commit_layers_i(job_i.commit_layers),
+      .final_window_i (job_i.final_window),
+      .tag_below_i    (pre_tag_below_q),
+      .tag_i          (pre_tag_q),
+      .tag_above_i    (pre_tag_above_q),
+      .erasure_i      (scan_phase ? erasure_i : '0),
+      .valid_o        (adj_valid),
+      .node_present_o (adj_present),
+      .exists_o       (adj_exists),
+      .far_kind_o     (adj_far_kind),
+      .far_node_o     (adj_far_node),
+      .owner_o        (adj_owner),
+      .zero_weight_o  (adj_zero_weight),
+      .qubit_row_o    (adj_qubit_row),
+      .qubit_col_o    (adj_qubit_col),
+      .committed_o    (adj_committed),
+      .cut_o          (adj_cut),
+      .carry_o        (adj_carry),
+      .seam_o         (adj_seam),
+      .outcome_cut_o  (adj_outcome_cut)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
