@@ -399,16 +399,8 @@ class FrameState:
     x: int
 
 
-@dataclass
-class Patch:
-    tile: int
-    alloc_round: int
-    distance: int
-    alloc_basis: str
-    measure_round: int
-    measure_basis: str
-    p: float
-    seed: int
+# A patch of the run: the merge model's specification serves both paths
+Patch = PatchSpec
 
 
 @dataclass
@@ -689,9 +681,7 @@ class TopModel:
             if self.hard_deadline == 1:
                 raise NotImplementedError("merges with every window aborted are not modelled")
             self.surgery = SurgeryRun(
-                [PatchSpec(p.tile, p.alloc_round, p.distance, p.alloc_basis, p.measure_round,
-                           p.measure_basis, p.p, p.seed) for p in self.patches],
-                self.merges, self.seed, self.planted, self.dropped, self.deadline_pulses)
+                self.patches, self.merges, self.seed, self.planted, self.dropped, self.deadline_pulses)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:
