@@ -195,8 +195,10 @@ module psc_seam_store
       word_generation_q <= '0;
       word_built_q <= '0;
     end else begin
-      if (cross_any_s0) begin
-        word_valid_q[cross_addr_s0] <= 1'b1;
+      // Mark and look up words in stage 1, off the grant path. Both moved by one cycle, so
+      // every access still sees the marks of the accesses granted before it.
+      if (access_s1_q.valid && (access_s1_q.kind == KIND_CROSS)) begin
+        word_valid_q[access_s1_q.addr] <= 1'b1;
       end
       if (claim_clear) begin
         word_valid_q[claim_word] <= 1'b0;
@@ -339,14 +341,12 @@ module psc_seam_store
       access_s0.kind = KIND_READ;
       access_s0.engine = read_engine_s0;
       access_s0.addr = seam_store_req_addr_i[read_engine_s0];
-      access_s0.word_valid = word_valid_q[access_s0.addr];
     end else if (write_back_grant_s0) begin
       access_s0.addr = queue_addr_q[queue_head_q];
       write_data_s0  = queue_data_q[queue_head_q];
     end else if (cross_any_s0) begin
       access_s0.kind = KIND_CROSS;
       access_s0.addr = cross_addr_s0;
-      access_s0.word_valid = word_valid_q[cross_addr_s0];
     end else if (scrub_write_grant_s0) begin
       access_s0.addr = scrub_write_addr_q;
       write_data_s0  = scrub_write_data_q;
@@ -383,6 +383,8 @@ module psc_seam_store
       read_s2_q <= access_s1_q;
       read_s2_q.valid <= access_s1_q.valid && (access_s1_q.kind != KIND_WRITE);
       read_s2_q.cancel <= match_s1;
+      read_s2_q.word_valid <= !(access_s1_q.kind inside {KIND_READ, KIND_CROSS})
+          || word_valid_q[access_s1_q.addr];
       read_s3_q <= read_s2_q;
       read_s3_q.cancel <= read_s2_q.cancel || match_s2;
     end
