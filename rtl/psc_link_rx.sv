@@ -93,6 +93,7 @@ module psc_link_rx
     logic              reserved;
     verdict_e          verdict;
     logic              anchor;
+    logic              anchor_window;
   } checked_t;
 
   // Header fields between the checks
@@ -578,7 +579,8 @@ module psc_link_rx
     checked_d.slot = check_q.slot;
     checked_d.round = check_q.round;
     checked_d.next_round = check_q.next_round;
-    checked_d.anchor = admissible && !check_q.replay;
+    checked_d.anchor = check_q.header_ok && check_q.live_ok && !check_q.replay;
+    checked_d.anchor_window = check_q.window_ok && !snap_released_q;
     checked_d.reserved = 1'b0;
     if (!check_q.header_ok) begin
       checked_d.verdict = VERDICT_STRAY;
@@ -660,16 +662,17 @@ module psc_link_rx
   // ---------------------------------------------------------------------------
 
   psc_round_timer u_round_timer (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .init_done_i              (init_done_i),
-      .csr_timer_start_i        (csr_link_start_i),
-      .csr_timer_period_i       (csr_link_round_period_i),
-      .link_timer_anchor_i      (timer_anchor),
-      .link_timer_anchor_round_i(checked_q.next_round),
-      .timer_link_round_o       (timer_round),
-      .timer_link_tick_o        (timer_tick),
-      .timer_link_running_o     (timer_running)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .init_done_i               (init_done_i),
+      .csr_timer_start_i         (csr_link_start_i),
+      .csr_timer_period_i        (csr_link_round_period_i),
+      .link_timer_anchor_i       (timer_anchor),
+      .link_timer_anchor_window_i(checked_q.anchor_window),
+      .link_timer_anchor_round_i (checked_q.next_round),
+      .timer_link_round_o        (timer_round),
+      .timer_link_tick_o         (timer_tick),
+      .timer_link_running_o      (timer_running)
   );
 
   psc_link_replay #(

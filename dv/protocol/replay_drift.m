@@ -10,8 +10,15 @@
 -- The front end's emission stands for a packet's nominal arrival, and a
 -- packet arrives before the next nominal arrival (jitter under one period).
 -- ANCHOR_ENABLE false gives the free-running timer, and SLOW_SLIPS false
--- keeps to a fast chip clock. MAX_LOSS_RUN at SLIP_GAP or above gives a
--- gap long enough to slip. Both variants are expected to fail.
+-- keeps to a fast chip clock; that variant is expected to fail.
+-- MAX_LOSS_RUN at SLIP_GAP or above gives a gap long enough to slip, after
+-- which the timer coasts and realigns when the stream resumes.
+--
+-- The timer coasts after COAST_TICKS ticks without an anchor. A coasting
+-- timer takes any first transmission: a newer r + 1 moves cur forward, and
+-- an older one holds the timer. A hold restarts the phase at the packet and
+-- skips the next cur - (r + 1) period ends, so in this abstraction it sets
+-- the drift as an anchor does but keeps cur.
 
 const
   ANCHOR_ENABLE: true;
@@ -23,12 +30,14 @@ const
   MAX_DRIFT: 9;
   MAX_OFFSET: 10;
   MAX_LOSS_RUN: 1;
+  COAST_TICKS: 2;
 
 type
   offset_t: -MAX_OFFSET..MAX_OFFSET;
   drift_t: -MAX_DRIFT..MAX_DRIFT;
   gap_t: 0..SLIP_GAP;
   loss_t: 0..MAX_LOSS_RUN;
+  coast_t: 0..COAST_TICKS;
 
 var
   -- cur minus the front end's next round
@@ -36,6 +45,7 @@ var
   timer_drift: drift_t;
   timer_anchored: boolean;
   free_ticks: gap_t;
+  coast_ticks: coast_t;
   loss_run: loss_t;
 
   -- first transmission of round fe - 1 in flight
@@ -58,6 +68,10 @@ begin
       timer_offset := round + 1;
       timer_anchored := true;
       free_ticks := 0;
+      coast_ticks := 0;
+    elsif round + 1 < timer_offset & coast_ticks = COAST_TICKS then
+      timer_drift := round + 1;
+      free_ticks := 0;
     end;
   end;
   in_flight := false;
@@ -69,6 +83,7 @@ begin
   timer_drift := 0;
   timer_anchored := false;
   free_ticks := 0;
+  coast_ticks := 0;
   loss_run := 0;
   in_flight := false;
 end;
@@ -94,6 +109,7 @@ begin
   timer_offset := timer_offset + 1;
   timer_anchored := false;
   if free_ticks < SLIP_GAP then free_ticks := free_ticks + 1; end;
+  if coast_ticks < COAST_TICKS then coast_ticks := coast_ticks + 1; end;
   if in_flight & timer_offset >= -1 + REPLAY_DEADLINE then
     error "good first transmission erased";
   end;
@@ -124,3 +140,9 @@ end;
 invariant "timer stays within one round of the stream when anchored"
   (ANCHOR_ENABLE & MAX_LOSS_RUN < SLIP_GAP)
     -> (timer_offset >= -2 & timer_offset <= 1);
+
+-- Only the slips of the last gap remain: the timer realigns after each gap
+invariant "timer realigns when the stream resumes"
+  ANCHOR_ENABLE
+    -> (timer_drift <= MAX_LOSS_RUN / SLIP_GAP + 1
+        & timer_drift >= -(MAX_LOSS_RUN / SLIP_GAP + 1));

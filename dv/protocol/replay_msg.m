@@ -11,7 +11,12 @@
 -- Window commits are abstracted as an in-order release of resolved rounds
 -- at any time. The phase counter is abstracted: the timer ticks at most
 -- one round ahead of the front end plus the drift, and a slip of the drift
--- is allowed only after SLIP_GAP free ticks without an anchor.
+-- is allowed only after SLIP_GAP free ticks without an anchor. After
+-- COAST_TICKS ticks without an anchor the timer coasts and any good first
+-- transmission of a live tile realigns it: a newer r + 1 moves cur forward
+-- even from outside the window, and an older one holds the timer (the
+-- phase restarts at the packet and the next cur - (r + 1) period ends do
+-- not tick), which here sets the drift as an anchor does but keeps cur.
 
 const
   TILES: 2;
@@ -27,6 +32,7 @@ const
   MAX_FAULTS: 2;
   SLIP_GAP: 3;
   MAX_DRIFT: 1;
+  COAST_TICKS: 2;
   CUR_MAX: ROUNDS - 1 + REPLAY_DEADLINE;
   FE_MAX: CUR_MAX + MAX_DRIFT + 1;
 
@@ -37,8 +43,9 @@ type
   slot_t: 0..RING - 1;
   cur_t: 0..CUR_MAX;
   fe_t: 0..FE_MAX;
-  drift_t: -(MAX_DRIFT + 3)..MAX_DRIFT;
+  drift_t: -FE_MAX..MAX_DRIFT;
   gap_t: 0..SLIP_GAP;
+  coast_t: 0..COAST_TICKS;
   fault_count_t: 0..MAX_FAULTS;
   net_index_t: scalarset(NET_SLOTS);
   queue_count_t: 0..QUEUE_DEPTH;
@@ -73,6 +80,7 @@ var
   timer_anchored: boolean;
   timer_drift: drift_t;
   free_ticks: gap_t;
+  coast_ticks: coast_t;
 
   -- front end
   fe_next: fe_t;
@@ -234,6 +242,8 @@ procedure receive(packet: packet_t);
 var slot: slot_t;
 var round: round_t;
 var tile: tile_t;
+var in_step: boolean;
+var coasting: boolean;
 begin
   tile := packet.tile;
   round := packet.round;
@@ -241,6 +251,35 @@ begin
   -- Drop on a bad CRC or a tile that is not live
   if !packet.crc_good then return; end;
   if !live(tile, round) then return; end;
+
+  -- Anchor the timer once per value of cur, from the window or while coasting
+  in_step := round + LATE_ROUNDS >= cur & round <= cur + AHEAD_ROUNDS
+             & round >= release_base[tile];
+  coasting := coast_ticks = COAST_TICKS;
+  if !packet.replay & (in_step | coasting) then
+    if round + 1 > cur | (round + 1 = cur & !timer_anchored) then
+      timer_drift := round + 1 - fe_next;
+      free_ticks := 0;
+      coast_ticks := 0;
+      if ring[tile][round % RING].state != SLOT_EMPTY
+         & ring[tile][round % RING].owner = round then
+        cover "duplicate first transmission anchors the timer" true;
+      end;
+      if !in_step then
+        cover "coasting timer jumps to a packet beyond the window" true;
+      end;
+      if round + 1 > cur then
+        cover "anchor pulls the timer forward" true;
+        cur := round + 1;
+        timer_changed();
+      end;
+      timer_anchored := true;
+    elsif round + 1 < cur & coasting then
+      cover "older first transmission holds the coasting timer" true;
+      timer_drift := round + 1 - fe_next;
+      free_ticks := 0;
+    end;
+  end;
 
   -- Drop outside the window
   if round + LATE_ROUNDS < cur | round > cur + AHEAD_ROUNDS then
@@ -259,22 +298,6 @@ begin
   -- Abort the oldest window rather than overwrite its slot
   if round - RING >= release_base[tile] then
     abort_through(tile, round - RING);
-  end;
-
-  -- Anchor the timer once per value of cur
-  if !packet.replay
-     & (round + 1 > cur | (round + 1 = cur & !timer_anchored)) then
-    timer_drift := round + 1 - fe_next;
-    free_ticks := 0;
-    if ring[tile][round % RING].state != SLOT_EMPTY then
-      cover "duplicate first transmission anchors the timer" true;
-    end;
-    if round + 1 > cur then
-      cover "anchor pulls the timer forward" true;
-      cur := round + 1;
-      timer_changed();
-    end;
-    timer_anchored := true;
   end;
 
   slot := round % RING;
@@ -302,6 +325,7 @@ begin
   timer_anchored := false;
   timer_drift := 0;
   free_ticks := 0;
+  coast_ticks := 0;
   fe_next := 0;
   faults := 0;
   undefine net;
@@ -348,13 +372,15 @@ begin
   fe_next := fe_next + 1;
 end;
 
--- Phase counter reaches the round period
+-- Phase counter reaches the round period; past the front end's last round it
+-- runs freely, since a hold by an old copy may wait longer than the model's horizon
 rule "timer ticks"
-  cur < CUR_MAX & cur < fe_next + timer_drift
+  cur < CUR_MAX & (cur < fe_next + timer_drift | fe_next = FE_MAX)
 ==>
 begin
   cur := cur + 1;
   if free_ticks < SLIP_GAP then free_ticks := free_ticks + 1; end;
+  if coast_ticks < COAST_TICKS then coast_ticks := coast_ticks + 1; end;
   timer_changed();
 end;
 

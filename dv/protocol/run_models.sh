@@ -103,10 +103,16 @@ make_variant "$model_dir/replay_drift.m" "$build_dir/replay_drift_free.m" \
 check_model replay_drift_free "$build_dir/replay_drift_free.m" \
   "good first transmission erased"
 
-# Anchored timer after a gap long enough to slip
+# Anchored timer after gaps long enough for up to three slips, which it must realign
 make_variant "$model_dir/replay_drift.m" "$build_dir/replay_drift_gap.m" \
-  -e 's/MAX_LOSS_RUN: 1;/MAX_LOSS_RUN: 3;/'
-check_model replay_drift_gap "$build_dir/replay_drift_gap.m" \
+  -e 's/MAX_LOSS_RUN: 1;/MAX_LOSS_RUN: 9;/'
+check_model replay_drift_gap "$build_dir/replay_drift_gap.m" pass
+
+# Four slips of a fast clock in one gap put the timer past the first packet's deadline
+make_variant "$model_dir/replay_drift.m" "$build_dir/replay_drift_long_gap.m" \
+  -e 's/SLOW_SLIPS: true;/SLOW_SLIPS: false;/' \
+  -e 's/MAX_LOSS_RUN: 1;/MAX_LOSS_RUN: 12;/'
+check_model replay_drift_long_gap "$build_dir/replay_drift_long_gap.m" \
   "good first transmission erased"
 
 if [ "$failures" -ne 0 ]; then

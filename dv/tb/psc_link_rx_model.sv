@@ -40,6 +40,9 @@ package psc_link_rx_model_pkg;
   // Largest anchor latency from the last beat to the new round value
   localparam longint MaxAnchorDelay = 8;
 
+  // Free ticks after which the timer coasts and any first transmission realigns it
+  localparam int unsigned CoastTicks = 2;
+
   // Writes of one tile may wait this long while the store is ready
   localparam int unsigned WriteStallLimit = 64;
 
@@ -148,17 +151,28 @@ package psc_link_rx_model_pkg;
   typedef struct {
     round_t cur;
     bit anchored;
+    int unsigned free_ticks;
+    int unsigned wait_periods;
     longint phase_start;
     int delay;
   } timer_state_t;
 
-  // Packet that can anchor the timer
+  // Packet that can anchor the timer, in the receive window or only while the timer coasts
   typedef struct {
     longint end_cycle;
     round_t target;
     round_t cur_at_end;
+    bit in_window;
     bit maybe;
   } anchor_t;
+
+  // What an anchor does to one timer state
+  typedef enum int {
+    ANCHOR_NONE,
+    ANCHOR_JUMP,
+    ANCHOR_RESTART,
+    ANCHOR_HOLD
+  } anchor_action_e;
 
   // Touch of a tile-round by a packet on the stream
   typedef struct {
@@ -302,6 +316,8 @@ package psc_link_rx_model_pkg;
         timer_state_t state;
         state.cur = '0;
         state.anchored = 1'b0;
+        state.free_ticks = 0;
+        state.wait_periods = 0;
         state.phase_start = -1;
         state.delay = 0;
         timer_states.push_back(state);
@@ -410,6 +426,14 @@ package psc_link_rx_model_pkg;
         return PKT_READOUT;
       end
       return PKT_SYNDROME;
+    endfunction
+
+    // Expand 16 round bits to the round nearest to cur
+    static function round_t expand_nearest(input logic [PKT_ROUND_W-1:0] round16,
+                                           input round_t cur);
+      logic [PKT_ROUND_W-1:0] distance;
+      distance = round16 - cur[PKT_ROUND_W-1:0];
+      return cur + {{(ROUND_W - PKT_ROUND_W) {distance[PKT_ROUND_W-1]}}, distance};
     endfunction
 
     // Expand 16 round bits into the receive window of cur
@@ -590,7 +614,10 @@ package psc_link_rx_model_pkg;
       header_packet = null;
       if (!malformed && packet.tile < NUM_TILES && crc_good(beats)) begin
         round_t round;
-        if (expand_round(packet.round16, round_at(packet.header_cycle), round)) begin
+        if (!expand_round(packet.round16, round_at(packet.header_cycle), round)) begin
+          anchor_candidate(packet, expand_nearest(packet.round16, round_at(packet.header_cycle)),
+                           cycle, 1'b0, 1'b0);
+        end else begin
           touch(packet.tile, round, packet.header_cycle, cycle + VerdictDelay);
           if (tile_live(
                   packet.tile, round
@@ -600,7 +627,13 @@ package psc_link_rx_model_pkg;
             packet.may_wait = 1'b1;
             waiting_mode = 1'b1;
           end else begin
-            anchor_candidate(packet, round, cycle, 1'b0);
+            bit consumed_now;
+            bit consumed_at_header;
+            consumed_now = consumed(packet.tile, round, released[packet.tile]);
+            consumed_at_header =
+                consumed(packet.tile, round, released_at(packet.header_cycle, packet.tile));
+            anchor_candidate(packet, round, cycle, !consumed_now,
+                             consumed_now != consumed_at_header);
           end
         end
       end else if (packet.filling) begin
@@ -611,7 +644,7 @@ package psc_link_rx_model_pkg;
 
     // Offer a packet to the timer when it may anchor
     function void anchor_candidate(input rx_packet_c packet, input round_t round,
-                                   input longint end_cycle, input bit maybe);
+                                   input longint end_cycle, input bit in_window, input bit maybe);
       anchor_t anchor;
       if (packet.replay || !(packet.kind inside {PKT_SYNDROME, PKT_READOUT}) || !prev_running) begin
         return;
@@ -622,10 +655,8 @@ package psc_link_rx_model_pkg;
       anchor.end_cycle = end_cycle;
       anchor.target = round + 1;
       anchor.cur_at_end = round_at(end_cycle);
+      anchor.in_window = in_window;
       anchor.maybe = maybe || packet.kind != expected_kind(packet.tile, round);
-      if (!reached(round_at(end_cycle), anchor.target)) begin
-        return;
-      end
       anchor_list.push_back(anchor);
     endfunction
 
@@ -641,38 +672,65 @@ package psc_link_rx_model_pkg;
       end
     endfunction
 
+    // Decide an anchor against one timer state
+    static function anchor_action_e anchor_action(input anchor_t anchor, input round_t cur,
+                                                  input bit anchored,
+                                                  input int unsigned free_ticks);
+      bit coasting;
+      coasting = free_ticks >= CoastTicks;
+      if (!anchor.in_window && !coasting) begin
+        return ANCHOR_NONE;
+      end
+      if (newer(anchor.target, cur)) begin
+        return ANCHOR_JUMP;
+      end
+      if (anchor.target == cur) begin
+        return anchored ? ANCHOR_NONE : ANCHOR_RESTART;
+      end
+      return coasting ? ANCHOR_HOLD : ANCHOR_NONE;
+    endfunction
+
+    // Apply an anchor's action: the round moves forward only, and a hold restarts the phase and
+    // skips the period ends until the stream reaches the round
+    function void apply_action(ref timer_state_t next[$], input timer_state_t state,
+                               input anchor_t anchor, input anchor_action_e action);
+      timer_state_t moved;
+      moved = state;
+      case (action)
+        ANCHOR_JUMP, ANCHOR_RESTART: begin
+          if (newer(anchor.target, state.cur)) begin
+            moved.cur = anchor.target;
+          end
+          moved.anchored = 1'b1;
+          moved.free_ticks = 0;
+          moved.wait_periods = 0;
+          moved.phase_start = cycle;
+        end
+        ANCHOR_HOLD: begin
+          moved.wait_periods = int'(PKT_ROUND_W'(state.cur - anchor.target));
+          moved.phase_start  = cycle;
+        end
+        default: begin
+        end
+      endcase
+      add_state(next, moved);
+    endfunction
+
     // Apply one anchor to a timer state at the cycle in which it takes effect
     function void apply_anchor(ref timer_state_t next[$], input timer_state_t state,
                                input anchor_t anchor);
-      bit decide_now;
-      bit decide_end;
-      bit end_known;
-      timer_state_t moved;
+      anchor_action_e action_now;
+      anchor_action_e action_end;
 
-      // Decide with the round of the last beat and with the round now
-      decide_now = newer(anchor.target, state.cur) ||
-          (anchor.target == state.cur && !state.anchored);
-      end_known = 1'b1;
-      if (newer(anchor.target, anchor.cur_at_end)) begin
-        decide_end = 1'b1;
-      end else if (state.cur == anchor.cur_at_end) begin
-        decide_end = !state.anchored;
-      end else begin
-        decide_end = 1'b0;
-        end_known  = 1'b0;
+      // Decide with the round now, and with the round of the last beat if a tick came between
+      action_now = anchor_action(anchor, state.cur, state.anchored, state.free_ticks);
+      apply_action(next, state, anchor, action_now);
+      if (state.cur != anchor.cur_at_end) begin
+        action_end = anchor_action(anchor, anchor.cur_at_end, 1'b0,
+                                   (state.free_ticks == 0) ? 0 : state.free_ticks - 1);
+        apply_action(next, state, anchor, action_end);
       end
-
-      // Anchor: move forward only, restart the phase
-      if (decide_now || decide_end || !end_known) begin
-        moved = state;
-        if (newer(anchor.target, state.cur)) begin
-          moved.cur = anchor.target;
-        end
-        moved.anchored = 1'b1;
-        moved.phase_start = cycle;
-        add_state(next, moved);
-      end
-      if (!decide_now || !decide_end || !end_known || anchor.maybe) begin
+      if (anchor.maybe) begin
         add_state(next, state);
       end
     endfunction
@@ -741,8 +799,15 @@ package psc_link_rx_model_pkg;
                      && cycle - state.phase_start == longint'(prev_period))) begin
           timer_state_t ticked;
           ticked = state;
-          ticked.cur = state.cur + 1;
-          ticked.anchored = 1'b0;
+          if (state.wait_periods != 0) begin
+            ticked.wait_periods--;
+          end else begin
+            ticked.cur = state.cur + 1;
+            ticked.anchored = 1'b0;
+            if (ticked.free_ticks < CoastTicks) begin
+              ticked.free_ticks++;
+            end
+          end
           ticked.phase_start = cycle;
           add_state(next, ticked);
 
@@ -775,6 +840,8 @@ package psc_link_rx_model_pkg;
           timer_state_t state;
           state.cur = s.round;
           state.anchored = 1'b1;
+          state.free_ticks = 0;
+          state.wait_periods = 0;
           state.phase_start = -1;
           state.delay = (work.size() != 0) ? work[0].delay : 0;
           next.push_back(state);
@@ -1040,7 +1107,7 @@ package psc_link_rx_model_pkg;
 
       // A packet that waited for its slot anchors when it is checked, if at all
       if (packet.may_wait && (adopted == VERDICT_GOOD || adopted == VERDICT_DUPLICATE)) begin
-        anchor_candidate(packet, round, cycle - VerdictDelay, 1'b1);
+        anchor_candidate(packet, round, cycle - VerdictDelay, 1'b1, 1'b1);
       end
       begin
         verdict_log_t entry;

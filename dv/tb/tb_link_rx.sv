@@ -795,43 +795,216 @@ module tb_link_rx;
     end_test();
   endtask
 
-  // T2: the fast chip runs ahead over a gap and does not re-anchor
-  task automatic test_t2();
+  // Count the first transmissions from a round on that end out of step with the timer
+  function automatic int unsigned count_misaligned(input round_t first);
+    int unsigned count;
+    count = 0;
+    foreach (model.verdict_log[i]) begin
+      verdict_log_t entry;
+      entry = model.verdict_log[i];
+      if (!entry.replay && entry.tile == 0 && !newer(
+              first, entry.round
+          ) && entry.cur_at_end != entry.round && entry.cur_at_end != entry.round + 1) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Count the replay words from a round on
+  function automatic int unsigned count_words_from(input round_t first);
+    int unsigned count;
+    count = 0;
+    foreach (replay_words[i]) begin
+      if (!newer(first, replay_words[i].round)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // End cycle of the last first transmission of a round
+  function automatic longint last_first_end(input round_t round);
+    longint found;
+    found = -1;
+    foreach (model.verdict_log[i]) begin
+      if (!model.verdict_log[i].replay && model.verdict_log[i].tile == 0 &&
+          model.verdict_log[i].round == round) begin
+        found = model.verdict_log[i].end_cycle;
+      end
+    end
+    return found;
+  endfunction
+
+  // T2: the fast chip runs two or more rounds ahead over a gap, then waits for the stream
+  task automatic test_t2(input string name, input int unsigned gap_rounds);
     round_t last;
+    round_t resume;
+    round_t aligned_from;
     int unsigned behind;
-    begin_test("t2_gap", 6_000_000);
-    last = 449;
+    begin_test(name, 8_000_000);
+    resume = round_t'(100 + gap_rounds);
+    last   = resume + 249;
     allocate(8'h01, '0, last, 1'b1);
     frontend.period_cycles = 490.0;
     frontend.jitter_cycles = 0;
     frontend.gap_enable = 1'b1;
     frontend.gap_first = 100;
-    frontend.gap_last = 199;
+    frontend.gap_last = resume - 1;
     start_stream('0, last, 100);
     drain(last);
 
-    // Packets after the gap end behind the timer
+    // The first packets after the gap end two or more rounds behind the timer
     behind = 0;
     foreach (model.verdict_log[i]) begin
-      if (!model.verdict_log[i].replay && model.verdict_log[i].round >= 200 && newer(
+      if (!model.verdict_log[i].replay && !newer(
+              resume, model.verdict_log[i].round
+          ) && newer(
               model.verdict_log[i].cur_at_end, model.verdict_log[i].round + 1
           )) begin
         behind++;
       end
     end
-    tb_check(behind > 0, "no packet ended behind the timer after the gap");
+    tb_check(behind > 0, "no packet ended two rounds behind the timer after the gap");
     $display("[%s] %0d first transmissions ended with r + 1 older than the current round",
              test_name, behind);
 
-    // Restart by reset recovers the stream
-    model.clear_stats();
-    defaults();
-    reset_block();
-    allocate(8'h01, '0, 49, 1'b1);
-    frontend.period_cycles = 490.0;
-    start_stream('0, 49, 100);
-    drain(49);
-    tb_check(model.erasures == 0, $sformatf("%0d rounds erased after the restart", model.erasures));
+    // Find the first round from which the stream and the timer agree again
+    aligned_from = resume;
+    while (count_misaligned(
+        aligned_from
+    ) != 0 && aligned_from < last) begin
+      aligned_from++;
+    end
+    $display("[%s] aligned again from round %0d", test_name, aligned_from);
+    tb_check(!newer(aligned_from, resume + 6), $sformatf(
+             "timer aligned only from round %0d", aligned_from));
+
+    // Only the gap is erased, and nothing after the gap is dropped or requested once aligned
+    tb_check(model.erasures == gap_rounds, $sformatf(
+             "%0d rounds erased, expected %0d", model.erasures, gap_rounds));
+    tb_check(count_verdicts(VERDICT_GOOD) == 350, $sformatf(
+             "%0d good packets, expected 350", count_verdicts(VERDICT_GOOD)));
+    tb_check(count_verdicts(VERDICT_LATE) == 0 && count_verdicts(VERDICT_STRAY) == 0, $sformatf(
+             "%0d late and %0d stray packets",
+             count_verdicts(
+                 VERDICT_LATE
+             ),
+             count_verdicts(
+                 VERDICT_STRAY
+             )
+             ));
+    tb_check(count_words_from(aligned_from) == 0, $sformatf(
+             "%0d requests once aligned", count_words_from(aligned_from)));
+    end_test();
+  endtask
+
+  // T2 with a slow chip: the timer falls behind the receive window and jumps forward
+  task automatic test_t2_slow();
+    round_t last;
+    int unsigned ahead_drops;
+    begin_test("t2_gap_slow", 6_000_000);
+    last = 399;
+    allocate(8'h01, '0, last, 1'b1);
+    frontend.period_cycles = 470.0;
+    frontend.jitter_cycles = 0;
+    frontend.gap_enable = 1'b1;
+    frontend.gap_first = 100;
+    frontend.gap_last = 299;
+    start_stream('0, last, 100);
+    drain(last);
+
+    // The first packet after the gap lies beyond the window; it is dropped but moves the timer
+    ahead_drops = 0;
+    foreach (model.verdict_log[i]) begin
+      verdict_log_t entry;
+      entry = model.verdict_log[i];
+      if (!entry.replay && entry.round == 300) begin
+        tb_check(entry.verdict == VERDICT_LATE && newer(
+                 entry.round, entry.cur_at_end + round_t'(csr_ahead_rounds)), $sformatf(
+                 "first packet after the gap ended at current round %0h with verdict %s",
+                 entry.cur_at_end,
+                 link_model_c::verdict_name(
+                     entry.verdict
+                 )
+                 ));
+        ahead_drops++;
+      end
+    end
+    tb_check(ahead_drops == 1, $sformatf("%0d first transmissions of round 300", ahead_drops));
+    tb_check(count_misaligned(301) == 0, $sformatf(
+             "%0d packets out of step after the jump", count_misaligned(301)));
+
+    // Its replay fills the round; only the gap is erased
+    tb_check(model.verdicts_of(0, 300, VERDICT_GOOD) == 1, "round 300 not filled by its replay");
+    tb_check(model.erasures == 200, $sformatf("%0d rounds erased, expected 200", model.erasures));
+    tb_check(count_verdicts(VERDICT_GOOD) == 200, $sformatf(
+             "%0d good packets, expected 200", count_verdicts(VERDICT_GOOD)));
+    tb_check(count_verdicts(VERDICT_LATE) == 1, $sformatf(
+             "%0d late packets, expected 1", count_verdicts(VERDICT_LATE)));
+    tb_check(count_words_from(301) == 0, $sformatf(
+             "%0d requests after round 300", count_words_from(301)));
+    end_test();
+  endtask
+
+  // T2 with stale packets: old first transmissions and replays never pull the timer back
+  task automatic test_t2_stale();
+    packet_c packet;
+    longint  expected;
+    longint  end_cycle;
+    begin_test("t2_stale", DefaultWatchdogCycles);
+    allocate(8'h01, '0, 80, 1'b1);
+    frontend.gap_enable = 1'b1;
+    frontend.gap_first  = 20;
+    frontend.gap_last   = 39;
+    start_stream('0, 80, 100);
+
+    // One free tick: a stale first transmission and one beyond the window leave the timer alone
+    wait_round(21);
+    wait_cycles(100);
+    expected = model.next_tick();
+    packet = new(4'd0, PKT_SYNDROME, 1'b0, 16, random_syndrome_payload(0));
+    packet.release_cycle = cycle;
+    frontend.enqueue(packet);
+    packet = new(4'd0, PKT_SYNDROME, 1'b0, 25, random_syndrome_payload(0));
+    packet.release_cycle = cycle;
+    frontend.enqueue(packet);
+    wait_round(22);
+    tb_check(expected > 0 && model.last_change_cycle == expected, $sformatf(
+             "tick after stale packets at %0d, expected %0d", model.last_change_cycle, expected));
+    tb_check(model.verdicts_of(0, 25, VERDICT_LATE) == 1, "packet beyond the window not late");
+
+    // Coasting: a replay of an old round leaves the timer alone
+    wait_round(23);
+    wait_cycles(100);
+    expected = model.next_tick();
+    packet = new(4'd0, PKT_SYNDROME, 1'b1, 17, random_syndrome_payload(0));
+    packet.release_cycle = cycle;
+    frontend.enqueue(packet);
+    wait_round(24);
+    tb_check(expected > 0 && model.last_change_cycle == expected, $sformatf(
+             "tick after a replay at %0d, expected %0d", model.last_change_cycle, expected));
+
+    // Coasting: a first transmission of round 21 makes the timer wait two periods for round 24
+    wait_cycles(100);
+    packet = new(4'd0, PKT_SYNDROME, 1'b0, 21, random_syndrome_payload(0));
+    packet.release_cycle = cycle;
+    frontend.enqueue(packet);
+    wait_round(25);
+    end_cycle = last_first_end(21);
+    expected  = end_cycle + longint'(model.learned_delay) + 3 * longint'(csr_round_period);
+    tb_check(end_cycle > 0 && model.learned_delay > 0 && model.last_change_cycle == expected,
+             $sformatf("tick after a hold at %0d, expected %0d", model.last_change_cycle, expected
+             ));
+    drain(80);
+
+    // Round 21 of the gap is filled by the packet that held the timer
+    tb_check(model.verdicts_of(0, 21, VERDICT_GOOD) == 1, "round 21 not filled");
+    tb_check(model.erasures == 19, $sformatf("%0d rounds erased, expected 19", model.erasures));
+    tb_check(count_verdicts(VERDICT_GOOD) == 62, $sformatf(
+             "%0d good packets, expected 62", count_verdicts(VERDICT_GOOD)));
+    tb_check(count_misaligned(41) == 0, $sformatf(
+             "%0d packets out of step after the gap", count_misaligned(41)));
     end_test();
   endtask
 
@@ -1449,7 +1622,10 @@ module tb_link_rx;
       "t1_slow_chip": test_t1("t1_slow_chip", 470.0);
       "t1_fast_chip": test_t1("t1_fast_chip", 490.0);
       "t1_no_requests": test_t1_no_requests();
-      "t2_gap": test_t2();
+      "t2_gap": test_t2("t2_gap", 100);
+      "t2_gap_long": test_t2("t2_gap_long", 200);
+      "t2_gap_slow": test_t2_slow();
+      "t2_stale": test_t2_stale();
       "t3_overtake": test_t3();
       "t4_unsent": test_t4();
       "t5_ring": test_t5();
@@ -1507,7 +1683,7 @@ module tb_link_rx;
       tests = {
         "crc_reference,clean,corrupt,lost,replay_deadline,duplicate,reorder,stray,",
         "queue_full,drift_fast,drift_slow,t1_slow_chip,t1_fast_chip,t1_no_requests,t2_gap,",
-        "t3_overtake,",
+        "t2_gap_long,t2_gap_slow,t2_stale,t3_overtake,",
         "t4_unsent,t5_ring,t6_header_good,t6_header_bad,t7_release,t8_full_queue,",
         "t9_late_after_erase,t10_stray_no_anchor,reset_mid_packet,reset_mid_traffic,",
         "reset_first_cycle,replay_backpressure,framing,ring_abort,csr_values,",
