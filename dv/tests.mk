@@ -33,3 +33,4 @@ include dv/tests/store_tests.mk
 include dv/tests/ram_tests.mk
 include dv/tests/link_tests.mk
 include dv/tests/top_tests.mk
+include dv/tests/regs_tests.mk

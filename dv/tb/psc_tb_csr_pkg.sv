@@ -152,6 +152,14 @@ package psc_tb_csr_pkg;
     bit bready_now;
     bit rready_now;
 
+    // Fixed valid delays of the next transaction of a channel, unused while negative, and
+    // response channels held off while set
+    int aw_delay_next = -1;
+    int w_delay_next = -1;
+    int ar_delay_next = -1;
+    bit hold_b = 0;
+    bit hold_r = 0;
+
     function new();
       max_delay = 0;
       ready_percent = 100;
@@ -226,15 +234,27 @@ package psc_tb_csr_pkg;
         write_active = 1;
         aw_wait = pick_delay();
         w_wait = pick_delay();
+        if (aw_delay_next >= 0 || w_delay_next >= 0) begin
+          aw_wait = aw_delay_next < 0 ? 0 : aw_delay_next;
+          w_wait = w_delay_next < 0 ? 0 : w_delay_next;
+          aw_delay_next = -1;
+          w_delay_next = -1;
+        end
       end
       if (!read_active && read_queue.size() != 0) begin
         read_current = read_queue.pop_front();
         read_tag = read_tags.pop_front();
         read_active = 1;
         ar_wait = pick_delay();
+        if (ar_delay_next >= 0) begin
+          ar_wait = ar_delay_next;
+          ar_delay_next = -1;
+        end
       end
       bready_now = ($urandom_range(99) < ready_percent);
       rready_now = ($urandom_range(99) < ready_percent);
+      if (hold_b) bready_now = 0;
+      if (hold_r) rready_now = 0;
 
       value.awvalid = write_active && aw_wait == 0;
       value.wvalid = write_active && w_wait == 0;
