@@ -2,6 +2,7 @@
 
 module psc_peel
   import psc_pkg::*;
+  import psc_peel_pkg::*;
 #(
     parameter graph_e GRAPH = GRAPH_Z,
     parameter bit SEAM_MODE = 1'b0
@@ -51,12 +52,13 @@ module psc_peel
     output logic [MAX_ROWS-1:0][DET_STRIDE-1:0] peel_carry_o,
 
     // Crossings by merged layer: seam nodes k in the measured graph, facing nodes h in the other
-    output logic [MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] peel_seam_o
+    output logic [MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] peel_seam_o,
+
+    // Queue ECC events, one pulse per word read
+    output logic peel_ecc_corrected_o,
+    output logic peel_ecc_uncorrectable_o
 );
 
-  localparam int unsigned QueueDepth = NODE_COUNT;
-  localparam int unsigned QueueAddrW = NODE_ADDR_W;
-  localparam int unsigned QueueCheckW = 4;
   localparam int unsigned MaxReads = 8;
   localparam int unsigned ReadCountW = $clog2(MaxReads + 1);
   localparam int unsigned RecentDepth = MaxReads;
@@ -64,31 +66,12 @@ module psc_peel
   // Mark of a node reached by the search pass, a parent edge value no tree uses
   localparam logic [EDGE_IDX_W-1:0] ParentEdgeSearch = 3'd6;
 
-  // BFS queue entry. Its 35 bits leave no room for SECDED in the 39-bit macro word, so four
-  // interleaved parity bits guard it. A parity error ends the peel like an uncorrectable word.
-  typedef struct packed {
-    logic toggle;
-    logic [NODE_EDGES-1:0] full;
-    logic defect;
-    logic [EDGE_IDX_W-1:0] parent_edge;
-    logic [QueueAddrW-1:0] parent_index;
-    node_addr_t node;
-  } queue_entry_t;
-
-  localparam int unsigned QueueEntryW = $bits(queue_entry_t);
-  localparam int unsigned QueueWordW = CODE_W;
-
-  typedef struct packed {
-    logic [QueueCheckW-1:0] check;
-    queue_entry_t entry;
-  } queue_word_t;
-
   // Node table read in flight
   typedef struct packed {
     logic root;
     logic owner;
     logic [EDGE_IDX_W-1:0] edge_idx;
-    logic [QueueAddrW-1:0] index;
+    logic [QUEUE_ADDR_W-1:0] index;
     node_addr_t node;
   } read_tag_t;
 
@@ -105,26 +88,6 @@ module psc_peel
     PEEL_DONE
   } peel_state_e;
 
-  typedef enum logic [1:0] {
-    TOGGLE_IDLE,
-    TOGGLE_READ,
-    TOGGLE_WRITE
-  } toggle_state_e;
-
-  // Interleaved parity of a queue entry
-  function automatic logic [QueueCheckW-1:0] entry_check(queue_entry_t entry);
-    logic [QueueCheckW-1:0] check;
-    check = '0;
-    for (int unsigned i = 0; i < QueueEntryW; i++) begin
-      check[i%QueueCheckW] ^= entry[i];
-    end
-    return check;
-  endfunction
-
-  function automatic queue_word_t pack_entry(queue_entry_t entry);
-    return '{check: entry_check(entry), entry: entry};
-  endfunction
-
   // Control state
   peel_state_e state_q;
   logic error_q;
@@ -136,28 +99,16 @@ module psc_peel
   logic boundary_found_q;
   node_addr_t boundary_node_q;
   logic [EDGE_IDX_W-1:0] boundary_edge_q;
-  logic [QueueAddrW-1:0] head_q;
-  logic [QueueAddrW-1:0] tail_q;
+  logic [QUEUE_ADDR_W-1:0] head_q;
+  logic [QUEUE_ADDR_W-1:0] tail_q;
   logic [ReadCountW-1:0] reads_pending_q;
   logic [RecentDepth-1:0] recent_valid_q;
   node_addr_t [RecentDepth-1:0] recent_node_q;
-  logic cut_parity_q;
-  logic cut_parity_late_q;
-  logic facing_parity_q;
-  logic offset_parity_q;
-  logic cut_high_q;
-  logic cut_high_late_q;
-  logic [MAX_ROWS-1:0][DET_STRIDE-1:0] carry_q;
-  logic [MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] seam_q;
 
-  // Queue RAM port
-  logic queue_req;
-  logic queue_we;
-  logic [QueueAddrW-1:0] queue_addr;
-  queue_word_t queue_wdata;
-  queue_word_t queue_rdata;
-  queue_entry_t queue_rdata_entry;
-  logic queue_rdata_bad;
+  // Queue
+  logic queue_busy;
+  peel_entry_t queue_entry;
+  logic queue_uncorrectable;
 
   // Table writes and reads in flight
   logic [ReadCountW-1:0] write_count_q;
@@ -191,23 +142,23 @@ module psc_peel
   logic rsp_recent;
   logic rsp_skip;
   logic discover;
-  queue_entry_t discover_entry;
+  peel_entry_t discover_entry;
   node_word_t discover_word;
 
   // Search pipeline
   logic pop_issue;
   logic pop_inflight_q;
-  logic [QueueAddrW-1:0] pop_index_q;
+  logic [QUEUE_ADDR_W-1:0] pop_index_q;
   logic node_valid_f1_q;
   node_t node_f1_q;
   logic [EDGE_IDX_W-1:0] node_parent_edge_f1_q;
   logic [NODE_EDGES-1:0] node_full_f1_q;
-  logic [QueueAddrW-1:0] node_index_f1_q;
+  logic [QUEUE_ADDR_W-1:0] node_index_f1_q;
   logic node_advance_f1;
   node_addr_t node_f2_q;
   logic [EDGE_IDX_W-1:0] node_parent_edge_f2_q;
   logic [NODE_EDGES-1:0] node_full_f2_q;
-  logic [QueueAddrW-1:0] node_index_f2_q;
+  logic [QUEUE_ADDR_W-1:0] node_index_f2_q;
   logic [NODE_EDGES-1:0] node_sent_f2_q;
   logic [NODE_EDGES-1:0] node_read_mask_f2;
   logic [NODE_EDGES-1:0] node_remaining_f2;
@@ -220,85 +171,40 @@ module psc_peel
   logic search_idle;
 
   // Reverse walk
-  toggle_state_e toggle_state_q;
-  logic [QueueAddrW-1:0] toggle_index_q;
-  logic walk_issue;
-  logic walk_issue_done_q;
-  logic [QueueAddrW-1:0] walk_next_q;
-  logic walk_inflight_q;
-  logic [QueueAddrW-1:0] walk_inflight_index_q;
-  logic walk_hold_valid_q;
-  queue_word_t walk_hold_word_q;
-  logic [QueueAddrW-1:0] walk_hold_index_q;
-  logic walk_present_w1;
-  queue_word_t walk_word_w1;
-  logic [QueueAddrW-1:0] walk_index_w1;
-  logic walk_bad_w1;
-  logic walk_advance_w1;
-  logic walk_block_valid_q;
-  logic [QueueAddrW-1:0] walk_block_parent_q;
-  logic walk_block_parity_q;
-  logic walk_near_valid_q;
-  logic [QueueAddrW-1:0] walk_near_index_q;
-  logic walk_parity_w1;
-  logic walk_flip_w1;
-  logic walk_same_block_w1;
-  logic walk_close_w1;
-  logic walk_close_near_w1;
-  logic walk_close_far_w1;
-  logic walk_root_w1;
-  logic walk_valid_w2_q;
-  node_addr_t walk_node_w2_q;
-  logic [EDGE_IDX_W-1:0] walk_edge_w2_q;
-  logic walk_advance_w2;
-  node_t walk_node_w3_q;
-  logic [EDGE_IDX_W-1:0] walk_edge_w3_q;
-  logic walk_advance_w3;
-  logic walk_idle;
+  logic walk_queue_read;
+  logic [QUEUE_ADDR_W-1:0] walk_queue_read_index;
+  logic walk_queue_toggle_read;
+  logic walk_queue_toggle_write;
+  logic [QUEUE_ADDR_W-1:0] walk_queue_toggle_index;
+  logic walk_fail;
+  logic walk_adj_valid;
+  node_t walk_adj_node;
+  logic walk_adj_advance;
 
   // Adjacency stage, shared by the search and the walk
   logic adj_en;
   logic adj_valid_in;
   node_t adj_node;
   logic adj_valid;
-  // Peeling reads the growth from the node words and needs no weights or qubits
+  // Peeling reads the growth from the node words and needs no weights
   /* verilator lint_off UNUSEDSIGNAL */
   logic adj_present;
+  logic [NODE_EDGES-1:0] adj_zero_weight;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NODE_EDGES-1:0] adj_exists;
   far_kind_e [NODE_EDGES-1:0] adj_far_kind;
   node_t [NODE_EDGES-1:0] adj_far_node;
   logic [NODE_EDGES-1:0] adj_owner;
-  logic [NODE_EDGES-1:0] adj_zero_weight;
   logic [NODE_EDGES-1:0][DIST_W-1:0] adj_qubit_row;
   logic [NODE_EDGES-1:0][DIST_W-1:0] adj_qubit_col;
   logic [NODE_EDGES-1:0] adj_committed;
   logic [NODE_EDGES-1:0] adj_cut;
   logic [NODE_EDGES-1:0] adj_carry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NODE_EDGES-1:0] adj_seam;
   logic [NODE_EDGES-1:0] adj_outcome_cut;
-  far_kind_e [EdgeSlots-1:0] adj_far_kind_pad;
   node_t [EdgeSlots-1:0] adj_far_node_pad;
   logic [EdgeSlots-1:0] adj_owner_pad;
-  logic [EdgeSlots-1:0] adj_committed_pad;
-  logic [EdgeSlots-1:0] adj_cut_pad;
-  logic [EdgeSlots-1:0] adj_carry_pad;
-  logic [EdgeSlots-1:0] adj_seam_pad;
-  logic [EdgeSlots-1:0] adj_outcome_cut_pad;
-  logic [EdgeSlots-1:0][DIST_W-1:0] adj_lattice_col_pad;
   logic [EdgeSlots-1:0][GROWTH_W-1:0] rsp_growth_pad;
-  logic walk_committed_w3;
-  node_t walk_key_node_w3;
-  logic [EDGE_IDX_W-1:0] walk_key_edge_w3;
-
-  // Merge segments, offsets and crossings of the walked edge
-  logic [MAX_LAYERS-1:0] late_layers;
-  logic walk_late_w3;
-  logic walk_offset_w3;
-  logic walk_high_w3;
-  node_t walk_far_w3;
-  logic walk_far_measured_w3;
-  logic [ROW_W-1:0] walk_seam_index_w3;
 
   // Events of the cycle
   logic start;
@@ -450,8 +356,7 @@ module psc_peel
 
   // Build the queue entry and the marked word
   always_comb begin
-    discover_entry.toggle = 1'b0;
-    discover_entry.defect = rsp_data_r0_q.defect;
+    discover_entry.parity = rsp_data_r0_q.defect;
     discover_entry.node   = rsp_tag_r0_q.node;
     for (int unsigned i = 0; i < NODE_EDGES; i++) begin
       discover_entry.full[i] = (rsp_data_r0_q.growth[i] == GROWTH_FULL);
@@ -476,7 +381,7 @@ module psc_peel
   //--------------------------------------------------------------------------------------------
 
   // Pop the next node when the queue RAM is free and the stage after it will be
-  assign pop_issue = (state_q == PEEL_SEARCH) && (head_q != tail_q) && !discover
+  assign pop_issue = (state_q == PEEL_SEARCH) && (head_q != tail_q) && !queue_busy
       && !pop_inflight_q && (!node_valid_f1_q || node_advance_f1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,9 +406,9 @@ module psc_peel
       pop_index_q <= head_q;
     end
     if (pop_inflight_q) begin
-      node_f1_q <= queue_rdata_entry.node;
-      node_parent_edge_f1_q <= queue_rdata_entry.parent_edge;
-      node_full_f1_q <= queue_rdata_entry.full;
+      node_f1_q <= queue_entry.node;
+      node_parent_edge_f1_q <= queue_entry.parent_edge;
+      node_full_f1_q <= queue_entry.full;
       node_index_f1_q <= pop_index_q;
     end
   end
@@ -567,217 +472,89 @@ module psc_peel
       && (boundary_node_q == root_node_q);
 
   //--------------------------------------------------------------------------------------------
-  // Reverse walk
+  // Reverse walk and queue
   //--------------------------------------------------------------------------------------------
 
-  // Read the queue backwards, one entry a cycle, keeping one entry in hand during a stall
-  assign walk_present_w1 = walk_hold_valid_q || walk_inflight_q;
-  assign walk_word_w1 = walk_hold_valid_q ? walk_hold_word_q : queue_rdata;
-  assign walk_index_w1 = walk_hold_valid_q ? walk_hold_index_q : walk_inflight_index_q;
-  assign walk_bad_w1 = walk_present_w1 && (entry_check(walk_word_w1.entry) != walk_word_w1.check);
-  assign walk_root_w1 = (walk_index_w1 == '0);
-  assign walk_advance_w1 = walk_present_w1 && !walk_bad_w1 && (toggle_state_q == TOGGLE_IDLE)
-      && (!walk_valid_w2_q || walk_advance_w2);
-  assign walk_issue = (state_q == PEEL_WALK) && !walk_issue_done_q
-      && (toggle_state_q == TOGGLE_IDLE) && (!walk_present_w1 || walk_advance_w1);
-
-  // Working parity: the defect, the toggles stored in the entry, the block that ends here
-  // and a toggle passed on from the entry above
-  assign walk_parity_w1 = walk_word_w1.entry.defect ^ walk_word_w1.entry.toggle
-      ^ (walk_block_valid_q && (walk_block_parent_q == walk_index_w1) && walk_block_parity_q)
-      ^ (walk_near_valid_q && (walk_near_index_q == walk_index_w1));
-  assign walk_flip_w1 = walk_parity_w1 && (!walk_root_w1 || root_boundary_q);
-
-  // Children of one parent are consecutive in the queue, so their toggles gather in a register.
-  // A finished block toggles its parent: directly when the parent is this entry, through the
-  // near register when it is the next entry (its read is already out), else by a
-  // read-modify-write of the parent's entry before the walk reaches it.
-  assign walk_same_block_w1 = walk_block_valid_q && !walk_root_w1
-      && (walk_block_parent_q == walk_word_w1.entry.parent_index);
-  assign walk_close_w1 = walk_block_valid_q && !walk_same_block_w1
-      && (walk_block_parent_q != walk_index_w1) && walk_block_parity_q;
-  assign walk_close_near_w1 = walk_close_w1 && (walk_block_parent_q == walk_index_w1 - 1'b1);
-  assign walk_close_far_w1 = walk_close_w1 && !walk_close_near_w1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_issue_done_q <= 1'b0;
-      walk_inflight_q <= 1'b0;
-      walk_hold_valid_q <= 1'b0;
-      walk_block_valid_q <= 1'b0;
-      walk_near_valid_q <= 1'b0;
-      toggle_state_q <= TOGGLE_IDLE;
-      walk_valid_w2_q <= 1'b0;
-    end else if (engine_peel_abort_i || fail || (state_q != PEEL_WALK)) begin
-      walk_issue_done_q <= 1'b0;
-      walk_inflight_q <= 1'b0;
-      walk_hold_valid_q <= 1'b0;
-      walk_block_valid_q <= 1'b0;
-      walk_near_valid_q <= 1'b0;
-      toggle_state_q <= TOGGLE_IDLE;
-      walk_valid_w2_q <= 1'b0;
-    end else begin
-      walk_inflight_q <= walk_issue;
-      if (walk_issue && (walk_next_q == '0)) begin
-        walk_issue_done_q <= 1'b1;
-      end
-
-      // Keep the entry that arrives during a stall
-      if (walk_inflight_q && !walk_advance_w1) begin
-        walk_hold_valid_q <= 1'b1;
-      end else if (walk_advance_w1) begin
-        walk_hold_valid_q <= 1'b0;
-      end
-
-      // Gather the block and pass a finished one on
-      if (walk_advance_w1) begin
-        walk_block_valid_q <= !walk_root_w1;
-        if (!walk_same_block_w1) begin
-          walk_block_parent_q <= walk_word_w1.entry.parent_index;
-          walk_block_parity_q <= walk_parity_w1;
-        end else begin
-          walk_block_parity_q <= walk_block_parity_q ^ walk_parity_w1;
-        end
-        walk_near_valid_q <= walk_close_near_w1;
-      end
-
-      // Toggle a parent entry that the walk has not read yet
-      case (toggle_state_q)
-        TOGGLE_IDLE: begin
-          if (walk_advance_w1 && walk_close_far_w1) begin
-            toggle_state_q <= TOGGLE_READ;
-          end
-        end
-        TOGGLE_READ: toggle_state_q <= TOGGLE_WRITE;
-        TOGGLE_WRITE: toggle_state_q <= TOGGLE_IDLE;
-        default: toggle_state_q <= TOGGLE_IDLE;
-      endcase
-
-      if (walk_advance_w1 && walk_flip_w1) begin
-        walk_valid_w2_q <= 1'b1;
-      end else if (walk_advance_w2) begin
-        walk_valid_w2_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (search_end) begin
-      walk_next_q <= tail_q - 1'b1;
-    end else if (walk_issue) begin
-      walk_next_q <= walk_next_q - 1'b1;
-    end
-    if (walk_issue) begin
-      walk_inflight_index_q <= walk_next_q;
-    end
-    if (walk_inflight_q && !walk_advance_w1) begin
-      walk_hold_word_q  <= queue_rdata;
-      walk_hold_index_q <= walk_inflight_index_q;
-    end
-    if (walk_advance_w1) begin
-      walk_near_index_q <= walk_block_parent_q;
-    end
-    if (walk_advance_w1 && walk_close_far_w1) begin
-      toggle_index_q <= walk_block_parent_q;
-    end
-    if (walk_advance_w1 && walk_flip_w1) begin
-      walk_node_w2_q <= walk_word_w1.entry.node;
-      walk_edge_w2_q <= walk_root_w1 ? root_edge_q : walk_word_w1.entry.parent_edge;
-    end
-    if ((state_q == PEEL_WALK) && adj_en) begin
-      walk_node_w3_q <= walk_node_w2_q;
-      walk_edge_w3_q <= walk_edge_w2_q;
-    end
-  end
-
-  // Emit the flipped edge under its canonical key
-  assign walk_committed_w3 = adj_committed_pad[walk_edge_w3_q];
-  assign walk_advance_w3 = (state_q == PEEL_WALK) && adj_valid
-      && (!walk_committed_w3 || trace_peel_ready_i);
-  assign walk_advance_w2 = walk_valid_w2_q && adj_en;
-
-  always_comb begin
-    walk_key_node_w3 = walk_node_w3_q;
-    walk_key_edge_w3 = walk_edge_w3_q;
-    if (((walk_edge_w3_q == EDGE_TD) || (walk_edge_w3_q == EDGE_UL)
-        || (walk_edge_w3_q == EDGE_UR)) && (adj_far_kind_pad[walk_edge_w3_q] == FAR_NODE)) begin
-      walk_key_node_w3 = adj_far_node_pad[walk_edge_w3_q];
-      walk_key_edge_w3 = EDGE_TU - walk_edge_w3_q;
-    end
-  end
-
-  assign peel_trace_valid_o = (state_q == PEEL_WALK) && adj_valid && walk_committed_w3;
-  assign peel_trace_o = '{
-          graph: GRAPH,
-          node: walk_key_node_w3,
-          edge_idx: edge_idx_e'(walk_key_edge_w3)
-      };
-
-  assign walk_idle = walk_issue_done_q && !walk_present_w1 && (toggle_state_q == TOGGLE_IDLE)
-      && !walk_valid_w2_q && !adj_valid;
-  assign walk_end = (state_q == PEEL_WALK) && walk_idle;
-
-  //--------------------------------------------------------------------------------------------
-  // Queue RAM
-  //--------------------------------------------------------------------------------------------
-
-  // Discoveries first, then the toggle of a parent entry, then reads
-  always_comb begin
-    queue_req = 1'b0;
-    queue_we = 1'b0;
-    queue_addr = head_q;
-    queue_wdata = pack_entry(discover_entry);
-    if (discover) begin
-      queue_req  = 1'b1;
-      queue_we   = 1'b1;
-      queue_addr = tail_q;
-    end else if (toggle_state_q == TOGGLE_READ) begin
-      queue_req  = 1'b1;
-      queue_addr = toggle_index_q;
-    end else if (toggle_state_q == TOGGLE_WRITE) begin
-      queue_req = 1'b1;
-      queue_we = 1'b1;
-      queue_addr = toggle_index_q;
-      queue_wdata = pack_entry(
-        '{
-            toggle: !queue_rdata_entry.toggle,
-            full: queue_rdata_entry.full,
-            defect: queue_rdata_entry.defect,
-            parent_edge: queue_rdata_entry.parent_edge,
-            parent_index: queue_rdata_entry.parent_index,
-            node: queue_rdata_entry.node
-        }
-      );
-    end else if (pop_issue) begin
-      queue_req = 1'b1;
-    end else if (walk_issue) begin
-      queue_req  = 1'b1;
-      queue_addr = walk_next_q;
-    end
-  end
-
-  psc_ram_sp #(
-      .DEPTH(QueueDepth),
-      .WIDTH(QueueWordW)
-  ) u_queue_ram (
-      .clk_i  (clk_i),
-      .req_i  (queue_req),
-      .we_i   (queue_we),
-      .addr_i (queue_addr),
-      .wdata_i(queue_wdata),
-      .rdata_o(queue_rdata)
+  psc_peel_walk #(
+      .GRAPH    (GRAPH),
+      .SEAM_MODE(SEAM_MODE)
+  ) u_walk (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .peel_walk_active_i        (state_q == PEEL_WALK),
+      .peel_walk_start_i         (start),
+      .peel_walk_abort_i         (engine_peel_abort_i),
+      .peel_walk_fail_i          (fail),
+      .peel_walk_search_end_i    (search_end),
+      .peel_walk_tail_i          (tail_q),
+      .peel_walk_root_boundary_i (root_boundary_q),
+      .peel_walk_root_edge_i     (root_edge_q),
+      .peel_walk_distance_i      (engine_peel_job_i.distance),
+      .peel_walk_tags_i          (engine_peel_tags_i),
+      .walk_peel_fail_o          (walk_fail),
+      .walk_peel_end_o           (walk_end),
+      .walk_queue_read_o         (walk_queue_read),
+      .walk_queue_read_index_o   (walk_queue_read_index),
+      .walk_queue_toggle_read_o  (walk_queue_toggle_read),
+      .walk_queue_toggle_write_o (walk_queue_toggle_write),
+      .walk_queue_toggle_index_o (walk_queue_toggle_index),
+      .queue_walk_entry_i        (queue_entry),
+      .queue_walk_uncorrectable_i(queue_uncorrectable),
+      .walk_adj_valid_o          (walk_adj_valid),
+      .walk_adj_node_o           (walk_adj_node),
+      .walk_adj_advance_o        (walk_adj_advance),
+      .adj_walk_en_i             (adj_en),
+      .adj_walk_valid_i          (adj_valid),
+      .adj_walk_far_kind_i       (adj_far_kind),
+      .adj_walk_far_node_i       (adj_far_node),
+      .adj_walk_committed_i      (adj_committed),
+      .adj_walk_cut_i            (adj_cut),
+      .adj_walk_carry_i          (adj_carry),
+      .adj_walk_seam_i           (adj_seam),
+      .adj_walk_outcome_cut_i    (adj_outcome_cut),
+      .adj_walk_lattice_col_i    ((GRAPH == GRAPH_X) ? adj_qubit_row : adj_qubit_col),
+      .peel_trace_valid_o        (peel_trace_valid_o),
+      .trace_peel_ready_i        (trace_peel_ready_i),
+      .peel_trace_o              (peel_trace_o),
+      .walk_cut_parity_o         (peel_cut_parity_o),
+      .walk_cut_parity_late_o    (peel_cut_parity_late_o),
+      .walk_facing_parity_o      (peel_facing_parity_o),
+      .walk_offset_parity_o      (peel_offset_parity_o),
+      .walk_cut_high_o           (peel_cut_high_o),
+      .walk_cut_high_late_o      (peel_cut_high_late_o),
+      .walk_carry_o              (peel_carry_o),
+      .walk_seam_o               (peel_seam_o)
   );
 
-  assign queue_rdata_entry = queue_rdata.entry;
-  assign queue_rdata_bad = (entry_check(queue_rdata.entry) != queue_rdata.check);
+  psc_peel_queue u_queue (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .abort_i                    (engine_peel_abort_i),
+      .search_queue_append_i      (discover),
+      .search_queue_append_index_i(tail_q),
+      .search_queue_append_entry_i(discover_entry),
+      .search_queue_pop_i         (pop_issue),
+      .search_queue_pop_index_i   (head_q),
+      .walk_queue_read_i          (walk_queue_read),
+      .walk_queue_read_index_i    (walk_queue_read_index),
+      .walk_queue_toggle_read_i   (walk_queue_toggle_read),
+      .walk_queue_toggle_write_i  (walk_queue_toggle_write),
+      .walk_queue_toggle_index_i  (walk_queue_toggle_index),
+      .search_queue_root_edge_i   (root_edge_q),
+      .queue_search_busy_o        (queue_busy),
+      .queue_entry_o              (queue_entry),
+      .queue_uncorrectable_o      (queue_uncorrectable),
+      .queue_ecc_corrected_o      (peel_ecc_corrected_o),
+      .queue_ecc_uncorrectable_o  (peel_ecc_uncorrectable_o)
+  );
 
   //--------------------------------------------------------------------------------------------
   // Adjacency
   //--------------------------------------------------------------------------------------------
 
-  assign adj_node = (state_q == PEEL_WALK) ? walk_node_w2_q : node_f1_q;
-  assign adj_valid_in = (state_q == PEEL_WALK) ? walk_valid_w2_q : node_valid_f1_q;
-  assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_advance_w3)
+  assign adj_node = (state_q == PEEL_WALK) ? walk_adj_node : node_f1_q;
+  assign adj_valid_in = (state_q == PEEL_WALK) ? walk_adj_valid : node_valid_f1_q;
+  assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_adj_advance)
       : (!adj_valid || node_done_f2);
 
   // Tile graphs, or the seam graphs in a seam decoder
@@ -815,58 +592,17 @@ module psc_peel
   );
 
   // Select per-edge outputs by a 3-bit index through views padded to eight edges
-  assign adj_far_kind_pad = {{(EdgeSlots - NODE_EDGES) {FAR_NONE}}, adj_far_kind};
   assign adj_far_node_pad = {{(EdgeSlots - NODE_EDGES) {node_t'('0)}}, adj_far_node};
   assign adj_owner_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_owner};
-  assign adj_committed_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_committed};
-  assign adj_cut_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_cut};
-  assign adj_carry_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_carry};
-  assign adj_seam_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_seam};
-  assign adj_outcome_cut_pad = {{(EdgeSlots - NODE_EDGES) {1'b0}}, adj_outcome_cut};
-  assign adj_lattice_col_pad = {
-    {(EdgeSlots - NODE_EDGES) {DIST_W'(0)}}, (GRAPH == GRAPH_X) ? adj_qubit_row : adj_qubit_col
-  };
   assign rsp_growth_pad = {{(EdgeSlots - NODE_EDGES) {GROWTH_W'(0)}}, rsp_data_r0_q.growth};
-
-  //--------------------------------------------------------------------------------------------
-  // Merge segments, offsets and crossings
-  //--------------------------------------------------------------------------------------------
-
-  // Layers from the merge start S on
-  always_comb begin
-    logic late;
-    late = 1'b0;
-    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
-      late = late || (engine_peel_tags_i[l].seam_phase == SEAM_FIRST);
-      late_layers[l] = late;
-    end
-  end
-
-  assign walk_late_w3 = late_layers[walk_node_w3_q.layer];
-  assign walk_offset_w3 = (walk_edge_w3_q == EDGE_TD)
-      && (adj_far_kind_pad[walk_edge_w3_q] == FAR_TIME_BOUNDARY)
-      && engine_peel_tags_i[walk_node_w3_q.layer].bottom[GRAPH];
-
-  // Find spacelike edges on the high cut: lattice column d - 1, the east column or south row. Seam
-  // decoders have no tile cut.
-  assign walk_high_w3 = !SEAM_MODE && (walk_edge_w3_q != EDGE_TD) && (walk_edge_w3_q != EDGE_TU)
-      && (adj_lattice_col_pad[walk_edge_w3_q] == DIST_W'(engine_peel_job_i.distance - 1'b1));
-
-  // Index a crossing by seam node k in the measured graph and by facing h in the other
-  assign walk_far_w3 = adj_far_node_pad[walk_edge_w3_q];
-  assign walk_far_measured_w3 = (GRAPH == GRAPH_X)
-      == ((engine_peel_tags_i[walk_far_w3.layer].merged_side == SIDE_NORTH)
-      || (engine_peel_tags_i[walk_far_w3.layer].merged_side == SIDE_SOUTH));
-  assign walk_seam_index_w3 = walk_far_measured_w3 ? walk_far_w3.row : ROW_W'(walk_far_w3.hcol);
 
   //--------------------------------------------------------------------------------------------
   // Control
   //--------------------------------------------------------------------------------------------
 
   assign fail = ((state_q == PEEL_SEARCH) && ((rsp_valid_r0_q && rsp_bad_r0_q)
-      || (pop_inflight_q && queue_rdata_bad)))
-      || ((state_q == PEEL_WALK) && (walk_bad_w1
-      || ((toggle_state_q == TOGGLE_WRITE) && queue_rdata_bad)));
+      || (pop_inflight_q && queue_uncorrectable)))
+      || ((state_q == PEEL_WALK) && walk_fail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -880,42 +616,18 @@ module psc_peel
       tail_q <= '0;
       reads_pending_q <= '0;
       recent_valid_q <= '0;
-      cut_parity_q <= 1'b0;
-      cut_parity_late_q <= 1'b0;
-      facing_parity_q <= 1'b0;
-      offset_parity_q <= 1'b0;
-      cut_high_q <= 1'b0;
-      cut_high_late_q <= 1'b0;
-      carry_q <= '0;
-      seam_q <= '0;
     end else if (engine_peel_abort_i) begin
       state_q <= PEEL_IDLE;
       error_q <= 1'b0;
       root_issue_q <= 1'b0;
       reads_pending_q <= '0;
       recent_valid_q <= '0;
-      cut_parity_q <= 1'b0;
-      cut_parity_late_q <= 1'b0;
-      facing_parity_q <= 1'b0;
-      offset_parity_q <= 1'b0;
-      cut_high_q <= 1'b0;
-      cut_high_late_q <= 1'b0;
-      carry_q <= '0;
-      seam_q <= '0;
     end else if (start) begin
       state_q <= PEEL_DEFECT;
       error_q <= 1'b0;
       root_issue_q <= 1'b0;
       reads_pending_q <= '0;
       recent_valid_q <= '0;
-      cut_parity_q <= 1'b0;
-      cut_parity_late_q <= 1'b0;
-      facing_parity_q <= 1'b0;
-      offset_parity_q <= 1'b0;
-      cut_high_q <= 1'b0;
-      cut_high_late_q <= 1'b0;
-      carry_q <= '0;
-      seam_q <= '0;
     end else if (fail) begin
       state_q <= PEEL_DONE;
       error_q <= 1'b1;
@@ -972,30 +684,6 @@ module psc_peel
           if (walk_end) begin
             state_q <= PEEL_DEFECT;
           end
-          if (walk_advance_w3 && walk_committed_w3) begin
-            cut_parity_q <= cut_parity_q ^ (adj_cut_pad[walk_edge_w3_q] && !walk_late_w3);
-            cut_parity_late_q <= cut_parity_late_q ^ (adj_cut_pad[walk_edge_w3_q] && walk_late_w3);
-            facing_parity_q <= facing_parity_q ^ adj_outcome_cut_pad[walk_edge_w3_q];
-            offset_parity_q <= offset_parity_q ^ walk_offset_w3;
-            cut_high_q <= cut_high_q ^ (walk_high_w3 && !walk_late_w3);
-            cut_high_late_q <= cut_high_late_q ^ (walk_high_w3 && walk_late_w3);
-            for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
-              for (int unsigned k = 0; k < SEAM_STAB_BITS; k++) begin
-                if (!SEAM_MODE && adj_seam_pad[walk_edge_w3_q] && (walk_far_w3.layer == LAYER_W'(l))
-                    && (walk_seam_index_w3 == ROW_W'(k))) begin
-                  seam_q[l][k] <= !seam_q[l][k];
-                end
-              end
-            end
-            for (int unsigned row = 0; row < MAX_ROWS; row++) begin
-              for (int unsigned h = 0; h < DET_STRIDE; h++) begin
-                if (adj_carry_pad[walk_edge_w3_q] && (walk_node_w3_q.row == ROW_W'(row))
-                    && (walk_node_w3_q.hcol == HCOL_W'(h))) begin
-                  carry_q[row][h] <= !carry_q[row][h];
-                end
-              end
-            end
-          end
         end
         PEEL_DONE: begin
           state_q <= PEEL_IDLE;
@@ -1029,13 +717,5 @@ module psc_peel
 
   assign peel_engine_done_o = (state_q == PEEL_DONE);
   assign peel_engine_uncorrectable_o = error_q;
-  assign peel_cut_parity_o = cut_parity_q;
-  assign peel_cut_parity_late_o = cut_parity_late_q;
-  assign peel_facing_parity_o = facing_parity_q;
-  assign peel_offset_parity_o = offset_parity_q;
-  assign peel_cut_high_o = cut_high_q;
-  assign peel_cut_high_late_o = cut_high_late_q;
-  assign peel_seam_o = seam_q;
-  assign peel_carry_o = carry_q;
 
 endmodule

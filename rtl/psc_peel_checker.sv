@@ -2,6 +2,7 @@
 
 module psc_peel_checker
   import psc_pkg::*;
+  import psc_peel_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -38,11 +39,9 @@ module psc_peel_checker
     input logic                         rebuild_start,
     input logic                         rebuild_skip,
     input logic                         search_end,
-    input logic                         walk_end,
     input node_addr_t                   root_node,
     input node_addr_t                   boundary_node,
     input logic       [ EDGE_IDX_W-1:0] boundary_edge,
-    input logic                         root_boundary,
     input logic       [NODE_ADDR_W-1:0] tail,
     input logic                         write_push,
     input logic                         write_pop,
@@ -56,11 +55,12 @@ module psc_peel_checker
     input logic       [ NODE_EDGES-1:0] node_full,
     input logic       [ NODE_EDGES-1:0] adj_exists,
     input far_kind_e  [ NODE_EDGES-1:0] adj_far_kind,
-    input logic                         walk_advance,
-    input logic       [NODE_ADDR_W-1:0] walk_index,
-    input logic                         walk_parity,
-    input logic                         walk_flip,
-    input logic                         walk_root
+    input logic                         node_valid,
+    input logic       [QUEUE_ADDR_W-1:0] node_index,
+    input logic       [ EDGE_IDX_W-1:0] node_parent_edge,
+    input peel_entry_t                  discover_entry,
+    input logic                         peel_ecc_corrected_o,
+    input logic                         peel_ecc_uncorrectable_o
 );
 
   localparam int unsigned MaxReads = 8;
@@ -73,7 +73,6 @@ module psc_peel_checker
   // Shadow state of one cluster and one peel
   logic [NODE_COUNT-1:0] search_member_q;
   logic [NODE_COUNT-1:0] rebuild_member_q;
-  logic [NODE_COUNT-1:0] walked_q;
   logic [NODE_EDGES-1:0] trace_seen_q[NODE_COUNT];
   logic [NODE_ADDR_W+WORD_W:0] request;
   logic [NODE_ADDR_W+WORD_W:0] request_q;
@@ -87,7 +86,6 @@ module psc_peel_checker
   int boundary_key;
   int search_count;
   int rebuild_count;
-  int walk_count;
   node_addr_t defect_node;
   bit min_found;
   int min_key;
@@ -263,36 +261,37 @@ module psc_peel_checker
   end
 
   //--------------------------------------------------------------------------------------------
-  // Reverse walk
+  // Queue entries
   //--------------------------------------------------------------------------------------------
 
-  // Each entry is walked once, so each node flips at most its own parent edge
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_count <= 0;
-    end else begin
-      if (search_end) begin
-        walked_q   <= '0;
-        walk_count <= 0;
-      end
-      if (walk_advance) begin
-        assert (!walked_q[walk_index] && (walk_index < tail))
-        else $error("peel: entry %0d walked twice or outside the tree", walk_index);
-        walked_q[walk_index] <= 1'b1;
-        walk_count <= walk_count + 1;
-        if (walk_root) begin
-          assert (!walk_flip || root_boundary)
-          else $error("peel: root without a boundary flips");
-          assert (root_boundary || !walk_parity)
-          else $error("peel: cluster without a boundary has odd parity");
-        end
-      end
-      if (walk_end) begin
-        assert (walk_count == int'(tail))
-        else $error("peel: walked %0d of %0d entries", walk_count, tail);
-      end
+  // The root takes entry 0, and only the root
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      discover |-> discover_root == (tail == '0))
+  else $error("peel: root and entry 0 disagree");
+
+  // A stored entry gives back what was queued, but for the parent edge's growth bit
+  always_ff @(posedge clk_i) begin
+    if (!checks_off && discover && !discover_root) begin
+      assert ((discover_entry.node.row < ROW_W'(MAX_ROWS))
+          && (discover_entry.node.hcol < HCOL_W'(MAX_HCOLS))
+          && (discover_entry.parent_edge < EDGE_IDX_W'(NODE_EDGES)))
+      else $error("peel: node %h edge %0d outside the queue entry's place field", discover_node,
+                  discover_entry.parent_edge);
+      assert (unpack_entry(pack_entry(discover_entry))
+          == (discover_entry & ~(peel_entry_t'(1) << (QUEUE_ADDR_W + int'(discover_entry.parent_edge)))))
+      else $error("peel: queue entry of node %h does not round-trip", discover_node);
     end
   end
+
+  // The parent edge leads to a node, so its growth bit is never read
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      searching && node_valid && (node_index != '0)
+      |-> adj_far_kind[node_parent_edge] == FAR_NODE)
+  else $error("peel: parent edge %0d of node %h has no far node", node_parent_edge, node);
+
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !(peel_ecc_corrected_o && peel_ecc_uncorrectable_o))
+  else $error("peel: queue word both corrected and uncorrectable");
 
   // A flip leaves once per peel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,11 +354,9 @@ bind psc_peel psc_peel_checker u_psc_peel_checker (
     .rebuild_start              (rebuild_start),
     .rebuild_skip               (rebuild_skip),
     .search_end                 (search_end),
-    .walk_end                   (walk_end),
     .root_node                  (root_node_q),
     .boundary_node              (boundary_node_q),
     .boundary_edge              (boundary_edge_q),
-    .root_boundary              (root_boundary_q),
     .tail                       (tail_q),
     .write_push                 (write_push),
     .write_pop                  (write_pop),
@@ -373,10 +370,11 @@ bind psc_peel psc_peel_checker u_psc_peel_checker (
     .node_full                  (node_full_f2_q),
     .adj_exists                 (adj_exists),
     .adj_far_kind               (adj_far_kind),
-    .walk_advance               (walk_advance_w1),
-    .walk_index                 (walk_index_w1),
-    .walk_parity                (walk_parity_w1),
-    .walk_flip                  (walk_flip_w1),
-    .walk_root                  (walk_root_w1)
+    .node_valid                 (adj_valid),
+    .node_index                 (node_index_f2_q),
+    .node_parent_edge           (node_parent_edge_f2_q),
+    .discover_entry             (discover_entry),
+    .peel_ecc_corrected_o       (peel_ecc_corrected_o),
+    .peel_ecc_uncorrectable_o   (peel_ecc_uncorrectable_o)
 );
 `endif

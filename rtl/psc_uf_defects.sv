@@ -29,27 +29,61 @@ module psc_uf_defects
     STREAM_END
   } stream_state_e;
 
+  localparam int unsigned ScanGroupW = 8;
+  localparam int unsigned ScanGroups = DET_ENTRIES / ScanGroupW;
+  localparam int unsigned ScanBitW = $clog2(ScanGroupW);
+  localparam int unsigned ScanGroupIndexW = DET_INDEX_W - ScanBitW;
+
   stream_state_e state_q;
   logic [DET_ENTRIES-1:0] nonzero_q;
   logic [DET_ENTRIES-1:0] remaining_q;
   logic [DET_INDEX_W-1:0] index_q;
   logic [WORD_W-1:0] word_q;
-  logic [DET_INDEX_W-1:0] next_index;
+  logic [DET_ENTRIES-1:0] scan_d;
+  logic [ScanGroups-1:0] scan_group_any;
+  logic [ScanGroups-1:0][ScanBitW-1:0] scan_group_first;
+  logic [ScanGroupIndexW-1:0] scan_group;
+  logic [DET_INDEX_W-1:0] next_index_d;
+  logic [DET_INDEX_W-1:0] next_index_q;
   logic [$clog2(WORD_W)-1:0] next_bit;
   logic [WORD_W-1:0] read_data;
   logic read_select;
   logic beat_taken;
 
-  // Find the next nonzero word and the next set bit
+  // Words left after this cycle. A clear is left out: the stream is idle after it, and an idle
+  // stream scans the nonzero words.
   always_comb begin
-    next_index = '0;
-    for (int i = DET_ENTRIES - 1; i >= 0; i--) begin
-      if (remaining_q[i]) begin
-        next_index = DET_INDEX_W'(i);
+    scan_d = remaining_q;
+    if (state_q == STREAM_IDLE) begin
+      scan_d = nonzero_q;
+    end else if (state_q == STREAM_SELECT) begin
+      scan_d[next_index_q] = 1'b0;
+    end
+  end
+
+  // Find the next nonzero word a cycle ahead, so that the word read starts at a register. The
+  // search runs in groups of eight, which keeps it a tree rather than one chain over 128 words.
+  always_comb begin
+    for (int g = 0; g < ScanGroups; g++) begin
+      scan_group_any[g] = (scan_d[g*ScanGroupW+:ScanGroupW] != '0);
+      scan_group_first[g] = '0;
+      for (int b = ScanGroupW - 1; b >= 0; b--) begin
+        if (scan_d[g*ScanGroupW+b]) begin
+          scan_group_first[g] = ScanBitW'(b);
+        end
+      end
+    end
+    scan_group = '0;
+    for (int g = ScanGroups - 1; g >= 0; g--) begin
+      if (scan_group_any[g]) begin
+        scan_group = ScanGroupIndexW'(g);
       end
     end
   end
 
+  assign next_index_d = {scan_group, scan_group_first[scan_group]};
+
+  // Find the next set bit
   always_comb begin
     next_bit = '0;
     for (int b = WORD_W - 1; b >= 0; b--) begin
@@ -68,7 +102,7 @@ module psc_uf_defects
       .clk_i  (clk_i),
       .req_i  (write_valid_i || read_select),
       .we_i   (write_valid_i),
-      .addr_i (write_valid_i ? write_index_i : next_index),
+      .addr_i (write_valid_i ? write_index_i : next_index_q),
       .wdata_i(write_data_i),
       .rdata_o(read_data)
   );
@@ -80,6 +114,7 @@ module psc_uf_defects
       state_q <= STREAM_IDLE;
       nonzero_q <= '0;
       remaining_q <= '0;
+      next_index_q <= '0;
       index_q <= '0;
       word_q <= '0;
     end else if (clear_i) begin
@@ -87,6 +122,7 @@ module psc_uf_defects
       nonzero_q <= '0;
       remaining_q <= '0;
     end else begin
+      next_index_q <= next_index_d;
       if (write_valid_i) begin
         nonzero_q[write_index_i] <= (write_data_i != '0);
       end
@@ -101,8 +137,8 @@ module psc_uf_defects
           if (remaining_q == '0) begin
             state_q <= STREAM_END;
           end else begin
-            remaining_q[next_index] <= 1'b0;
-            index_q <= next_index;
+            remaining_q[next_index_q] <= 1'b0;
+            index_q <= next_index_q;
             state_q <= STREAM_LOAD;
           end
         end
