@@ -2,6 +2,7 @@
 psc_pkg.sv
 psc_secded_pkg.sv
 psc_uf_pkg.sv
+psc_peel_pkg.sv
 psc_ram_sp.sv
 psc_secded_enc.sv
 psc_secded_dec.sv
@@ -18,8 +19,11 @@ psc_uf_reader.sv
 psc_uf_graph.sv
 psc_uf_engine.sv
 psc_reg_fifo.sv
+psc_peel_queue.sv
+psc_peel_walk.sv
 psc_peel.sv
 psc_tile_decoder.sv
 psc_peel_checker.sv
+psc_peel_walk_checker.sv
 psc_uf_engine_checker.sv
 psc_decode_bind.sv

@@ -2,6 +2,7 @@
 
 module psc_tile_decoder
   import psc_pkg::*;
+  import psc_uf_pkg::*;
 #(
     parameter bit SEAM_MODE = 1'b0
 ) (
@@ -36,7 +37,11 @@ module psc_tile_decoder
     // Seam crossings of a released window
     output logic      dec_seam_xor_valid_o,
     input  logic      seam_dec_xor_ready_i,
-    output seam_xor_t dec_seam_xor_o
+    output seam_xor_t dec_seam_xor_o,
+
+    // ECC events, one bit per source
+    output logic [DEC_ECC_SOURCES-1:0] dec_ecc_corrected_o,
+    output logic [DEC_ECC_SOURCES-1:0] dec_ecc_uncorrectable_o
 );
 
   typedef enum logic [1:0] {
@@ -69,6 +74,8 @@ module psc_tile_decoder
   layer_tag_t [MAX_LAYERS-1:0] tags;
   logic job_accept;
   logic abort;
+  logic [ENGINE_ECC_SOURCES-1:0] engine_ecc_corrected;
+  logic [ENGINE_ECC_SOURCES-1:0] engine_ecc_uncorrectable;
 
   logic [NUM_GRAPHS-1:0] peel_start;
   logic [NUM_GRAPHS-1:0] peel_abort;
@@ -97,6 +104,8 @@ module psc_tile_decoder
   logic [NUM_GRAPHS-1:0] peel_cut_high_late;
   logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0][DET_STRIDE-1:0] peel_carry;
   logic [NUM_GRAPHS-1:0][MAX_LAYERS-1:0][SEAM_STAB_BITS-1:0] peel_seam;
+  logic [NUM_GRAPHS-1:0] peel_ecc_corrected;
+  logic [NUM_GRAPHS-1:0] peel_ecc_uncorrectable;
 
   // Crossings still to write, one record per merged layer, found by a scan of one layer a cycle
   logic crossing_scan_q;
@@ -153,8 +162,14 @@ module psc_tile_decoder
       .engine_peel_rsp_data_o         (rsp_data),
       .engine_peel_rsp_uncorrectable_o(rsp_uncorrectable),
       .peel_engine_done_i             (peel_done),
-      .peel_engine_uncorrectable_i    (peel_uncorrectable)
+      .peel_engine_uncorrectable_i    (peel_uncorrectable),
+      .ecc_corrected_o                (engine_ecc_corrected),
+      .ecc_uncorrectable_o            (engine_ecc_uncorrectable)
   );
+
+  // ECC events of the engine's RAMs, then of the peeling units
+  assign dec_ecc_corrected_o = {peel_ecc_corrected, engine_ecc_corrected};
+  assign dec_ecc_uncorrectable_o = {peel_ecc_uncorrectable, engine_ecc_uncorrectable};
 
   for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_peel
     psc_peel #(
@@ -191,7 +206,9 @@ module psc_tile_decoder
         .peel_cut_high_o                (peel_cut_high[g]),
         .peel_cut_high_late_o           (peel_cut_high_late[g]),
         .peel_carry_o                   (peel_carry[g]),
-        .peel_seam_o                    (peel_seam[g])
+        .peel_seam_o                    (peel_seam[g]),
+        .peel_ecc_corrected_o           (peel_ecc_corrected[g]),
+        .peel_ecc_uncorrectable_o       (peel_ecc_uncorrectable[g])
     );
   end
 

@@ -1,4 +1,4 @@
-// Touched list, clear pass and sweep
+// Touched list, upset words, clear pass and sweep
 
 module psc_uf_clear
   import psc_pkg::*;
@@ -14,10 +14,17 @@ module psc_uf_clear
     input logic       touch_valid_i,
     input node_addr_t touch_addr_i,
 
-    // Start the clear pass or the sweep
+    // Reads that needed a correction or found an uncorrectable word
+    input logic       upset_valid_i,
+    input node_addr_t upset_addr_i,
+
+    // Layers whose words take no entry, stable during a decode
+    input logic [MAX_LAYERS-1:0] full_layers_i,
+
+    // Start the clear pass at the end of a decode or after a stop
     input phase_e phase_i,
     input logic   clear_start_i,
-    input logic   sweep_start_i,
+    input logic   restart_start_i,
 
     // Clean-word writes into the node table
     output logic       write_valid_o,
@@ -26,8 +33,21 @@ module psc_uf_clear
     output logic       overflow_o
 );
 
+  localparam int unsigned LayerWordW = ROW_W + HCOL_W;
+  localparam int unsigned UpsetDepth = 4;
+  localparam int unsigned UpsetCountW = $clog2(UpsetDepth + 1);
+
   logic [TOUCHED_ADDR_W:0] count_q;
   logic overflow_q;
+  logic [MAX_LAYERS-1:0] full_layers_q;
+  logic [MAX_LAYERS-1:0] layers_hit_q;
+  logic [MAX_LAYERS-1:0] layers_left_q;
+  logic [LayerWordW-1:0] layer_word_q;
+  logic [LAYER_W-1:0] layer_next;
+  logic layer_write;
+  logic list_done;
+  logic layers_done;
+  logic [LAYER_W-1:0] touch_layer;
   logic [NODE_ADDR_W:0] index_q;
   logic read_q;
   logic sweep_q;
@@ -35,9 +55,21 @@ module psc_uf_clear
   logic list_write;
   logic list_read;
   node_addr_t list_rdata;
+  logic sweep_next;
 
-  // Append until the list is full; past that the clear pass sweeps the whole table
-  assign list_write = touch_valid_i && !overflow_q
+  node_addr_t [UpsetDepth-1:0] upset_q;
+  logic [UpsetCountW-1:0] upset_count_q;
+  logic [UpsetCountW-1:0] upset_index_q;
+  logic upset_overflow_q;
+  logic upset_known;
+  logic upset_add;
+  logic upset_lost;
+  logic upset_write;
+
+  // Append until the list is full; past that the clear pass sweeps the whole table. A word of a
+  // layer that the pass sweeps whole needs no entry.
+  assign touch_layer = touch_addr_i[NODE_ADDR_W-1-:LAYER_W];
+  assign list_write = touch_valid_i && !overflow_q && !full_layers_q[touch_layer]
       && (count_q != (TOUCHED_ADDR_W + 1)'(TOUCHED_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -47,12 +79,69 @@ module psc_uf_clear
     end else if (job_clear_i) begin
       count_q <= '0;
       overflow_q <= 1'b0;
-    end else if (touch_valid_i) begin
+    end else if (touch_valid_i && !full_layers_q[touch_layer]) begin
       if (list_write) begin
         count_q <= count_q + 1'b1;
       end else begin
         overflow_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_layers_q <= '0;
+    end else begin
+      full_layers_q <= full_layers_i;
+    end
+  end
+
+  // Sweep only the whole layers that took a word without an entry, so that a decode stopped
+  // before growth sweeps none
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layers_hit_q <= '0;
+    end else if (job_clear_i) begin
+      layers_hit_q <= '0;
+    end else if (touch_valid_i && full_layers_q[touch_layer]) begin
+      layers_hit_q[touch_layer] <= 1'b1;
+    end
+  end
+
+  // Note each word that a read found upset, once. An uncorrectable word stays so until it is
+  // written, and a flush may drop the write-back of a corrected one, so the clear pass rewrites
+  // them all, touched or not.
+  always_comb begin
+    upset_known = 1'b0;
+    for (int unsigned i = 0; i < UpsetDepth; i++) begin
+      if ((UpsetCountW'(i) < upset_count_q) && (upset_q[i] == upset_addr_i)) begin
+        upset_known = 1'b1;
+      end
+    end
+  end
+
+  assign upset_add = upset_valid_i && !upset_known
+      && (upset_count_q != UpsetCountW'(UpsetDepth));
+  assign upset_lost = upset_valid_i && !upset_known
+      && (upset_count_q == UpsetCountW'(UpsetDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_count_q <= '0;
+      upset_overflow_q <= 1'b0;
+    end else if (job_clear_i) begin
+      upset_count_q <= '0;
+      upset_overflow_q <= 1'b0;
+    end else if (upset_add) begin
+      upset_count_q <= upset_count_q + 1'b1;
+    end else if (upset_lost) begin
+      upset_overflow_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upset_add) begin
+      upset_q[upset_count_q[UpsetCountW-2:0]] <= upset_addr_i;
     end
   end
 
@@ -68,32 +157,76 @@ module psc_uf_clear
       .rdata_o(list_rdata)
   );
 
-  // Read the list one entry a cycle and write the clean word one cycle later
+  // Sweep the whole table when the list overflowed, and after a stop also when an upset word went
+  // unnoted. A corrected word beyond the notes at the end of a decode is still written back.
+  assign sweep_next = overflow_q || (restart_start_i && (upset_overflow_q || upset_lost));
+
+  // Read the list one entry a cycle and write the clean word one cycle later, then sweep the
+  // whole layers lowest first, then rewrite the upset words. No read follows the start of the
+  // pass, so the last upset note is in place before the pass reaches the notes.
   assign sweep_mode = (phase_i == PH_SWEEP) || ((phase_i == PH_CLEAR) && sweep_q);
   assign list_read  = (phase_i == PH_CLEAR) && !sweep_q && (index_q < (NODE_ADDR_W + 1)'(count_q));
+  assign list_done = (phase_i == PH_CLEAR) && !sweep_q && !list_read && !read_q;
+  assign layer_write = list_done && (layers_left_q != '0);
+  assign layers_done = list_done && (layers_left_q == '0);
+  assign upset_write = layers_done && (upset_index_q != upset_count_q);
+
+  always_comb begin
+    layer_next = '0;
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      if (layers_left_q[l]) begin
+        layer_next = LAYER_W'(l);
+      end
+    end
+  end
 
   always_comb begin
     write_valid_o = 1'b0;
     write_addr_o  = index_q[NODE_ADDR_W-1:0];
     if (sweep_mode) begin
       write_valid_o = !index_q[NODE_ADDR_W];
+    end else if (layer_write) begin
+      write_valid_o = 1'b1;
+      write_addr_o  = {layer_next, layer_word_q};
+    end else if (upset_write) begin
+      write_valid_o = 1'b1;
+      write_addr_o  = upset_q[upset_index_q[UpsetCountW-2:0]];
     end else if (phase_i == PH_CLEAR) begin
       write_valid_o = read_q;
       write_addr_o  = list_rdata;
     end
   end
 
-  assign done_o = sweep_mode ? index_q[NODE_ADDR_W] : ((phase_i == PH_CLEAR) && !list_read && !read_q);
+  assign done_o = sweep_mode ? index_q[NODE_ADDR_W] : (layers_done && !upset_write);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layers_left_q <= '0;
+      layer_word_q  <= '0;
+      upset_index_q <= '0;
+    end else if (clear_start_i || restart_start_i) begin
+      layers_left_q <= sweep_next ? '0 : layers_hit_q;
+      layer_word_q  <= '0;
+      upset_index_q <= '0;
+    end else if (upset_write) begin
+      upset_index_q <= upset_index_q + 1'b1;
+    end else if (layer_write) begin
+      layer_word_q <= layer_word_q + 1'b1;
+      if (layer_word_q == '1) begin
+        layers_left_q[layer_next] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
       read_q  <= 1'b0;
       sweep_q <= 1'b0;
-    end else if (clear_start_i || sweep_start_i) begin
+    end else if (clear_start_i || restart_start_i) begin
       index_q <= '0;
       read_q  <= 1'b0;
-      sweep_q <= overflow_q;
+      sweep_q <= sweep_next;
     end else begin
       read_q <= list_read;
       if (sweep_mode ? write_valid_o : list_read) begin

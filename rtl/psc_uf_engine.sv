@@ -45,11 +45,15 @@ module psc_uf_engine
     output node_word_t [NUM_GRAPHS-1:0] engine_peel_rsp_data_o,
     output logic       [NUM_GRAPHS-1:0] engine_peel_rsp_uncorrectable_o,
     input  logic       [NUM_GRAPHS-1:0] peel_engine_done_i,
-    input  logic       [NUM_GRAPHS-1:0] peel_engine_uncorrectable_i
+    input  logic       [NUM_GRAPHS-1:0] peel_engine_uncorrectable_i,
+
+    // ECC events of the node tables and queues
+    output logic [ENGINE_ECC_SOURCES-1:0] ecc_corrected_o,
+    output logic [ENGINE_ECC_SOURCES-1:0] ecc_uncorrectable_o
 );
 
   typedef enum logic [2:0] {
-    ENGINE_SWEEP,
+    ENGINE_CLEAR,
     ENGINE_IDLE,
     ENGINE_RUN,
     ENGINE_STOP,
@@ -76,10 +80,12 @@ module psc_uf_engine
   logic [NUM_GRAPHS-1:0] graph_peel_ok;
   logic [NUM_GRAPHS-1:0] graph_error;
   logic [NUM_GRAPHS-1:0] graph_stopped;
+  logic [NUM_GRAPHS-1:0][2:0] graph_corrected;
+  logic [NUM_GRAPHS-1:0][2:0] graph_uncorrectable;
 
   logic job_start;
   logic stop;
-  logic sweep;
+  logic restart;
 
   assign job_start = job_start_i && ready_o;
 
@@ -141,7 +147,7 @@ module psc_uf_engine
         .job_i                   (job_q),
         .tags_i                  (tags),
         .stop_i                  (stop),
-        .sweep_i                 (sweep),
+        .restart_i               (restart),
         .clean_o                 (graph_clean[g]),
         .peel_ok_o               (graph_peel_ok[g]),
         .error_o                 (graph_error[g]),
@@ -171,12 +177,39 @@ module psc_uf_engine
         .peel_rsp_uncorrectable_o(engine_peel_rsp_uncorrectable_o[g]),
         .peel_done_i             (peel_engine_done_i[g]),
         .peel_uncorrectable_i    (peel_engine_uncorrectable_i[g]),
+        .ecc_corrected_o         (graph_corrected[g]),
+        .ecc_uncorrectable_o     (graph_uncorrectable[g]),
         .table_req_o             (table_req),
         .table_we_o              (table_we),
         .table_addr_o            (table_addr),
         .table_wdata_o           (table_wdata),
         .table_rdata_i           (table_rdata)
     );
+  end
+
+  // Sort the ECC events by source and register them
+  logic [ENGINE_ECC_SOURCES-1:0] ecc_corrected;
+  logic [ENGINE_ECC_SOURCES-1:0] ecc_uncorrectable;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GRAPHS; g++) begin
+      ecc_corrected[ECC_SOURCE_TABLE+g] = graph_corrected[g][0];
+      ecc_corrected[ECC_SOURCE_LIST+g] = graph_corrected[g][1];
+      ecc_corrected[ECC_SOURCE_PARKED+g] = graph_corrected[g][2];
+      ecc_uncorrectable[ECC_SOURCE_TABLE+g] = graph_uncorrectable[g][0];
+      ecc_uncorrectable[ECC_SOURCE_LIST+g] = graph_uncorrectable[g][1];
+      ecc_uncorrectable[ECC_SOURCE_PARKED+g] = graph_uncorrectable[g][2];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corrected_o <= '0;
+      ecc_uncorrectable_o <= '0;
+    end else begin
+      ecc_corrected_o <= ecc_corrected;
+      ecc_uncorrectable_o <= ecc_uncorrectable;
+    end
   end
 
   // Stop on an uncorrectable word or an abort, before both peels have ended
@@ -196,15 +229,16 @@ module psc_uf_engine
     end
   end
 
-  assign sweep = (state_q == ENGINE_STOP) && (&graph_stopped) && reader_idle;
+  // Clear the tables once both graphs and the reader have stopped
+  assign restart = (state_q == ENGINE_STOP) && (&graph_stopped) && reader_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ENGINE_SWEEP;
+      state_q <= ENGINE_CLEAR;
       job_q   <= '0;
     end else begin
       case (state_q)
-        ENGINE_SWEEP: begin
+        ENGINE_CLEAR: begin
           if ((&graph_clean) && reader_idle) begin
             state_q <= ENGINE_IDLE;
           end
@@ -223,8 +257,8 @@ module psc_uf_engine
           end
         end
         ENGINE_STOP: begin
-          if (sweep) begin
-            state_q <= ENGINE_SWEEP;
+          if (restart) begin
+            state_q <= ENGINE_CLEAR;
           end
         end
         ENGINE_DONE: begin
@@ -232,7 +266,7 @@ module psc_uf_engine
             state_q <= ENGINE_IDLE;
           end
         end
-        default: state_q <= ENGINE_SWEEP;
+        default: state_q <= ENGINE_CLEAR;
       endcase
     end
   end

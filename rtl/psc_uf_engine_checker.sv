@@ -322,9 +322,11 @@ module psc_uf_engine_checker
         end
 
         // Record writes and touched-list entries
+        // A write-back of a corrected word leaves the word as it was and needs no entry
         if (table_req[g] && table_we[g]) begin
           shadow[g][table_addr[g]] <= node_word_t'(table_wdata[g][WORD_W-1:0]);
-          if ((phase[g] != PH_SWEEP) && (phase[g] != PH_CLEAR)) begin
+          if ((phase[g] != PH_SWEEP) && (phase[g] != PH_CLEAR)
+              && (node_word_t'(table_wdata[g][WORD_W-1:0]) != shadow[g][table_addr[g]])) begin
             written[g][table_addr[g]] <= 1'b1;
           end
         end
@@ -332,8 +334,15 @@ module psc_uf_engine_checker
           touched[g][touch_addr[g]] <= 1'b1;
         end
 
-        // Touched list complete at the start of the clear pass
-        if ((phase_q == PH_PEEL) && (phase[g] == PH_CLEAR) && !touched_overflow[g]) begin
+        // Between decodes only write-backs of corrected words reach the table
+        if ((phase[g] == PH_IDLE) && table_req[g] && table_we[g]) begin
+          assert (node_word_t'(table_wdata[g][WORD_W-1:0]) == shadow[g][table_addr[g]])
+          else $error("graph %0d: word %03h changed between decodes", g, table_addr[g]);
+        end
+
+        // Touched list complete at the start of the clear pass, also of one after a stop
+        if (((phase_q == PH_PEEL) || (phase_q == PH_STOPPED)) && (phase[g] == PH_CLEAR)
+            && !touched_overflow[g]) begin
           for (int a = 0; a < NODE_COUNT; a++) begin
             assert (!written[g][a] || touched[g][a])
             else $error("graph %0d: word %03h written but not in the touched list", g, a);
@@ -382,6 +391,13 @@ module psc_uf_engine_checker
     assert property (@(posedge clk_i) disable iff (!checks_on)
       (list_words[g] <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS))
         && (parked_words[g] <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS)));
+
+    // Tables are read only by growth and peeling, so every upset note of a decode is taken before
+    // the clear pass reaches the notes
+    assert_read_phase :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      table_req[g] && !table_we[g] |-> (phase[g] inside {PH_DEFECTS, PH_SCAN, PH_SETTLE, PH_PASS_A,
+        PH_PASS_B, PH_PEEL}));
 
     // A table read is issued only when no write holds the port
     assert_port_free :

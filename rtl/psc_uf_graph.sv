@@ -15,7 +15,7 @@ module psc_uf_graph
     input  dec_job_t                    job_i,
     input  layer_tag_t [MAX_LAYERS-1:0] tags_i,
     input  logic                        stop_i,
-    input  logic                        sweep_i,
+    input  logic                        restart_i,
     output logic                        clean_o,
     output logic                        peel_ok_o,
     output logic                        error_o,
@@ -49,6 +49,10 @@ module psc_uf_graph
     output logic       peel_rsp_uncorrectable_o,
     input  logic       peel_done_i,
     input  logic       peel_uncorrectable_i,
+
+    // ECC events of the node table, the list queue and the parked queue
+    output logic [2:0] ecc_corrected_o,
+    output logic [2:0] ecc_uncorrectable_o,
 
     // Node table RAM
     output logic       table_req_o,
@@ -102,7 +106,11 @@ module psc_uf_graph
   logic pipe_busy;
   logic [1:0] inflight_push;
   logic [1:0] inflight_fuse;
+  logic issue_hold;
   logic pipe_flush;
+  logic table_corrected;
+  logic table_uncorrectable;
+  node_addr_t table_ecc_addr;
 
   logic [FUSED_SPACE_W-1:0] fused_count;
   logic union_op_valid;
@@ -125,6 +133,7 @@ module psc_uf_graph
   logic pop_ready;
   queue_entry_t pop_entry;
   logic queue_uncorrectable;
+  logic queue_corrected;
   logic park_push;
   logic list_push;
   logic [QUEUE_SPACE_W-1:0] parked_space;
@@ -133,6 +142,7 @@ module psc_uf_graph
   logic parked_pop_ready;
   queue_entry_t parked_pop_entry;
   logic parked_uncorrectable;
+  logic parked_corrected;
 
   logic job_clear;
   logic stream_start;
@@ -171,6 +181,10 @@ module psc_uf_graph
       .busy_o                    (pipe_busy),
       .inflight_push_o           (inflight_push),
       .inflight_fuse_o           (inflight_fuse),
+      .issue_hold_o              (issue_hold),
+      .ecc_corrected_o           (table_corrected),
+      .ecc_uncorrectable_o       (table_uncorrectable),
+      .ecc_addr_o                (table_ecc_addr),
       .table_req_o               (table_req_o),
       .table_we_o                (table_we_o),
       .table_addr_o              (table_addr_o),
@@ -212,7 +226,8 @@ module psc_uf_graph
       .pop_valid_o    (pop_valid),
       .pop_ready_i    (pop_ready),
       .pop_entry_o    (pop_entry),
-      .uncorrectable_o(queue_uncorrectable)
+      .uncorrectable_o(queue_uncorrectable),
+      .corrected_o    (queue_corrected)
   );
 
   psc_uf_queue u_parked (
@@ -227,7 +242,8 @@ module psc_uf_graph
       .pop_valid_o    (parked_pop_valid),
       .pop_ready_i    (parked_pop_ready),
       .pop_entry_o    (parked_pop_entry),
-      .uncorrectable_o(parked_uncorrectable)
+      .uncorrectable_o(parked_uncorrectable),
+      .corrected_o    (parked_corrected)
   );
 
   assign push_space = (list_space < parked_space) ? list_space : parked_space;
@@ -251,6 +267,7 @@ module psc_uf_graph
   assign found_valid = result_valid && (result_op.kind == UOP_FIND_UNION) && result_word.is_root;
   assign found = '{
           side: result_op.side,
+          slot: result_op.slot,
           root: result_op.addr,
           start: result_op.node,
           word: result_word,
@@ -265,7 +282,7 @@ module psc_uf_graph
           )
       };
 
-  // Follow a parent link, or shorten the path of a classified node
+  // Follow a parent link; the pipeline points the visited nodes at the root on its own
   logic   hop_valid;
   uf_op_t hop_op;
 
@@ -273,19 +290,10 @@ module psc_uf_graph
     hop_valid = 1'b0;
     hop_op = result_op;
     if (result_valid && ((result_op.kind == UOP_FIND_CLASSIFY)
-        || (result_op.kind == UOP_FIND_UNION))) begin
-      if (!result_word.is_root) begin
-        hop_valid   = 1'b1;
-        hop_op.addr = result_word.link;
-        hop_op.hops = result_op.hops + ((result_op.hops == '1) ? HOPS_W'(0) : HOPS_W'(1));
-      end else if ((result_op.kind == UOP_FIND_CLASSIFY) && (result_op.hops >= HOPS_W'(2))) begin
-        hop_valid = 1'b1;
-        hop_op = '0;
-        hop_op.kind = UOP_COMPRESS;
-        hop_op.addr = result_op.node;
-        hop_op.node = result_op.node;
-        hop_op.value = result_op.addr;
-      end
+        || (result_op.kind == UOP_FIND_UNION)) && !result_word.is_root) begin
+      hop_valid   = 1'b1;
+      hop_op.addr = result_word.link;
+      hop_op.hops = result_op.hops + ((result_op.hops == '1) ? HOPS_W'(0) : HOPS_W'(1));
     end
   end
 
@@ -313,10 +321,12 @@ module psc_uf_graph
 
   assign growth_phase = (phase_q == PH_DEFECTS) || (phase_q == PH_SCAN) || (phase_q == PH_SETTLE)
       || (phase_q == PH_PASS_A) || (phase_q == PH_PASS_B);
-  assign union_ok = union_op_valid && port_free && credit_ok(
+  // A waiting write-back holds new work back; link hops still go, so it drains between them
+  assign union_ok = union_op_valid && port_free && !issue_hold && credit_ok(
       union_op.kind, union_op.push, inflight_push, push_space, inflight_fuse, fused_count
   );
-  assign source_ok = source_valid && (port_free || (source_op.kind == UOP_NOP)) && credit_ok(
+  assign source_ok = source_valid && ((port_free && !issue_hold) || (source_op.kind == UOP_NOP))
+      && credit_ok(
       source_op.kind, source_op.push, inflight_push, push_space, inflight_fuse, fused_count
   );
 
@@ -426,27 +436,47 @@ module psc_uf_graph
     end
   end
 
-  // Touched list, clear pass and sweep
+  // Layers that an erased round fills through its zero-weight timelike edges: its own and the two
+  // next to it
+  logic [MAX_LAYERS-1:0] window_layers;
+  logic [MAX_LAYERS-1:0] erased_layers;
+  logic [MAX_LAYERS-1:0] full_layers;
+
+  always_comb begin
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      window_layers[l] = LAYER_COUNT_W'(l) < job_i.num_layers;
+      erased_layers[l] = tags_i[l].erased && window_layers[l];
+    end
+    full_layers = (erased_layers | (erased_layers << 1) | (erased_layers >> 1)) & window_layers;
+  end
+
+  // Touched list, upset words, clear pass and sweep
   logic clear_write;
   node_addr_t clear_addr;
   logic clear_done;
   logic clear_start;
-  logic sweep_start;
+  logic restart_start;
   logic touched_overflow;
+  logic table_upset;
+
+  assign table_upset = table_corrected || table_uncorrectable;
 
   psc_uf_clear u_clear (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_clear_i  (job_clear),
-      .touch_valid_i(touch_valid),
-      .touch_addr_i (touch_addr),
-      .phase_i      (phase_q),
-      .clear_start_i(clear_start),
-      .sweep_start_i(sweep_start),
-      .write_valid_o(clear_write),
-      .write_addr_o (clear_addr),
-      .done_o       (clear_done),
-      .overflow_o   (touched_overflow)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_clear_i    (job_clear),
+      .touch_valid_i  (touch_valid),
+      .touch_addr_i   (touch_addr),
+      .upset_valid_i  (table_upset),
+      .upset_addr_i   (table_ecc_addr),
+      .full_layers_i  (full_layers),
+      .phase_i        (phase_q),
+      .clear_start_i  (clear_start),
+      .restart_start_i(restart_start),
+      .write_valid_o  (clear_write),
+      .write_addr_o   (clear_addr),
+      .done_o         (clear_done),
+      .overflow_o     (touched_overflow)
   );
 
   // Direct table access: peel, clear and sweep
@@ -456,7 +486,7 @@ module psc_uf_graph
     direct_addr = clear_addr;
     direct_wdata = CLEAN_WORD;
     if (phase_q == PH_PEEL) begin
-      direct_valid = peel_req_valid_i;
+      direct_valid = peel_req_valid_i && peel_req_ready_o;
       direct_we = peel_req_we_i;
       direct_addr = peel_req_addr_i;
       direct_wdata = peel_req_wdata_i;
@@ -465,7 +495,7 @@ module psc_uf_graph
     end
   end
 
-  assign peel_req_ready_o = (phase_q == PH_PEEL);
+  assign peel_req_ready_o = (phase_q == PH_PEEL) && !issue_hold;
   assign peel_rsp_valid_o = direct_rsp_valid && (phase_q == PH_PEEL);
   assign peel_rsp_data_o = direct_rsp_data;
   assign peel_rsp_uncorrectable_o = direct_rsp_uncorrectable;
@@ -606,8 +636,8 @@ module psc_uf_graph
           end
         end
         PH_STOPPED: begin
-          if (sweep_i) begin
-            phase_q <= PH_SWEEP;
+          if (restart_i) begin
+            phase_q <= PH_CLEAR;
           end
         end
         default: phase_q <= PH_STOPPED;
@@ -618,7 +648,7 @@ module psc_uf_graph
   assign peel_start_o = stream_start && (phase_q == PH_SETTLE) && !stop_i;
   assign peel_abort_o = stop_now;
   assign clear_start = (phase_q == PH_PEEL) && peel_done_i && !peel_uncorrectable_i && !stop_now;
-  assign sweep_start = (phase_q == PH_STOPPED) && sweep_i && !stop_now;
+  assign restart_start = (phase_q == PH_STOPPED) && restart_i && !stop_now;
   assign clean_o = (phase_q == PH_IDLE);
   assign peel_ok_o = peel_ok_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -631,6 +661,10 @@ module psc_uf_graph
 
   assign error_o   = error_q;
   assign stopped_o = (phase_q == PH_STOPPED);
+
+  // ECC events, in the order of the engine's sources
+  assign ecc_corrected_o = {parked_corrected, queue_corrected, table_corrected};
+  assign ecc_uncorrectable_o = {parked_uncorrectable, queue_uncorrectable, table_uncorrectable};
 
   // Job fields that only the reader and the peel unit use, and the tag of parked entries
   logic unused_job;

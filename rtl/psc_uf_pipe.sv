@@ -37,6 +37,12 @@ module psc_uf_pipe
     output logic               busy_o,
     output logic         [1:0] inflight_push_o,
     output logic         [1:0] inflight_fuse_o,
+    output logic               issue_hold_o,
+
+    // Node table ECC events and the address of the read
+    output logic       ecc_corrected_o,
+    output logic       ecc_uncorrectable_o,
+    output node_addr_t ecc_addr_o,
 
     // Node table RAM
     output logic       table_req_o,
@@ -49,6 +55,7 @@ module psc_uf_pipe
   typedef struct packed {
     logic   valid;
     logic   direct;
+    logic   direct_write;
     logic   reads;
     uf_op_t op;
   } stage1_t;
@@ -59,8 +66,23 @@ module psc_uf_pipe
     logic reads;
     uf_op_t op;
     node_word_t word;
+    logic corrected;
     logic uncorrectable;
   } stage2_t;
+
+  // A word to write outside the pipeline: a corrected word, or a node of a find to point at the
+  // root once the find reaches it
+  typedef struct packed {
+    logic ready;
+    logic repair;
+    logic side;
+    logic slot;
+    node_addr_t find;
+    node_addr_t addr;
+    node_word_t word;
+  } side_entry_t;
+
+  localparam int unsigned SideIndexW = $clog2(SIDE_DEPTH);
 
   typedef struct packed {
     logic valid;
@@ -91,6 +113,7 @@ module psc_uf_pipe
 
   logic write_now;
   logic issue_read;
+  logic side_write_now;
   code_word_t direct_code;
   node_word_t decode_data;
   logic decode_corrected;
@@ -105,10 +128,21 @@ module psc_uf_pipe
   logic full_this;
   logic [NODE_EDGES-1:0] grown_full;
 
-  // Schedule the port: stage-3 write, else direct access, else an issued read
+  // Side writes: entries, and the next one encoded for the port
+  logic [SIDE_DEPTH-1:0] side_valid_q;
+  side_entry_t [SIDE_DEPTH-1:0] side_q;
+  logic out_valid_q;
+  logic out_repair_q;
+  node_addr_t out_addr_q;
+  code_word_t out_code_q;
+  code_word_t out_code_d;
+  logic direct_write_hazard;
+
+  // Schedule the port: stage-3 write, else direct access, else an issued read, else a side write
   assign write_now   = s3_q.valid && s3_q.write;
   assign port_free_o = !write_now;
   assign issue_read  = issue_valid_i && (issue_op_i.kind != UOP_NOP) && !write_now && !flush_i;
+  assign side_write_now = out_valid_q && !write_now && !direct_valid_i && !issue_read && !flush_i;
 
   psc_secded_enc u_encode_direct (
       .data_i(direct_wdata_i),
@@ -129,10 +163,22 @@ module psc_uf_pipe
       table_addr_o = direct_addr_i;
     end else if (issue_read) begin
       table_req_o = 1'b1;
+    end else if (side_write_now) begin
+      table_req_o  = 1'b1;
+      table_we_o   = 1'b1;
+      table_addr_o = out_addr_q;
     end
   end
 
-  assign table_wdata_o = write_now ? s3_code_q : direct_code;
+  always_comb begin
+    if (write_now) begin
+      table_wdata_o = s3_code_q;
+    end else if (direct_valid_i) begin
+      table_wdata_o = direct_code;
+    end else begin
+      table_wdata_o = out_code_q;
+    end
+  end
 
   // Stage 1: decode the read word
   psc_secded_dec u_decode (
@@ -151,6 +197,7 @@ module psc_uf_pipe
       s1_q.valid <= (issue_valid_i && !write_now) || (issue_valid_i && issue_op_i.kind == UOP_NOP)
           || (direct_valid_i && !direct_we_i);
       s1_q.direct <= direct_valid_i && !direct_we_i;
+      s1_q.direct_write <= direct_valid_i && direct_we_i;
       s1_q.reads <= issue_read || (direct_valid_i && !direct_we_i);
       s1_q.op <= issue_op_i;
       if (direct_valid_i) begin
@@ -172,7 +219,24 @@ module psc_uf_pipe
       s2_q.reads <= s1_q.reads;
       s2_q.op <= s1_q.op;
       s2_q.word <= decode_data;
+      s2_q.corrected <= s1_q.reads && decode_corrected;
       s2_q.uncorrectable <= s1_q.reads && decode_uncorrectable;
+    end
+  end
+
+  // Report every read that needed a correction or found an uncorrectable word, also of a flushed
+  // operation, with its address for the clear pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corrected_o <= 1'b0;
+      ecc_uncorrectable_o <= 1'b0;
+      ecc_addr_o <= '0;
+    end else begin
+      ecc_corrected_o <= s1_q.reads && decode_corrected;
+      ecc_uncorrectable_o <= s1_q.reads && decode_uncorrectable;
+      if (s1_q.reads) begin
+        ecc_addr_o <= s1_q.op.addr;
+      end
     end
   end
 
@@ -297,10 +361,6 @@ module psc_uf_pipe
         s3_d.new_word.boundary = 1'b1;
         s3_d.write = !fresh_word.boundary;
       end
-      UOP_COMPRESS: begin
-        s3_d.new_word.link = s2_q.op.value;
-        s3_d.write = !fresh_word.is_root && (fresh_word.link != s2_q.op.value);
-      end
       default: begin
         s3_d.push = s2_q.op.push;
       end
@@ -329,6 +389,166 @@ module psc_uf_pipe
       .data_i(s3_d.new_word),
       .code_o(s3_code_d)
   );
+
+  // Side writes take the table cycles that nothing else uses. A corrected word that no stage-3
+  // write repairs is written back unchanged. Every node that a find visits, but for the root, is
+  // held until the find reaches the root and then written with its link pointing there; a node that
+  // points at the root already needs no write.
+  //
+  // Hazard rule: an entry holds the newest value of its word at the time of the read, and any
+  // write that reaches the word later drops the entry, since that write stored a fresh code word
+  // and may have changed the word. Stage-3 writes of the two cycles after the read show as a
+  // forwarding match, direct writes are compared here, and later writes drop a held entry. A
+  // compression that is dropped, or finds no free entry, is only lost work: any ancestor is a
+  // valid link.
+  logic find_kind;
+  logic repair_need;
+  logic compress_need;
+  logic root_found;
+  logic side_known;
+  logic side_room;
+  logic side_capture;
+  logic direct_write_now;
+  logic [SideIndexW-1:0] side_free;
+  logic [SIDE_DEPTH-1:0] side_match;
+  logic [SIDE_DEPTH-1:0] side_drop;
+  logic [SIDE_DEPTH-1:0] side_root;
+  logic out_drop;
+  logic out_free;
+  logic side_load;
+  logic [SideIndexW-1:0] side_load_index;
+  side_entry_t side_new;
+
+  assign direct_write_now = direct_valid_i && direct_we_i;
+  assign direct_write_hazard = (s1_q.direct_write && (s1_q.op.addr == s2_q.op.addr))
+      || (direct_write_now && (direct_addr_i == s2_q.op.addr));
+  assign find_kind = (s2_q.op.kind == UOP_FIND_CLASSIFY) || (s2_q.op.kind == UOP_FIND_UNION);
+  assign repair_need = s2_q.valid && s2_q.corrected && !s3_d.write && !forward_s3 && !forward_hist
+      && !direct_write_hazard;
+  assign compress_need = s3_d.valid && !s3_d.uncorrectable && find_kind && !fresh_word.is_root;
+  assign root_found = s3_d.valid && !s3_d.uncorrectable && find_kind && fresh_word.is_root;
+
+  // Match, drop and root events of the entries, a free entry and the next one to write
+  always_comb begin
+    side_known = out_valid_q && (out_addr_q == s2_q.op.addr);
+    side_room = 1'b0;
+    side_free = '0;
+    side_load_index = '0;
+    side_load = 1'b0;
+    for (int i = SIDE_DEPTH - 1; i >= 0; i--) begin
+      side_match[i] = side_valid_q[i] && (side_q[i].addr == s2_q.op.addr);
+      side_drop[i] = (write_now && (s3_q.op.addr == side_q[i].addr))
+          || (direct_write_now && (direct_addr_i == side_q[i].addr));
+      side_root[i] = root_found && side_valid_q[i] && !side_q[i].ready
+          && (side_q[i].find == s2_q.op.node) && (side_q[i].side == s2_q.op.side)
+          && (side_q[i].slot == s2_q.op.slot);
+      if (side_match[i]) begin
+        side_known = 1'b1;
+      end
+      if (!side_valid_q[i]) begin
+        side_room = 1'b1;
+        side_free = SideIndexW'(i);
+      end
+      if (side_valid_q[i] && side_q[i].ready) begin
+        side_load = 1'b1;
+        side_load_index = SideIndexW'(i);
+      end
+    end
+  end
+
+  assign side_capture = (repair_need || compress_need) && !side_known && side_room;
+  assign side_new = '{
+          ready: !compress_need,
+          repair: repair_need,
+          side: s2_q.op.side,
+          slot: s2_q.op.slot,
+          find: s2_q.op.node,
+          addr: s2_q.op.addr,
+          word: fresh_word
+      };
+
+  // Move the next ready entry to the port register, encoding it there
+  assign out_drop = out_valid_q && ((write_now && (s3_q.op.addr == out_addr_q))
+      || (direct_write_now && (direct_addr_i == out_addr_q)));
+  assign out_free = !out_valid_q || side_write_now || out_drop;
+
+  psc_secded_enc u_encode_side (
+      .data_i(side_q[side_load_index].word),
+      .code_o(out_code_d)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_valid_q <= '0;
+      out_valid_q  <= 1'b0;
+      out_repair_q <= 1'b0;
+    end else if (flush_i) begin
+      side_valid_q <= '0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      for (int i = 0; i < SIDE_DEPTH; i++) begin
+        if (side_drop[i]) begin
+          side_valid_q[i] <= 1'b0;
+        end else if (side_root[i]) begin
+          side_valid_q[i] <= side_q[i].repair || (side_q[i].word.link != s2_q.op.addr);
+        end
+      end
+      if (out_free) begin
+        out_valid_q <= side_load && !side_drop[side_load_index];
+        out_repair_q <= side_q[side_load_index].repair;
+        if (side_load) begin
+          side_valid_q[side_load_index] <= 1'b0;
+        end
+      end
+      if (side_capture) begin
+        side_valid_q[side_free] <= 1'b1;
+      end
+    end
+  end
+
+  // Point the entries of a find at its root, and at the new root once a union links that root
+  // under another; mark a held word that a later read corrected
+  logic link_child;
+  assign link_child = s3_d.valid && !s3_d.uncorrectable && (s2_q.op.kind == UOP_LINK_CHILD);
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < SIDE_DEPTH; i++) begin
+      if (side_match[i] && repair_need) begin
+        side_q[i].repair <= 1'b1;
+      end
+      if (side_root[i]) begin
+        side_q[i].ready <= 1'b1;
+        side_q[i].word.link <= s2_q.op.addr;
+      end else if (link_child && side_q[i].ready && (side_q[i].word.link == s2_q.op.addr)) begin
+        side_q[i].word.link <= s2_q.op.value;
+      end
+    end
+    if (side_capture) begin
+      side_q[side_free] <= side_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_free && side_load) begin
+      out_addr_q <= side_q[side_load_index].addr;
+      out_code_q <= out_code_d;
+    end
+  end
+
+  // Hold new work and peel requests back while a corrected word waits; link hops and clear writes
+  // still go, and the write-back takes the first cycle that they leave
+  logic repair_waiting;
+
+  always_comb begin
+    repair_waiting = out_valid_q && out_repair_q;
+    for (int i = 0; i < SIDE_DEPTH; i++) begin
+      if (side_valid_q[i] && side_q[i].repair) begin
+        repair_waiting = 1'b1;
+      end
+    end
+  end
+
+  assign issue_hold_o = repair_waiting;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,7 +607,7 @@ module psc_uf_pipe
   assign touch_addr_o = s3_q.op.addr;
   assign defect_added_o = s3_q.defect_added;
   assign uncorrectable_o = s3_q.uncorrectable;
-  assign busy_o = s1_q.valid || s2_q.valid || s3_q.valid;
+  assign busy_o = s1_q.valid || s2_q.valid || s3_q.valid || repair_waiting;
 
   // Count operations in flight that may push a queue entry or a fused record
   assign inflight_push_o = 2'(s1_q.valid && may_push(
@@ -404,9 +624,5 @@ module psc_uf_pipe
   )) + 2'(s3_q.valid && may_fuse(
       s3_q.op.kind
   ));
-
-  // Single-bit corrections are repaired by the next write of the word
-  logic unused_corrected;
-  assign unused_corrected = decode_corrected;
 
 endmodule

@@ -37,6 +37,18 @@ package psc_uf_pkg;
   localparam int unsigned HOPS_W = 4;
   localparam int unsigned ROW_OUTSTANDING = 8;
 
+  // Words written in free table cycles: corrected words and path compression
+  localparam int unsigned SIDE_DEPTH = 4;
+
+  // ECC event sources of a tile decoder, one bit per graph each: node table, list queue, parked
+  // queue and peeling unit
+  localparam int unsigned ECC_SOURCE_TABLE = 0;
+  localparam int unsigned ECC_SOURCE_LIST = NUM_GRAPHS;
+  localparam int unsigned ECC_SOURCE_PARKED = 2 * NUM_GRAPHS;
+  localparam int unsigned ECC_SOURCE_PEEL = 3 * NUM_GRAPHS;
+  localparam int unsigned ENGINE_ECC_SOURCES = 3 * NUM_GRAPHS;
+  localparam int unsigned DEC_ECC_SOURCES = 4 * NUM_GRAPHS;
+
   // Phases of the control of one graph
   typedef enum logic [3:0] {
     PH_SWEEP = 4'd0,
@@ -71,8 +83,7 @@ package psc_uf_pkg;
     UOP_GROW_FAR = 4'd6,
     UOP_LINK_CHILD = 4'd7,
     UOP_LINK_PARENT = 4'd8,
-    UOP_ATTACH = 4'd9,
-    UOP_COMPRESS = 4'd10
+    UOP_ATTACH = 4'd9
   } uf_op_e;
 
   // One table operation: read a word, change it, write it back
@@ -87,6 +98,7 @@ package psc_uf_pkg;
     logic first;
     logic last;
     logic side;
+    logic slot;
     logic [HOPS_W-1:0] hops;
     logic fresh;
     node_addr_t value;
@@ -106,6 +118,7 @@ package psc_uf_pkg;
   // Result of a union find
   typedef struct packed {
     logic side;
+    logic slot;
     node_addr_t root;
     node_addr_t start;
     node_word_t word;

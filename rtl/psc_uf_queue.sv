@@ -20,7 +20,8 @@ module psc_uf_queue
     input  logic         pop_ready_i,
     output queue_entry_t pop_entry_o,
 
-    output logic uncorrectable_o
+    output logic uncorrectable_o,
+    output logic corrected_o
 );
 
   localparam int unsigned EntryW = $bits(queue_entry_t);
@@ -212,7 +213,10 @@ module psc_uf_queue
   assign settled_o = (push_count_q == '0);
   assign uncorrectable_o = read_pending_q && read_uncorrectable;
 
+  // A queue word is read once, so a corrected word is reported but not written back
+  assign corrected_o = read_pending_q && read_corrected;
+
   logic unused_read;
-  assign unused_read = read_corrected ^ (^read_data.reserved);
+  assign unused_read = ^read_data.reserved;
 
 endmodule

@@ -19,6 +19,22 @@ package psc_tb_decode_pkg;
   string inject_path;
   logic [CODE_W-1:0] inject_word;
 
+  // Peeling queue fault request, served by the taps bound into the peeling queues: flip one or two
+  // bits of the word of the armed append, and count the queue ECC events
+  bit queue_armed;
+  bit queue_double;
+  int unsigned queue_countdown;
+  int unsigned queue_first_bit;
+  int unsigned queue_second_bit;
+  bit queue_done;
+  logic [NODE_ADDR_W-1:0] queue_address;
+  string queue_path;
+  logic [CODE_W-1:0] queue_word;
+  int unsigned queue_corrected;
+  int unsigned queue_uncorrectable;
+  int unsigned queue_corrected_total;
+  int unsigned queue_uncorrectable_total;
+
   // Table scan request: every tap counts its words that hold no clean code word or differ from word 0
   int unsigned scan_id;
   int unsigned scan_words;

@@ -2,19 +2,28 @@
 
 module tb_tile_decoder;
   import psc_pkg::*;
+  import psc_uf_pkg::*;
   import psc_tb_decode_pkg::*;
 
   localparam realtime ClockPeriod = 2ns;
   localparam int unsigned ReadyWatchdogCycles = 20000;
   localparam int unsigned MaxAttempts = 3;
-  localparam int unsigned PerfLimitCycles = 3000;
+  localparam int unsigned PerfDefaultLimitCycles = 3000;
+  localparam int unsigned RepairLimitCycles = 256;
+  localparam int unsigned UpsetNotes = 4;
+  localparam int unsigned AbortUpsetEvents = 2 * (UpsetNotes + 1);
 
   typedef enum int {
     PLAN_NONE,
     PLAN_TABLE,
     PLAN_ROW,
     PLAN_RESET,
-    PLAN_ABORT
+    PLAN_ABORT,
+    PLAN_SINGLE,
+    PLAN_QUEUE_SINGLE,
+    PLAN_QUEUE_DOUBLE,
+    PLAN_TABLE_CLEAN,
+    PLAN_ABORT_UPSET
   } plan_e;
 
   logic clk;
@@ -43,16 +52,24 @@ module tb_tile_decoder;
   logic dec_seam_xor_valid;
   logic seam_dec_xor_ready;
   seam_xor_t dec_seam_xor;
+  logic [DEC_ECC_SOURCES-1:0] dec_ecc_corrected;
+  logic [DEC_ECC_SOURCES-1:0] dec_ecc_uncorrectable;
 
   // Settings
   string vector_list;
   int unsigned inject_table_windows;
+  int unsigned inject_clean_windows;
   int unsigned inject_row_windows;
+  int unsigned inject_queue_windows;
+  int unsigned inject_queue_double_windows;
+  int unsigned inject_single_windows;
   int unsigned reset_mid_windows;
   int unsigned abort_mid_windows;
+  int unsigned abort_upset_windows;
   bit perf_mode;
   bit scan_every;
   int unsigned perf_min_windows;
+  int unsigned perf_limit;
   int unsigned watchdog_cycles;
   int unsigned stall_percent;
   string require_cover;
@@ -98,6 +115,8 @@ module tb_tile_decoder;
   int unsigned table_landed;
   int unsigned table_uncorrectable;
   int unsigned row_landed;
+  int unsigned queue_landed;
+  int unsigned queue_double_landed;
   int unsigned resets_mid;
   int unsigned aborts_issued;
   int unsigned aborts_taken;
@@ -107,6 +126,46 @@ module tb_tile_decoder;
   int unsigned high_windows;
   int unsigned merge_windows;
   int unsigned crossing_words;
+
+  // Node table ECC: reads of upset words seen at the RAM ports, events seen at the outputs
+  int unsigned ecc_event_corrected[DEC_ECC_SOURCES];
+  int unsigned ecc_event_uncorrectable[DEC_ECC_SOURCES];
+  int unsigned ecc_read_corrected[NUM_GRAPHS];
+  int unsigned ecc_read_uncorrectable[NUM_GRAPHS];
+  int unsigned ecc_both_cycles;
+  int unsigned single_windows_run;
+  int unsigned single_flips;
+  int unsigned single_late_flips;
+  int unsigned repairs;
+  int unsigned writebacks;
+  int unsigned compressions;
+  node_addr_t flip_addrs[NUM_GRAPHS][$];
+  logic [NUM_GRAPHS-1:0] flip_request;
+  logic [NUM_GRAPHS-1:0] late_armed;
+  node_addr_t late_address;
+  int unsigned late_bit;
+  logic [psc_secded_pkg::HAMMING_W-1:0][WORD_W-1:0] check_masks;
+
+  // Restarts: time from the done record of an error or abort to the job ready, the clear pass
+  // after each stop, and the attempt that follows
+  bit restart_timing;
+  dec_status_e restart_status;
+  longint unsigned restart_offered;
+  int unsigned restart_table_cycles[$];
+  int unsigned restart_row_cycles[$];
+  int unsigned restart_abort_cycles[$];
+  int unsigned restart_engine_cycles[$];
+  longint unsigned restart_engine_start;
+  bit restart_engine_timing;
+  int unsigned clear_short[NUM_GRAPHS];
+  int unsigned clear_full[NUM_GRAPHS];
+  int unsigned clear_short_cycles[$];
+  bit restart_follow;
+  int unsigned followups_checked;
+  int unsigned followups_ok;
+  int unsigned clean_landed;
+  int unsigned abort_upset_taken;
+  bit attempt_upset_words[NUM_GRAPHS][node_addr_t];
 
   // Clock
   initial begin
@@ -138,7 +197,9 @@ module tb_tile_decoder;
       .dec_carry_o           (dec_carry),
       .dec_seam_xor_valid_o  (dec_seam_xor_valid),
       .seam_dec_xor_ready_i  (seam_dec_xor_ready),
-      .dec_seam_xor_o        (dec_seam_xor)
+      .dec_seam_xor_o        (dec_seam_xor),
+      .dec_ecc_corrected_o   (dec_ecc_corrected),
+      .dec_ecc_uncorrectable_o(dec_ecc_uncorrectable)
   );
 
   psc_row_store_model u_store (
@@ -156,12 +217,187 @@ module tb_tile_decoder;
     $display("ERROR: %0t: %s", $time, text);
   endfunction
 
+  // A code word with correct check bits
+  function automatic bit clean_code(input logic [CODE_W-1:0] code);
+    logic [psc_secded_pkg::HAMMING_W-1:0] hamming;
+    if ($isunknown(code)) begin
+      return 1'b0;
+    end
+    for (int unsigned k = 0; k < psc_secded_pkg::HAMMING_W; k++) begin
+      hamming[k] = ^(code[WORD_W-1:0] & check_masks[k]);
+    end
+    return code[CODE_W-2:WORD_W] == hamming && code[CODE_W-1] == ^code[CODE_W-2:0];
+  endfunction
+
+  // Upset node table words and watch each table port, after the taps' flips of the same edge. A
+  // word with one flipped bit has odd overall parity, one with two flipped bits even parity.
+  for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_ecc_watch
+    longint unsigned repair_due[node_addr_t];
+
+    always @(negedge clk) begin
+      logic [CODE_W-1:0] stored;
+      node_word_t stored_word;
+      node_addr_t address;
+      #(ClockPeriod / 8);
+      if (rst_ni) begin
+        // Flip one bit of each listed word before the engine reads it
+        if (flip_request[g]) begin
+          flip_request[g] = 1'b0;
+          foreach (flip_addrs[g][i]) begin
+            dut.u_engine.g_graph[g].u_table.g_model.flip_bit(flip_addrs[g][i], 6'($urandom_range(CODE_W - 1)));
+            single_flips++;
+          end
+        end
+
+        // Flip one bit of the armed word once it holds a defect, outside a write of it
+        if (late_armed[g]) begin
+          stored = dut.u_engine.g_graph[g].u_table.g_model.peek(late_address);
+          stored_word = node_word_t'(stored[WORD_W-1:0]);
+          if (clean_code(stored) && stored_word.defect &&
+              !(dut.u_engine.g_graph[g].u_table.req_i && dut.u_engine.g_graph[g].u_table.we_i &&
+                dut.u_engine.g_graph[g].u_table.addr_i == late_address)) begin
+            dut.u_engine.g_graph[g].u_table.g_model.flip_bit(late_address, 6'(late_bit));
+            late_armed[g] = 1'b0;
+            single_late_flips++;
+            repair_due.delete(late_address);
+          end
+        end
+
+        // Count the reads of upset words and expect a corrected word to be repaired. Note each word
+        // read upset in the attempt, but for a read that a stop in the same cycle flushes before
+        // its check.
+        if (dut.u_engine.g_graph[g].u_table.req_i && !dut.u_engine.g_graph[g].u_table.we_i) begin
+          address = dut.u_engine.g_graph[g].u_table.addr_i;
+          stored = dut.u_engine.g_graph[g].u_table.g_model.peek(address);
+          if (!clean_code(stored) && dut.u_engine.stop !== 1'b1) begin
+            attempt_upset_words[g][address] = 1'b1;
+          end
+          if (!clean_code(stored)) begin
+            if (^stored) begin
+              ecc_read_corrected[g]++;
+              if (!repair_due.exists(address)) begin
+                repair_due[address] = cycle + 64'(RepairLimitCycles);
+              end
+            end else begin
+              ecc_read_uncorrectable[g]++;
+            end
+          end
+        end
+        if (dut.u_engine.g_graph[g].u_graph.u_pipe.side_write_now) begin
+          if (dut.u_engine.g_graph[g].u_graph.u_pipe.out_repair_q) begin
+            writebacks++;
+          end else begin
+            compressions++;
+          end
+        end
+
+        // A stop drops the write-backs, and the clear pass after it may sweep the whole table
+        if (dut.u_engine.stop === 1'b1) begin
+          foreach (repair_due[a]) begin
+            repair_due[a] += 64'(NODE_COUNT);
+          end
+        end
+
+        // Read each waiting word again
+        foreach (repair_due[a]) begin
+          stored = dut.u_engine.g_graph[g].u_table.g_model.peek(a);
+          if (clean_code(stored)) begin
+            repairs++;
+            repair_due.delete(a);
+          end else if (cycle > repair_due[a]) begin
+            fail($sformatf("graph %0d: corrected word %03h still holds code %h %0d cycles after its read", g, a,
+                           stored, RepairLimitCycles));
+            repair_due.delete(a);
+          end
+        end
+      end else begin
+        repair_due.delete();
+      end
+    end
+  end
+
+  // Upset two bits of a node table word
+  function automatic void flip_two(input int unsigned g, input node_addr_t address, input int unsigned bit_first,
+                                   input int unsigned bit_second);
+    if (g == 0) begin
+      dut.u_engine.g_graph[0].u_table.g_model.flip_bit(address, 6'(bit_first));
+      dut.u_engine.g_graph[0].u_table.g_model.flip_bit(address, 6'(bit_second));
+    end else begin
+      dut.u_engine.g_graph[1].u_table.g_model.flip_bit(address, 6'(bit_first));
+      dut.u_engine.g_graph[1].u_table.g_model.flip_bit(address, 6'(bit_second));
+    end
+  endfunction
+
+  // Defect words of a window past layer 0, where no carry bit can cancel the defect, as graph and
+  // address pairs
+  function automatic void late_defects(input window_c w, output int unsigned graphs[$],
+                                       output node_addr_t addresses[$]);
+    node_addr_t list[$];
+    node_t node;
+    graphs.delete();
+    addresses.delete();
+    for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+      w.defects(g, list);
+      foreach (list[i]) begin
+        node = node_t'(list[i]);
+        if (node.layer != '0) begin
+          graphs.push_back(g);
+          addresses.push_back(list[i]);
+        end
+      end
+    end
+  endfunction
+
   function automatic void check(input bit condition, input string text);
     checks++;
     if (!condition) begin
       fail(text);
     end
   endfunction
+
+  // Check that the clear pass after a stop sweeps the whole table only where the touched list or
+  // the upset notes overflowed, and count its cycles
+  for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_clear_watch
+    phase_e phase_seen;
+    bit restart_clear;
+    int unsigned clear_cycles;
+
+    always @(negedge clk) begin
+      phase_e phase_now;
+      if (!rst_ni) begin
+        phase_seen = PH_SWEEP;
+        restart_clear = 1'b0;
+      end else begin
+        phase_now = dut.u_engine.g_graph[g].u_graph.phase_q;
+        if (phase_seen == PH_STOPPED && phase_now == PH_CLEAR) begin
+          restart_clear = 1'b1;
+          clear_cycles = 0;
+          if (dut.u_engine.g_graph[g].u_graph.u_clear.sweep_q) begin
+            clear_full[g]++;
+          end else begin
+            clear_short[g]++;
+          end
+          check(dut.u_engine.g_graph[g].u_graph.u_clear.sweep_q ===
+                (dut.u_engine.g_graph[g].u_graph.u_clear.overflow_q
+                 || (attempt_upset_words[g].size() > UpsetNotes)),
+                $sformatf("graph %0d: clear after a stop %s, touched list overflow %b, %0d upset words read", g,
+                          dut.u_engine.g_graph[g].u_graph.u_clear.sweep_q ? "sweeps the table" : "takes the list",
+                          dut.u_engine.g_graph[g].u_graph.u_clear.overflow_q, attempt_upset_words[g].size()));
+        end
+        if (restart_clear) begin
+          if (phase_now == PH_CLEAR) begin
+            clear_cycles++;
+          end else begin
+            restart_clear = 1'b0;
+            if (!dut.u_engine.g_graph[g].u_graph.u_clear.sweep_q) begin
+              clear_short_cycles.push_back(clear_cycles);
+            end
+          end
+        end
+        phase_seen = phase_now;
+      end
+    end
+  end
 
   function automatic bit random_percent(input int unsigned percent);
     return $urandom_range(99) < percent;
@@ -185,8 +421,17 @@ module tb_tile_decoder;
       seam_dec_xor_ready <= 1'b0;
     end else begin
       if ($isunknown({dec_sched_job_ready, dec_store_req_valid, dec_sched_done_valid, dec_commit_valid,
-                      dec_trace_valid, dec_seam_xor_valid})) begin
-        fail("unknown value on a valid or ready output");
+                      dec_trace_valid, dec_seam_xor_valid, dec_ecc_corrected, dec_ecc_uncorrectable})) begin
+        fail("unknown value on a valid, ready or event output");
+      end
+
+      // Count the ECC events of every source
+      for (int unsigned e = 0; e < DEC_ECC_SOURCES; e++) begin
+        ecc_event_corrected[e] += 32'(dec_ecc_corrected[e] === 1'b1);
+        ecc_event_uncorrectable[e] += 32'(dec_ecc_uncorrectable[e] === 1'b1);
+      end
+      if (dec_ecc_corrected[ECC_SOURCE_TABLE+:NUM_GRAPHS] === '1) begin
+        ecc_both_cycles++;
       end
 
       // Collect the crossings, which all come before the commit record
@@ -235,6 +480,32 @@ module tb_tile_decoder;
         attempt_active = 1'b0;
       end
 
+      // Time each restart from the offer of a done record that is not DEC_OK to the job ready, and
+      // to the engine's ready, which no stall of the done record delays
+      if (restart_timing) begin
+        if (dec_sched_job_ready === 1'b1) begin
+          restart_timing = 1'b0;
+          case (restart_status)
+            DEC_TABLE_UNCORRECTABLE: restart_table_cycles.push_back(32'(cycle - restart_offered));
+            DEC_ROW_UNCORRECTABLE: restart_row_cycles.push_back(32'(cycle - restart_offered));
+            default: restart_abort_cycles.push_back(32'(cycle - restart_offered));
+          endcase
+        end
+      end else if (dec_sched_done_valid === 1'b1 && dec_sched_done.status != DEC_OK) begin
+        restart_timing = 1'b1;
+        restart_status = dec_sched_done.status;
+        restart_offered = cycle;
+      end
+      if (restart_engine_timing) begin
+        if (dut.engine_ready === 1'b1) begin
+          restart_engine_timing = 1'b0;
+          restart_engine_cycles.push_back(32'(cycle - restart_engine_start));
+        end
+      end else if (dut.status_valid === 1'b1 && dut.status != DEC_OK) begin
+        restart_engine_timing = 1'b1;
+        restart_engine_start = cycle;
+      end
+
       // Follow the carry row
       if (attempt_active) begin
         if (dec_carry !== attempt_carry_start) begin
@@ -262,6 +533,9 @@ module tb_tile_decoder;
     rst_ni = 1'b0;
     sched_dec_abort = 1'b0;
     attempt_active = 1'b0;
+    restart_timing = 1'b0;
+    restart_engine_timing = 1'b0;
+    restart_follow = 1'b0;
     idle_carry = '0;
     psc_tb_decode_pkg::inject_armed = 1'b0;
     u_store.corrupt_read(0);
@@ -437,14 +711,22 @@ module tb_tile_decoder;
     int unsigned pick;
     node_addr_t list[$];
     node_addr_t other[$];
+    int unsigned clean_graphs[$];
     for (int unsigned k = 0; k < windows.size(); k++) begin
       if (plans[k] != PLAN_NONE) begin
         continue;
       end
-      if (plan == PLAN_TABLE) begin
+      if (plan == PLAN_TABLE || plan == PLAN_SINGLE || plan == PLAN_QUEUE_SINGLE
+          || plan == PLAN_QUEUE_DOUBLE) begin
         windows[k].defects(0, list);
         windows[k].defects(1, other);
         if (list.size() + other.size() == 0) begin
+          continue;
+        end
+      end
+      if (plan == PLAN_TABLE_CLEAN || plan == PLAN_ABORT_UPSET) begin
+        late_defects(windows[k], clean_graphs, list);
+        if (list.size() == 0 || (plan == PLAN_ABORT_UPSET && list.size() <= AbortUpsetEvents)) begin
           continue;
         end
       end
@@ -529,6 +811,15 @@ module tb_tile_decoder;
     int unsigned bit_first;
     int unsigned bit_second;
     int unsigned seen_bound;
+    int unsigned late_graph;
+    node_addr_t graph_list[$];
+    node_t flip_node;
+    int unsigned clean_graphs[$];
+    node_addr_t clean_addresses[$];
+    int unsigned clean_pick;
+    bit clean_flipped;
+    bit follow_attempt;
+    int unsigned upset_events_start;
 
     w = windows[k];
     current_window = w;
@@ -577,14 +868,87 @@ module tb_tile_decoder;
       if (plan == PLAN_ROW) begin
         u_store.corrupt_read($urandom_range(1 + 2 * w.num_layers, 1));
       end
+      psc_tb_decode_pkg::queue_done = 1'b0;
+      psc_tb_decode_pkg::queue_corrected = 0;
+      psc_tb_decode_pkg::queue_uncorrectable = 0;
+      if (plan == PLAN_QUEUE_SINGLE || plan == PLAN_QUEUE_DOUBLE) begin
+        psc_tb_decode_pkg::queue_double = (plan == PLAN_QUEUE_DOUBLE);
+        psc_tb_decode_pkg::queue_countdown = $urandom_range(4, 1);
+        psc_tb_decode_pkg::queue_first_bit = $urandom_range(CODE_W - 1);
+        psc_tb_decode_pkg::queue_second_bit = (psc_tb_decode_pkg::queue_first_bit + 1
+            + $urandom_range(CODE_W - 2)) % CODE_W;
+      end
+
+      // Upset one bit of every defect word past layer 0, where no carry bit can cancel it, and one
+      // more bit of one defect word once it is written
+      if (plan == PLAN_SINGLE) begin
+        w.defects(0, list_z);
+        w.defects(1, list_x);
+        for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+          flip_addrs[g].delete();
+          graph_list = (g == 0) ? list_z : list_x;
+          foreach (graph_list[i]) begin
+            flip_node = node_t'(graph_list[i]);
+            if (flip_node.layer != '0) begin
+              flip_addrs[g].push_back(graph_list[i]);
+            end
+          end
+        end
+        late_graph = (list_x.size() > 0 && (list_z.size() == 0 || $urandom_range(1) == 1)) ? 1 : 0;
+        late_address = (late_graph == 0) ? list_z[$urandom_range(list_z.size() - 1)]
+            : list_x[$urandom_range(list_x.size() - 1)];
+        late_bit = $urandom_range(CODE_W - 1);
+        single_windows_run++;
+      end
+
+      // Upset one bit of every defect word past layer 0, then abort once more words were read
+      // upset than the upset notes hold
+      if (plan == PLAN_ABORT_UPSET) begin
+        late_defects(w, clean_graphs, clean_addresses);
+        for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+          flip_addrs[g].delete();
+        end
+        foreach (clean_addresses[i]) begin
+          flip_addrs[clean_graphs[i]].push_back(clean_addresses[i]);
+        end
+      end
 
       dispatch(w, taken);
+      for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+        attempt_upset_words[g].delete();
+      end
+      follow_attempt = restart_follow;
+      restart_follow = 1'b0;
       if (!taken) begin
         fail($sformatf("%s: decoder not ready within %0d cycles", w.name(), ReadyWatchdogCycles));
         resync = 1'b1;
         break;
       end
       psc_tb_decode_pkg::inject_armed = (plan == PLAN_TABLE);
+      psc_tb_decode_pkg::queue_armed = (plan == PLAN_QUEUE_SINGLE || plan == PLAN_QUEUE_DOUBLE);
+      if (plan == PLAN_SINGLE) begin
+        flip_request = '1;
+        late_armed[late_graph] = 1'b1;
+      end
+      if (plan == PLAN_ABORT_UPSET) begin
+        flip_request = '1;
+        upset_events_start = ecc_event_corrected[ECC_SOURCE_TABLE] + ecc_event_corrected[ECC_SOURCE_TABLE+1];
+      end
+
+      // Upset two bits of a defect word before the engine writes it: its first read finds it
+      // uncorrectable, so no write puts it on the touched list
+      clean_flipped = 1'b0;
+      if (plan == PLAN_TABLE_CLEAN) begin
+        late_defects(w, clean_graphs, clean_addresses);
+        clean_pick = $urandom_range(clean_addresses.size() - 1);
+        bit_first = $urandom_range(CODE_W - 1);
+        bit_second = (bit_first + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+        flip_two(clean_graphs[clean_pick], clean_addresses[clean_pick], bit_first, bit_second);
+        clean_flipped = 1'b1;
+        clean_landed++;
+        $display("%0t: flipped bits %0d and %0d of clean node %03h of graph %0d", $time, bit_first, bit_second,
+                 clean_addresses[clean_pick], clean_graphs[clean_pick]);
+      end
       $display("%0t: %s attempt %0d dispatched: d %0d, %0d layers, commit %0d, final %0d, %0d corrections expected%s",
                $time, w.name(), attempt, w.distance, w.num_layers, w.commit_layers, w.final_window,
                w.expect_corr.size(), (plan == PLAN_NONE) ? "" : {", fault ", plan.name()});
@@ -612,7 +976,16 @@ module tb_tile_decoder;
         done_hold = 1'b0;
         break;
       end
-      if (plan == PLAN_ABORT && !attempt_done) begin
+      if (plan == PLAN_ABORT_UPSET) begin
+        waited = 0;
+        while (!attempt_done && waited < watchdog_cycles &&
+               ecc_event_corrected[ECC_SOURCE_TABLE] + ecc_event_corrected[ECC_SOURCE_TABLE+1]
+               < upset_events_start + AbortUpsetEvents) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      if ((plan == PLAN_ABORT || plan == PLAN_ABORT_UPSET) && !attempt_done) begin
         @(posedge clk);
         sched_dec_abort <= 1'b1;
         aborts_issued++;
@@ -627,6 +1000,9 @@ module tb_tile_decoder;
         waited++;
       end
       psc_tb_decode_pkg::inject_armed = 1'b0;
+      psc_tb_decode_pkg::queue_armed = 1'b0;
+      flip_request = '0;
+      late_armed = '0;
       if (!attempt_done) begin
         fail($sformatf("%s: no done record within %0d cycles of dispatch", w.name(), watchdog_cycles));
         resync = 1'b1;
@@ -634,7 +1010,36 @@ module tb_tile_decoder;
       end
       @(negedge clk);
       last_attempt_cycles = int'(cycle - attempt_start);
-      landed = psc_tb_decode_pkg::inject_done || u_store.corrupt_done;
+      landed = psc_tb_decode_pkg::inject_done || u_store.corrupt_done || psc_tb_decode_pkg::queue_done
+          || clean_flipped;
+      if (psc_tb_decode_pkg::queue_done) begin
+        if (plan == PLAN_QUEUE_DOUBLE) begin
+          queue_double_landed++;
+        end else begin
+          queue_landed++;
+        end
+        $display("%0t: flipped bit %0d%s of queue entry %0d in %s (word was %h); ECC events: %0d corrected, %0d uncorrectable",
+                 $time, psc_tb_decode_pkg::queue_first_bit,
+                 (plan == PLAN_QUEUE_DOUBLE) ? $sformatf(" and %0d", psc_tb_decode_pkg::queue_second_bit) : "",
+                 psc_tb_decode_pkg::queue_address, psc_tb_decode_pkg::queue_path, psc_tb_decode_pkg::queue_word,
+                 psc_tb_decode_pkg::queue_corrected, psc_tb_decode_pkg::queue_uncorrectable);
+      end
+
+      // Queue ECC events only where a queue word was upset: a single flip is corrected at least
+      // once and never uncorrectable, a double flip is uncorrectable
+      if (plan == PLAN_QUEUE_SINGLE && landed) begin
+        check(psc_tb_decode_pkg::queue_corrected > 0 && psc_tb_decode_pkg::queue_uncorrectable == 0,
+              $sformatf("%s: single queue flip gave %0d corrected and %0d uncorrectable events", w.name(),
+                        psc_tb_decode_pkg::queue_corrected, psc_tb_decode_pkg::queue_uncorrectable));
+      end else if (plan == PLAN_QUEUE_DOUBLE && landed) begin
+        check(psc_tb_decode_pkg::queue_uncorrectable > 0 && attempt_done_record.status == DEC_TABLE_UNCORRECTABLE,
+              $sformatf("%s: double queue flip gave %0d uncorrectable events and status %s", w.name(),
+                        psc_tb_decode_pkg::queue_uncorrectable, attempt_done_record.status.name()));
+      end else begin
+        check(psc_tb_decode_pkg::queue_corrected == 0 && psc_tb_decode_pkg::queue_uncorrectable == 0,
+              $sformatf("%s: %0d corrected and %0d uncorrectable queue events without a queue flip", w.name(),
+                        psc_tb_decode_pkg::queue_corrected, psc_tb_decode_pkg::queue_uncorrectable));
+      end
       if (psc_tb_decode_pkg::inject_done) begin
         table_landed++;
         $display("%0t: flipped bits %0d and %0d of node %03h in %s (word was %h)", $time, bit_first, bit_second,
@@ -654,6 +1059,16 @@ module tb_tile_decoder;
             $sformatf("%s: engine cycles z %0d x %0d exceed the %0d cycles from dispatch to done", w.name(),
                       attempt_done_record.cycles_z, attempt_done_record.cycles_x, attempt_done_seen));
 
+      // An attempt right after an error or abort, without a fault of its own, decodes its window
+      if (follow_attempt && plan == PLAN_NONE) begin
+        followups_checked++;
+        check(attempt_done_record.status == DEC_OK,
+              $sformatf("%s: attempt after a restart ended %s", w.name(), attempt_done_record.status.name()));
+      end
+      if (attempt_done_record.status != DEC_OK) begin
+        restart_follow = 1'b1;
+      end
+
       // Judge the status
       case (attempt_done_record.status)
         DEC_OK: begin
@@ -668,13 +1083,19 @@ module tb_tile_decoder;
           end
           check(!(plan == PLAN_ROW && landed),
                 $sformatf("%s: uncorrectable row word answered with DEC_OK", w.name()));
+          check(plan != PLAN_TABLE_CLEAN,
+                $sformatf("%s: uncorrectable defect word answered with DEC_OK", w.name()));
+          if (follow_attempt && plan == PLAN_NONE && errors == window_errors) begin
+            followups_ok++;
+          end
           window_ok = 1'b1;
           finished = 1'b1;
         end
         DEC_TABLE_UNCORRECTABLE, DEC_ROW_UNCORRECTABLE: begin
-          check(plan == ((attempt_done_record.status == DEC_TABLE_UNCORRECTABLE) ? PLAN_TABLE : PLAN_ROW) &&
-                landed, $sformatf("%s: status %s without such a fault", w.name(),
-                                  attempt_done_record.status.name()));
+          check((plan == ((attempt_done_record.status == DEC_TABLE_UNCORRECTABLE) ? PLAN_TABLE : PLAN_ROW) ||
+                 ((plan == PLAN_QUEUE_DOUBLE || plan == PLAN_TABLE_CLEAN)
+                  && attempt_done_record.status == DEC_TABLE_UNCORRECTABLE)) && landed,
+                $sformatf("%s: status %s without such a fault", w.name(), attempt_done_record.status.name()));
           check(attempt_crossings.size() == 0, $sformatf("%s: crossings released with status %s",
                                                          w.name(), attempt_done_record.status.name()));
           check(attempt_commits == 0, $sformatf("%s: commit record released with status %s", w.name(),
@@ -693,7 +1114,11 @@ module tb_tile_decoder;
           end
         end
         DEC_ABORTED: begin
-          check(plan == PLAN_ABORT, $sformatf("%s: DEC_ABORTED without an abort", w.name()));
+          check(plan == PLAN_ABORT || plan == PLAN_ABORT_UPSET,
+                $sformatf("%s: DEC_ABORTED without an abort", w.name()));
+          if (plan == PLAN_ABORT_UPSET) begin
+            abort_upset_taken++;
+          end
           check(attempt_crossings.size() == 0,
                 $sformatf("%s: crossings released by an aborted decode", w.name()));
           check(attempt_commits == 0, $sformatf("%s: commit record released by an aborted decode", w.name()));
@@ -775,6 +1200,22 @@ module tb_tile_decoder;
     skipped = 0;
     psc_tb_decode_pkg::inject_armed = 1'b0;
     psc_tb_decode_pkg::inject_done = 1'b0;
+    flip_request = '0;
+    late_armed = '0;
+    late_address = '0;
+    late_bit = 0;
+    restart_timing = 1'b0;
+    restart_engine_timing = 1'b0;
+    restart_follow = 1'b0;
+    followups_checked = 0;
+    followups_ok = 0;
+    clean_landed = 0;
+    abort_upset_taken = 0;
+    clear_short = '{default: 0};
+    clear_full = '{default: 0};
+    for (int unsigned m = 0; m < psc_secded_pkg::HAMMING_W; m++) begin
+      check_masks[m] = psc_secded_pkg::check_mask(m);
+    end
 
     // Read the options
     if (!$value$plusargs("vectors=%s", vector_list)) begin
@@ -783,11 +1224,28 @@ module tb_tile_decoder;
     if (!$value$plusargs("inject_table=%d", inject_table_windows)) begin
       inject_table_windows = 0;
     end
+    if (!$value$plusargs("inject_clean=%d", inject_clean_windows)) begin
+      inject_clean_windows = 0;
+    end
     if (!$value$plusargs("inject_row=%d", inject_row_windows)) begin
       inject_row_windows = 0;
     end
+    if (!$value$plusargs("inject_queue=%d", inject_queue_windows)) begin
+      inject_queue_windows = 0;
+    end
+    if (!$value$plusargs("inject_queue_double=%d", inject_queue_double_windows)) begin
+      inject_queue_double_windows = 0;
+    end
+    $display("options: inject_queue %0d, inject_queue_double %0d", inject_queue_windows,
+             inject_queue_double_windows);
+    if (!$value$plusargs("inject_single=%d", inject_single_windows)) begin
+      inject_single_windows = 0;
+    end
     if (!$value$plusargs("reset_mid=%d", reset_mid_windows)) begin
       reset_mid_windows = 0;
+    end
+    if (!$value$plusargs("abort_upset=%d", abort_upset_windows)) begin
+      abort_upset_windows = 0;
     end
     if (!$value$plusargs("abort_mid=%d", abort_mid_windows)) begin
       abort_mid_windows = 0;
@@ -796,6 +1254,9 @@ module tb_tile_decoder;
     scan_every = !$test$plusargs("no_table_scan");
     if (!$value$plusargs("perf_min_windows=%d", perf_min_windows)) begin
       perf_min_windows = 1000;
+    end
+    if (!$value$plusargs("perf_limit=%d", perf_limit)) begin
+      perf_limit = PerfDefaultLimitCycles;
     end
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
       watchdog_cycles = 100000;
@@ -813,9 +1274,10 @@ module tb_tile_decoder;
     u_store.stall_percent = stall_store;
     #(ClockPeriod / 4);
     rst_ni = 1'b0;
-    $display("options: vectors %s, inject_table %0d, inject_row %0d, reset_mid %0d, abort_mid %0d, perf %0d, table scan %0d, stall %0d %%, watchdog %0d cycles",
-             vector_list, inject_table_windows, inject_row_windows, reset_mid_windows, abort_mid_windows,
-             perf_mode, scan_every, stall_percent, watchdog_cycles);
+    $display("options: vectors %s, inject_table %0d, inject_clean %0d, inject_row %0d, inject_single %0d, reset_mid %0d, abort_mid %0d, abort_upset %0d, perf %0d, table scan %0d, stall %0d %%, watchdog %0d cycles",
+             vector_list, inject_table_windows, inject_clean_windows, inject_row_windows, inject_single_windows,
+             reset_mid_windows, abort_mid_windows, abort_upset_windows, perf_mode, scan_every, stall_percent,
+             watchdog_cycles);
 
     // Read every vector file of the comma-separated list
     read_errors = 0;
@@ -850,8 +1312,13 @@ module tb_tile_decoder;
     // Choose the windows that take faults
     plan_windows(PLAN_TABLE, inject_table_windows);
     plan_windows(PLAN_ROW, inject_row_windows);
+    plan_windows(PLAN_SINGLE, inject_single_windows);
     plan_windows(PLAN_RESET, reset_mid_windows);
     plan_windows(PLAN_ABORT, abort_mid_windows);
+    plan_windows(PLAN_QUEUE_SINGLE, inject_queue_windows);
+    plan_windows(PLAN_QUEUE_DOUBLE, inject_queue_double_windows);
+    plan_windows(PLAN_TABLE_CLEAN, inject_clean_windows);
+    plan_windows(PLAN_ABORT_UPSET, abort_upset_windows);
     offset_windows = 0;
     high_windows = 0;
     merge_windows = 0;
@@ -909,9 +1376,79 @@ module tb_tile_decoder;
       check(table_uncorrectable > 0, "no table fault ended in DEC_TABLE_UNCORRECTABLE");
     end
     $display("decodes repeated after an uncorrectable word: %0d", retries);
+    if (inject_clean_windows > 0) begin
+      $display("clean word faults: %0d planned, %0d landed", inject_clean_windows, clean_landed);
+      check(clean_landed > 0, "no clean word fault landed");
+    end
+
+    // Restart cost, the path of each clear after a stop and the attempts that followed
+    $display("restart, done record to job ready: table %0d mean %0.1f max %0d; row %0d mean %0.1f max %0d; abort %0d mean %0.1f max %0d cycles",
+             restart_table_cycles.size(), mean(restart_table_cycles), maximum(restart_table_cycles),
+             restart_row_cycles.size(), mean(restart_row_cycles), maximum(restart_row_cycles),
+             restart_abort_cycles.size(), mean(restart_abort_cycles), maximum(restart_abort_cycles));
+    $display("restart, engine stop to engine ready: %0d mean %0.1f max %0d cycles", restart_engine_cycles.size(),
+             mean(restart_engine_cycles), maximum(restart_engine_cycles));
+    $display("clears after a stop: z %0d short %0d full, x %0d short %0d full; short clear %0d passes mean %0.1f max %0d cycles",
+             clear_short[0], clear_full[0], clear_short[1], clear_full[1], clear_short_cycles.size(),
+             mean(clear_short_cycles), maximum(clear_short_cycles));
+    $display("attempts right after a restart: %0d checked, %0d decoded right", followups_checked, followups_ok);
+    if (retries + aborts_taken > 0) begin
+      check(clear_short[0] + clear_short[1] > 0, "no clear after a stop took the short path");
+      check(followups_checked > 0, "no attempt after a restart was checked");
+      check(followups_ok == followups_checked,
+            $sformatf("%0d of %0d attempts after a restart decoded right", followups_ok, followups_checked));
+    end
+
+    // Every read of an upset node table word raised one event of its table's source, the peeling
+    // queues' sources carried the events that their taps saw, and no other source reported anything
+    for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+      $display("graph %0d node table: %0d corrected and %0d uncorrectable reads, %0d and %0d events", g,
+               ecc_read_corrected[g], ecc_read_uncorrectable[g], ecc_event_corrected[ECC_SOURCE_TABLE+g],
+               ecc_event_uncorrectable[ECC_SOURCE_TABLE+g]);
+      check(ecc_event_corrected[ECC_SOURCE_TABLE+g] == ecc_read_corrected[g],
+            $sformatf("graph %0d: %0d corrected events for %0d reads of words with one upset bit", g,
+                      ecc_event_corrected[ECC_SOURCE_TABLE+g], ecc_read_corrected[g]));
+      check(ecc_event_uncorrectable[ECC_SOURCE_TABLE+g] == ecc_read_uncorrectable[g],
+            $sformatf("graph %0d: %0d uncorrectable events for %0d reads of words with two upset bits", g,
+                      ecc_event_uncorrectable[ECC_SOURCE_TABLE+g], ecc_read_uncorrectable[g]));
+    end
+    check(ecc_event_corrected[ECC_SOURCE_PEEL] + ecc_event_corrected[ECC_SOURCE_PEEL+1]
+          == psc_tb_decode_pkg::queue_corrected_total
+          && ecc_event_uncorrectable[ECC_SOURCE_PEEL] + ecc_event_uncorrectable[ECC_SOURCE_PEEL+1]
+          == psc_tb_decode_pkg::queue_uncorrectable_total,
+          $sformatf("peeling queue sources: %0d corrected and %0d uncorrectable events, the queues raised %0d and %0d",
+                    ecc_event_corrected[ECC_SOURCE_PEEL] + ecc_event_corrected[ECC_SOURCE_PEEL+1],
+                    ecc_event_uncorrectable[ECC_SOURCE_PEEL] + ecc_event_uncorrectable[ECC_SOURCE_PEEL+1],
+                    psc_tb_decode_pkg::queue_corrected_total, psc_tb_decode_pkg::queue_uncorrectable_total));
+    for (int unsigned e = ECC_SOURCE_LIST; e < ECC_SOURCE_PEEL; e++) begin
+      check(ecc_event_corrected[e] == 0 && ecc_event_uncorrectable[e] == 0,
+            $sformatf("ECC source %0d reported %0d corrected and %0d uncorrectable events without an upset", e,
+                      ecc_event_corrected[e], ecc_event_uncorrectable[e]));
+    end
+    $display("path compression writes: %0d", compressions);
+    if (require_cover != "") begin
+      check(compressions > 0, "no find was compressed");
+    end
+    if (inject_single_windows > 0) begin
+      $display("single-bit upsets: %0d windows, %0d words at dispatch, %0d later; %0d cycles with events of both tables, %0d words repaired, %0d write-backs",
+               single_windows_run, single_flips, single_late_flips, ecc_both_cycles, repairs, writebacks);
+      check(single_windows_run > 0 && single_late_flips > 0, "no single-bit upset landed");
+      check(ecc_both_cycles > 0, "no cycle with corrected events of both node tables");
+      check(writebacks > 0, "no corrected word was written back");
+      check(repairs > 0, "no corrected word was repaired");
+    end
     if (inject_row_windows > 0) begin
       $display("row faults: %0d planned, %0d landed", inject_row_windows, row_landed);
       check(row_landed > 0, "no row fault landed");
+    end
+    if (inject_queue_windows > 0) begin
+      $display("queue single flips: %0d planned, %0d landed", inject_queue_windows, queue_landed);
+      check(queue_landed > 0, "no single queue flip landed");
+    end
+    if (inject_queue_double_windows > 0) begin
+      $display("queue double flips: %0d planned, %0d landed", inject_queue_double_windows,
+               queue_double_landed);
+      check(queue_double_landed > 0, "no double queue flip landed");
     end
     if (reset_mid_windows > 0) begin
       $display("resets during a decode: %0d", resets_mid);
@@ -921,20 +1458,26 @@ module tb_tile_decoder;
       $display("aborts: %0d issued, %0d ended DEC_ABORTED", aborts_issued, aborts_taken);
       check(aborts_issued > 0, "no abort issued");
     end
+    if (abort_upset_windows > 0) begin
+      $display("aborts after more upset words than notes: %0d planned, %0d ended DEC_ABORTED",
+               abort_upset_windows, abort_upset_taken);
+      check(abort_upset_taken > 0, "no abort after upset words ended DEC_ABORTED");
+      check(clear_full[0] + clear_full[1] > 0, "no clear after a stop swept the whole table");
+    end
     if (perf_mode) begin
       $display("engine cycles per graph, %0d windows: z mean %0.1f p99 %0d max %0d; x mean %0.1f p99 %0d max %0d",
                perf_z.size(), mean(perf_z), percentile(perf_z, 99), maximum(perf_z), mean(perf_x),
                percentile(perf_x, 99), maximum(perf_x));
       $display("engine cycles per graph, both graphs: mean %0.1f p99 %0d max %0d (limit: p99 below %0d)",
                mean({perf_z, perf_x}), percentile({perf_z, perf_x}, 99), maximum({perf_z, perf_x}),
-               PerfLimitCycles);
+               perf_limit);
       $display("dispatch to done seen by the bench: mean %0.1f p99 %0d max %0d", mean(perf_seen),
                percentile(perf_seen, 99), maximum(perf_seen));
       check(perf_z.size() >= perf_min_windows, $sformatf("perf: %0d windows measured, at least %0d needed",
                                                          perf_z.size(), perf_min_windows));
-      check(percentile({perf_z, perf_x}, 99) < PerfLimitCycles && percentile(perf_z, 99) < PerfLimitCycles &&
-            percentile(perf_x, 99) < PerfLimitCycles,
-            $sformatf("perf: p99 engine cycles reach the limit of %0d", PerfLimitCycles));
+      check(percentile({perf_z, perf_x}, 99) < perf_limit && percentile(perf_z, 99) < perf_limit &&
+            percentile(perf_x, 99) < perf_limit,
+            $sformatf("perf: p99 engine cycles reach the limit of %0d", perf_limit));
     end
     check(passed > 0, "no window compared");
     $display("skipped %0d windows (reset or abort restarts at a zero carry window)", skipped);

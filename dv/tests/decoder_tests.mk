@@ -1,7 +1,7 @@
 # Decode core unit tests
 
 DECODER_TB_FILES := rtl/psc_decode_core.f dv/tb/psc_tb_decode_pkg.sv dv/tb/psc_row_store_model.sv \
-  dv/tb/psc_tb_table_tap.sv dv/tb/tb_tile_decoder.sv
+  dv/tb/psc_tb_table_tap.sv dv/tb/psc_tb_queue_tap.sv dv/tb/tb_tile_decoder.sv
 DECODER_GENERATOR := dv/model/gen_decoder_vectors.py
 DECODER_VECTOR_DIR := $(BUILD)/vectors/decoder
 
@@ -62,12 +62,14 @@ $(eval $(call decoder_vector_rule,readout_d7,--distance 7 --p 0.01 --windows 4 -
 $(eval $(call decoder_vector_rule,readout_d13,--distance 13 --p 0.003 --erasure 0.005 --windows 3 --readout --seed 133))
 
 # Faults: table words, row words, resets and aborts in mid-decode
-$(eval $(call decoder_vector_rule,faults_d5,--distance 5 --p 0.01 --windows 24 --seed 55))
+$(eval $(call decoder_vector_rule,faults_d3,--distance 3 --p 0.01 --windows 16 --seed 35))
+$(eval $(call decoder_vector_rule,faults_d5,--distance 5 --p 0.01 --windows 32 --seed 55))
 $(eval $(call decoder_vector_rule,faults_d9,--distance 9 --p 0.01 --windows 10 --alloc-basis X --seed 95))
 $(eval $(call decoder_vector_rule,faults_d13,--distance 13 --p 0.005 --erasure 0.005 --erased-rounds 0.05 --windows 5 --seed 135))
 
-# Engine time at d = 13 and p = 0.1 %
+# Engine time at d = 13 and p = 0.1 %, without and with 1 % of rounds erased
 $(eval $(call decoder_vector_rule,perf_d13,--distance 13 --p 0.001 --windows 1000 --seed 1313))
+$(eval $(call decoder_vector_rule,perf_erased_d13,--distance 13 --p 0.001 --erased-rounds 0.01 --windows 1000 --seed 1315))
 
 # Tile windows of merged tiles: both tiles of ZZ and XX merges, with errors planted on the
 # facing nodes and qubits around S and E and rounds S and E lost
@@ -90,19 +92,26 @@ $(eval $(call decoder_merge_set,13,XX,0.005,1302))
 DECODER_COVER := low high timelike crossing erasure erased final readout
 DECODER_MERGE_COVER := low high timelike time_boundary crossing erased final readout
 $(eval $(call decoder_test,decoder_windows,$(DECODER_RANDOM_SETS) erasure_d5 erasure_d13 erased_d5 erased_d13 readout_d3 readout_d7 readout_d13,+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_COVER)),1 2))
-$(eval $(call decoder_test,decoder_faults,faults_d5 faults_d9 faults_d13,+inject_table=8 +inject_row=4 +reset_mid=4 +abort_mid=12,1 2))
+$(eval $(call decoder_test,decoder_faults,faults_d3 faults_d5 faults_d9 faults_d13,+inject_table=8 +inject_clean=4 +inject_row=4 +inject_single=8 +reset_mid=4 +abort_mid=12 +abort_upset=3 +inject_queue=2 +inject_queue_double=1,1 2))
 $(eval $(call decoder_test,decoder_merge,$(DECODER_MERGE_SETS),+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_MERGE_COVER)),1 2))
 
-# The engine time run stays outside the test target
+# The engine time runs stay outside the test target. With erased rounds the limit is the window
+# period at d = 13, 13 rounds of 480 cycles.
 ifneq ($(filter perf-decoder,$(MAKECMDGOALS)),)
 $(eval $(call decoder_test,decoder_perf,perf_d13,+perf +perf_min_windows=1000,1))
+$(eval $(call decoder_test,decoder_perf_erased,perf_erased_d13,+perf +perf_min_windows=1000 +perf_limit=6240,1))
 endif
 
 .PHONY: perf-decoder vectors-decoder
-perf-decoder: test-decoder_perf
-	@grep -h "engine cycles\|dispatch to done" $(BUILD)/test/*/decoder_perf/s1.log
+perf-decoder: test-decoder_perf test-decoder_perf_erased
+	@for t in decoder_perf decoder_perf_erased; do \
+	  for s in sim verilator; do \
+	    echo "$$t, $$s:"; \
+	    grep -h "engine cycles\|dispatch to done" $(BUILD)/test/$$s/$$t/s1.log; \
+	  done; \
+	done
 
 vectors-decoder: $(foreach t,decoder_windows decoder_faults decoder_merge,$($(t)_VECTORS))
 
 # Every kind of window with every fault, one seed: the test that mutants of the decode core run
-$(eval $(call decoder_test,decoder_mutant,$(DECODER_RANDOM_SETS) erasure_d5 erased_d5 readout_d3 readout_d7 faults_d5 faults_d9,+inject_table=8 +inject_row=4 +reset_mid=4 +abort_mid=12,1))
+$(eval $(call decoder_test,decoder_mutant,$(DECODER_RANDOM_SETS) erasure_d5 erased_d5 readout_d3 readout_d7 faults_d5 faults_d9,+inject_table=8 +inject_row=4 +inject_single=8 +reset_mid=4 +abort_mid=12,1))
