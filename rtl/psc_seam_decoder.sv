@@ -29,12 +29,20 @@ module psc_seam_decoder
     output logic        seam_trace_valid_o,
     input  logic        trace_seam_ready_i,
     output correction_t seam_trace_o,
-    output carry_row_t  seam_carry_o
+    output carry_row_t  seam_carry_o,
+
+    // ECC events of the decoder's RAMs
+    output logic [psc_uf_pkg::DEC_ECC_SOURCES-1:0] seam_health_ecc_corrected_o,
+    output logic [psc_uf_pkg::DEC_ECC_SOURCES-1:0] seam_health_ecc_uncorrectable_o
 );
 
   logic decoder_ready;
   logic reader_idle;
   logic job_start;
+  logic decoder_start;
+  logic staged_q;
+  dec_job_t staged_window_q;
+  logic committed_q;
   logic row_req_valid;
   logic row_req_ready;
   row_req_t row_req;
@@ -43,9 +51,37 @@ module psc_seam_decoder
   logic seam_xor_valid;
   seam_xor_t seam_xor;
 
-  // Take a job only when the reader has no read of the last one in flight
-  assign seam_sched_job_ready_o = decoder_ready && reader_idle;
+  // Take a job once the reader has no read of the last one in flight and the decoder is idle or
+  // has released its last commit record. The decoder then only clears its tables and reads no
+  // row, so the reader fetches the new window's rows during the clear pass.
+  assign seam_sched_job_ready_o = reader_idle && !staged_q && (decoder_ready || committed_q);
   assign job_start = sched_seam_job_valid_i && seam_sched_job_ready_o;
+  assign decoder_start = staged_q && decoder_ready;
+
+  // Hold the job for the decoder until it is ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q <= 1'b0;
+      committed_q <= 1'b0;
+    end else begin
+      if (job_start) begin
+        staged_q <= 1'b1;
+      end else if (decoder_start) begin
+        staged_q <= 1'b0;
+      end
+      if (seam_sched_commit_valid_o && sched_seam_commit_ready_i) begin
+        committed_q <= 1'b1;
+      end else if (decoder_start) begin
+        committed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start) begin
+      staged_window_q <= sched_seam_job_i.window;
+    end
+  end
 
   psc_seam_reader u_reader (
       .clk_i                 (clk_i),
@@ -71,9 +107,9 @@ module psc_seam_decoder
   ) u_decoder (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .sched_dec_job_valid_i (sched_seam_job_valid_i && reader_idle),
+      .sched_dec_job_valid_i (staged_q),
       .sched_dec_job_ready_o (decoder_ready),
-      .sched_dec_job_i       (sched_seam_job_i.window),
+      .sched_dec_job_i       (staged_window_q),
       .sched_dec_abort_i     (sched_seam_abort_i),
       .dec_store_req_valid_o (row_req_valid),
       .store_dec_req_ready_i (row_req_ready),
@@ -92,7 +128,9 @@ module psc_seam_decoder
       .dec_carry_o           (seam_carry_o),
       .dec_seam_xor_valid_o  (seam_xor_valid),
       .seam_dec_xor_ready_i  (1'b1),
-      .dec_seam_xor_o        (seam_xor)
+      .dec_seam_xor_o        (seam_xor),
+      .dec_ecc_corrected_o   (seam_health_ecc_corrected_o),
+      .dec_ecc_uncorrectable_o(seam_health_ecc_uncorrectable_o)
   );
 
   logic unused_seam_xor;

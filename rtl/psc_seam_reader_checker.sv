@@ -26,7 +26,9 @@ module psc_seam_reader_checker
     input logic [QueueCountW-1:0] queue_count_q,
     input logic queue_pop,
     input logic head_built,
-    input logic fetch_active_q
+    input logic active_q,
+    input logic word_response,
+    input logic word_response_here
 );
 
   // Assertions are off while reset is asserted and until the first edge after it
@@ -47,6 +49,11 @@ module psc_seam_reader_checker
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (checks_off) job_start_i |-> idle_o);
 
+  // The decoder has no read of the last job waiting for an answer either
+  a_start_answered :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    job_start_i |-> (queue_count_q == '0) && !dec_reader_req_valid_i && !reader_dec_rsp_valid_o);
+
   // Store reads: held until taken, answered in order, at most eight in flight
   a_request_stable :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -57,7 +64,7 @@ module psc_seam_reader_checker
 
   a_request_in_job :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    seam_store_req_valid_o |-> fetch_active_q);
+    seam_store_req_valid_o |-> active_q);
 
   a_outstanding_bound :
   assert property (@(posedge clk_i) disable iff (checks_off) outstanding_q <= OutW'(OUTSTANDING));
@@ -65,6 +72,11 @@ module psc_seam_reader_checker
   a_no_stray_response :
   assert property (@(posedge clk_i) disable iff (checks_off)
     store_seam_rsp_valid_i |-> outstanding_q != '0);
+
+  // A word read answers the layer being built
+  a_word_response_layer :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    word_response |-> word_response_here);
 
   // Inner reads: every one is taken and answered once its layer is built
   m_inner_stable :
@@ -105,5 +117,7 @@ bind psc_seam_reader psc_seam_reader_checker #(
     .queue_count_q(queue_count_q),
     .queue_pop(queue_pop),
     .head_built(built_q[head.layer]),
-    .fetch_active_q(fetch_active_q)
+    .active_q(active_q),
+    .word_response(word_arriving != '0),
+    .word_response_here(response_tag.layer == build_layer_q[LAYER_W-1:0])
 );
