@@ -36,6 +36,37 @@ module psc_sched_span
 
   typedef logic [LAYER_COUNT_W-1:0] layers_t;
 
+  // Add two rounds and a carry in. The carries come from a parallel prefix network rather than
+  // the + operator, which synthesis builds as a ripple chain here: every test of the rule sits
+  // behind such a sum, and a ripple through all round bits took most of the cycle.
+  function automatic round_t round_add(round_t x, round_t y, logic carry_in);
+    round_t propagate_bits;
+    round_t group_generate;
+    round_t group_propagate;
+
+    // Bit terms, with the carry in folded into bit 0
+    propagate_bits = x ^ y;
+    group_generate = x & y;
+    group_generate[0] = group_generate[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+
+    // Merge groups of 1, 2, 4 and more bits (Kogge-Stone)
+    for (int step = 1; step < int'(ROUND_W); step = 2 * step) begin
+      for (int bit_index = int'(ROUND_W) - 1; bit_index >= step; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-step]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-step];
+      end
+    end
+
+    return propagate_bits ^ {group_generate[ROUND_W-2:0], carry_in};
+  endfunction
+
+  // Subtract round y from round x
+  function automatic round_t round_diff(round_t x, round_t y);
+    return round_add(x, ~y, 1'b1);
+  endfunction
+
   // Test whether a forward distance of less than half the round space is at least limit
   function automatic logic at_least(round_t distance, layers_t limit);
     return !distance[ROUND_W-1] &&
@@ -61,7 +92,7 @@ module psc_sched_span
 
   assign split_head_valid = (count_q != '0);
   assign split_head = split_head_q;
-  assign split_ahead = split_head - plan_span_first_i;
+  assign split_ahead = round_diff(split_head, plan_span_first_i);
 
   // Drop a split that the planned window has passed
   assign split_stale = split_head_valid && plan_span_valid_i && split_ahead[ROUND_W-1];
@@ -113,10 +144,10 @@ module psc_sched_span
   logic split_far;
   layers_t left;
 
-  assign readout_ahead = plan_span_readout_i - plan_span_first_i;
-  assign readout_after_split = plan_span_readout_i - split_head;
-  assign built_ahead = plan_span_built_last_i - plan_span_first_i;
-  assign built_after_split = plan_span_built_last_i - split_head;
+  assign readout_ahead = round_diff(plan_span_readout_i, plan_span_first_i);
+  assign readout_after_split = round_diff(plan_span_readout_i, split_head);
+  assign built_ahead = round_diff(plan_span_built_last_i, plan_span_first_i);
+  assign built_after_split = round_diff(plan_span_built_last_i, split_head);
 
   assign split_applies = split_head_valid && !split_ahead[ROUND_W-1] &&
       !(plan_span_readout_known_i && readout_after_split[ROUND_W-1]);
@@ -150,8 +181,8 @@ module psc_sched_span
   layers_t span_commit;
   layers_t span_layers;
 
-  assign end_full = plan_span_first_i + round_t'(twice_distance) - round_t'(1);
-  assign end_last = split_head + round_t'(plan_span_distance_i);
+  assign end_full = round_add(plan_span_first_i, round_t'(twice_distance) - round_t'(1), 1'b0);
+  assign end_last = round_add(split_head, round_t'(plan_span_distance_i), 1'b0);
 
   assign readout_in_full = !at_least(readout_ahead, twice_distance);
   assign readout_in_last = !at_least(readout_after_split, distance_layers + layers_t'(1));
