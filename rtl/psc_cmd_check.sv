@@ -24,6 +24,9 @@ module psc_cmd_check
     input logic      [NUM_TILES-1:0] ctrl_check_open_i,
     input tile_t     [NUM_TILES-1:0] ctrl_check_partner_i,
     input round_t    [NUM_TILES-1:0] ctrl_check_end_i,
+    input logic      [NUM_TILES-1:0] ctrl_check_closed_i,
+    input tile_t     [NUM_TILES-1:0] ctrl_check_closed_partner_i,
+    input round_t    [NUM_TILES-1:0] ctrl_check_closed_end_i,
     input round_t    [NUM_TILES-1:0] ctrl_check_last_i,
     input logic      [NUM_TILES-1:0] ctrl_check_pending_i,
 
@@ -38,6 +41,7 @@ module psc_cmd_check
     output error_e                        check_ctrl_error_o,
     output logic                          check_ctrl_timed_o,
     output logic                          check_ctrl_two_tile_o,
+    output logic      [    NUM_TILES-1:0] check_ctrl_close_tiles_o,
     output tile_t                         check_ctrl_tile_a_o,
     output tile_t                         check_ctrl_tile_b_o,
     output round_t                        check_ctrl_end_o,
@@ -214,6 +218,7 @@ module psc_cmd_check
   round_t s2_ahead_q;
   logic [7:0] s2_lead_q;
   round_t s2_end_q;
+  round_t s2_before_q;
   logic s2_live_a_q;
   logic s2_live_b_q;
   distance_t s2_distance_a_q;
@@ -223,6 +228,13 @@ module psc_cmd_check
   tile_t s2_partner_a_q;
   tile_t s2_partner_b_q;
   round_t s2_end_a_q;
+  round_t s2_end_b_q;
+  logic s2_closed_a_q;
+  logic s2_closed_b_q;
+  tile_t s2_closed_partner_a_q;
+  tile_t s2_closed_partner_b_q;
+  round_t s2_closed_end_a_q;
+  round_t s2_closed_end_b_q;
   round_t s2_last_a_q;
   round_t s2_last_b_q;
   logic s2_pending_a_q;
@@ -259,6 +271,7 @@ module psc_cmd_check
       s2_ahead_q <= ctrl_check_cmd_i.round - ctrl_check_current_i;
       s2_lead_q <= ctrl_check_lead_i;
       s2_end_q <= ctrl_check_cmd_i.round + round_t'(ctrl_check_cmd_i.length);
+      s2_before_q <= ctrl_check_cmd_i.round - round_t'(1);
       s2_live_a_q <= ctrl_check_live_i[tile_a];
       s2_live_b_q <= ctrl_check_live_i[tile_b];
       s2_distance_a_q <= ctrl_check_distance_i[tile_a];
@@ -268,6 +281,13 @@ module psc_cmd_check
       s2_partner_a_q <= ctrl_check_partner_i[tile_a];
       s2_partner_b_q <= ctrl_check_partner_i[tile_b];
       s2_end_a_q <= ctrl_check_end_i[tile_a];
+      s2_end_b_q <= ctrl_check_end_i[tile_b];
+      s2_closed_a_q <= ctrl_check_closed_i[tile_a];
+      s2_closed_b_q <= ctrl_check_closed_i[tile_b];
+      s2_closed_partner_a_q <= ctrl_check_closed_partner_i[tile_a];
+      s2_closed_partner_b_q <= ctrl_check_closed_partner_i[tile_b];
+      s2_closed_end_a_q <= ctrl_check_closed_end_i[tile_a];
+      s2_closed_end_b_q <= ctrl_check_closed_end_i[tile_b];
       s2_last_a_q <= ctrl_check_last_i[tile_a];
       s2_last_b_q <= ctrl_check_last_i[tile_b];
       s2_pending_a_q <= ctrl_check_pending_i[tile_a];
@@ -307,9 +327,47 @@ module psc_cmd_check
 
   assign not_allocated = ((s2_merge_q || s2_split_q) && !(s2_live_a_q && s2_live_b_q))
       || (s2_measure_q && !s2_live_a_q);
+
+  // Close an open merge that ends before the round of a MERGE or MEASURE, on both of its tiles
+  logic after_end_a;
+  logic after_end_b;
+  logic close_a;
+  logic close_b;
+  logic [NUM_TILES-1:0] close_tiles;
+
+  assign after_end_a = round_after(s2_cmd_q.round, s2_end_a_q);
+  assign after_end_b = round_after(s2_cmd_q.round, s2_end_b_q);
+  assign close_a = (s2_merge_q || s2_measure_q) && s2_open_a_q && after_end_a;
+  assign close_b = s2_merge_q && s2_open_b_q && after_end_b;
+
+  always_comb begin
+    close_tiles = '0;
+    if (close_a) begin
+      close_tiles[s2_tile_a_q] = 1'b1;
+      close_tiles[s2_partner_a_q] = 1'b1;
+    end
+    if (close_b) begin
+      close_tiles[s2_tile_b_q] = 1'b1;
+      close_tiles[s2_partner_b_q] = 1'b1;
+    end
+  end
+
+  // Find the same pair closed at S - 1, in the merge that this command closes or the last closed one
+  // A tile with an open merge that this command does not close is busy anyway.
+  logic repeat_a;
+  logic repeat_b;
+
+  assign repeat_a = s2_open_a_q ? ((s2_partner_a_q == s2_tile_b_q) && (s2_end_a_q == s2_before_q))
+      : (s2_closed_a_q && (s2_closed_partner_a_q == s2_tile_b_q)
+      && (s2_closed_end_a_q == s2_before_q));
+  assign repeat_b = s2_open_b_q ? ((s2_partner_b_q == s2_tile_a_q) && (s2_end_b_q == s2_before_q))
+      : (s2_closed_b_q && (s2_closed_partner_b_q == s2_tile_a_q)
+      && (s2_closed_end_b_q == s2_before_q));
+
   assign tile_busy = (s2_alloc_q && s2_live_a_q)
-      || (s2_merge_q && (s2_open_a_q || s2_open_b_q))
-      || (s2_measure_q && s2_open_a_q);
+      || (s2_merge_q && ((s2_open_a_q && !after_end_a) || (s2_open_b_q && !after_end_b)
+      || repeat_a || repeat_b))
+      || (s2_measure_q && s2_open_a_q && !after_end_a);
   assign not_merged = s2_split_q && !(s2_open_a_q && s2_open_b_q
       && (s2_partner_a_q == s2_tile_b_q) && (s2_partner_b_q == s2_tile_a_q)
       && (s2_cmd_q.round == s2_end_a_q));
@@ -337,6 +395,7 @@ module psc_cmd_check
   logic [RESULT_SLOT_W-1:0] s3_slot_q;
   logic s3_timed_q;
   logic s3_two_tile_q;
+  logic [NUM_TILES-1:0] s3_close_tiles_q;
   tile_t s3_tile_a_q;
   tile_t s3_tile_b_q;
   round_t s3_end_q;
@@ -368,6 +427,7 @@ module psc_cmd_check
       s3_slot_q <= s2_slot_q;
       s3_timed_q <= s2_timed_q;
       s3_two_tile_q <= s2_two_tile_q;
+      s3_close_tiles_q <= close_tiles;
       s3_tile_a_q <= s2_tile_a_q;
       s3_tile_b_q <= s2_tile_b_q;
       s3_end_q <= s2_end_q;
@@ -431,6 +491,7 @@ module psc_cmd_check
   assign check_ctrl_error_o = error;
   assign check_ctrl_timed_o = s3_timed_q;
   assign check_ctrl_two_tile_o = s3_two_tile_q;
+  assign check_ctrl_close_tiles_o = s3_close_tiles_q;
   assign check_ctrl_tile_a_o = s3_tile_a_q;
   assign check_ctrl_tile_b_o = s3_tile_b_q;
   assign check_ctrl_end_o = s3_end_q;

@@ -58,6 +58,8 @@ module psc_cmd_ctrl
   localparam int unsigned NumTiles = GRID_ROWS * GRID_COLS;
   localparam int unsigned RoundMsb = ROUND_W - 1;
   localparam int unsigned SweepW = $clog2(NUM_TILES);
+  localparam round_t StaleFirst = round_t'(1) << 21;
+  localparam round_t StaleLast = round_t'(5) << 21;
 
   if (NumTiles > NUM_TILES || NumTiles < 2) begin : g_grid_check
     $error("psc_cmd_ctrl: the grid must hold 2 to NUM_TILES tiles");
@@ -68,6 +70,13 @@ module psc_cmd_ctrl
     round_t diff;
     diff = x - r;
     return !diff[RoundMsb];
+  endfunction
+
+  // Round r lies 2^21 to 2^23 + 2^21 rounds behind round x
+  function automatic logic round_stale(input round_t r, input round_t x);
+    round_t age;
+    age = x - r;
+    return (age >= StaleFirst) && (age < StaleLast);
   endfunction
 
   // First check stage
@@ -123,6 +132,9 @@ module psc_cmd_ctrl
   logic [NUM_TILES-1:0] open_q;
   tile_t [NUM_TILES-1:0] partner_q;
   round_t [NUM_TILES-1:0] end_q;
+  logic [NUM_TILES-1:0] closed_q;
+  tile_t [NUM_TILES-1:0] closed_partner_q;
+  round_t [NUM_TILES-1:0] closed_end_q;
   round_t [NUM_TILES-1:0] last_q;
   logic [NUM_TILES-1:0] pending_q;
 
@@ -134,6 +146,7 @@ module psc_cmd_ctrl
   error_e check_error;
   logic check_timed;
   logic check_two_tile;
+  logic [NUM_TILES-1:0] check_close_tiles;
   tile_t check_tile_a;
   tile_t check_tile_b;
   round_t check_end;
@@ -159,6 +172,9 @@ module psc_cmd_ctrl
       .ctrl_check_open_i(open_q),
       .ctrl_check_partner_i(partner_q),
       .ctrl_check_end_i(end_q),
+      .ctrl_check_closed_i(closed_q),
+      .ctrl_check_closed_partner_i(closed_partner_q),
+      .ctrl_check_closed_end_i(closed_end_q),
       .ctrl_check_last_i(last_q),
       .ctrl_check_pending_i(pending_q),
       .table_check_full_i(table_full),
@@ -169,6 +185,7 @@ module psc_cmd_ctrl
       .check_ctrl_error_o(check_error),
       .check_ctrl_timed_o(check_timed),
       .check_ctrl_two_tile_o(check_two_tile),
+      .check_ctrl_close_tiles_o(check_close_tiles),
       .check_ctrl_tile_a_o(check_tile_a),
       .check_ctrl_tile_b_o(check_tile_b),
       .check_ctrl_end_o(check_end),
@@ -209,32 +226,69 @@ module psc_cmd_ctrl
     end
   end
 
-  // Merge state exists in variant A only
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-      partner_q <= '0;
-      end_q <= '0;
-    end else if (SURGERY_EN) begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (commit_tiles[t] && (check_cmd.opcode == OP_MERGE)) begin
-          open_q[t] <= 1'b1;
-          partner_q[t] <= (check_tile_a == tile_t'(t)) ? check_tile_b : check_tile_a;
-          end_q[t] <= check_end;
-        end
-        if (commit_tiles[t] && (check_cmd.opcode == OP_SPLIT)) begin
-          open_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Retire a last command round once the current round has reached it, one tile a cycle
   round_t current_q;
   logic [SweepW-1:0] sweep_q;
   logic sweep_retire;
 
   assign sweep_retire = pending_q[sweep_q] && round_reached(last_q[sweep_q], current_q);
+
+  // Forget a merge whose E lies 2^21 to 2^23 + 2^21 rounds behind the current round
+  // Past that, a round compare with E modulo 2^24 would call a valid command's round not after E
+  // or the same pair's next merge. Both tiles of an open merge are cleared together.
+  logic stale_open;
+  logic stale_closed;
+  logic [NUM_TILES-1:0] stale_open_tiles;
+
+  assign stale_open   = open_q[sweep_q] && round_stale(end_q[sweep_q], current_q);
+  assign stale_closed = closed_q[sweep_q] && round_stale(closed_end_q[sweep_q], current_q);
+
+  always_comb begin
+    stale_open_tiles = '0;
+    if (stale_open) begin
+      stale_open_tiles[sweep_q] = 1'b1;
+      stale_open_tiles[partner_q[sweep_q]] = 1'b1;
+    end
+  end
+
+  // Close the merges that the command ends, then apply its own effect
+  // A closing command and a SPLIT both leave the merge as the tile's last closed merge, and an
+  // implicit close makes E the last command round of the partner tile, as the SPLIT would have.
+  logic [NUM_TILES-1:0] close_tiles;
+
+  assign close_tiles = commit ? check_close_tiles : '0;
+
+  // Merge state exists in variant A only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      partner_q <= '0;
+      end_q <= '0;
+      closed_q <= '0;
+      closed_partner_q <= '0;
+      closed_end_q <= '0;
+    end else if (SURGERY_EN) begin
+      if (stale_closed) begin
+        closed_q[sweep_q] <= 1'b0;
+      end
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (stale_open_tiles[t]) begin
+          open_q[t] <= 1'b0;
+        end
+        if (close_tiles[t] || (commit_tiles[t] && (check_cmd.opcode == OP_SPLIT))) begin
+          open_q[t] <= 1'b0;
+          closed_q[t] <= 1'b1;
+          closed_partner_q[t] <= partner_q[t];
+          closed_end_q[t] <= end_q[t];
+        end
+        if (commit_tiles[t] && (check_cmd.opcode == OP_MERGE)) begin
+          open_q[t] <= 1'b1;
+          partner_q[t] <= (check_tile_a == tile_t'(t)) ? check_tile_b : check_tile_a;
+          end_q[t] <= check_end;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,6 +303,10 @@ module psc_cmd_ctrl
         pending_q[sweep_q] <= 1'b0;
       end
       for (int t = 0; t < NUM_TILES; t++) begin
+        if (SURGERY_EN && close_tiles[t]) begin
+          last_q[t] <= end_q[t];
+          pending_q[t] <= 1'b1;
+        end
         if (commit_tiles[t]) begin
           last_q[t] <= check_cmd.round;
           pending_q[t] <= 1'b1;

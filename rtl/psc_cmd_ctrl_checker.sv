@@ -40,7 +40,13 @@ module psc_cmd_ctrl_checker
     input logic      [NUM_TILES-1:0] open_q,
     input tile_t     [NUM_TILES-1:0] partner_q,
     input round_t    [NUM_TILES-1:0] end_q,
+    input logic      [NUM_TILES-1:0] closed_q,
+    input tile_t     [NUM_TILES-1:0] closed_partner_q,
+    input round_t    [NUM_TILES-1:0] closed_end_q,
     input round_t    [NUM_TILES-1:0] last_q,
+    input logic      [NUM_TILES-1:0] close_tiles,
+    input logic      [NUM_TILES-1:0] stale_open_tiles,
+    input logic                      stale_closed,
 
     // Promote handshake and records
     input logic        [NUM_TILES-1:0] build_cmd_promote_i,
@@ -125,13 +131,15 @@ module psc_cmd_ctrl_checker
   assert_push_both_tiles :
   assert property (@(posedge clk_i) disable iff (checks_off) push_valid |-> push == push_expected);
 
-  // A rejected command changes no projected state
-  localparam int unsigned ProjectedW = NUM_TILES * (2 + DIST_W + TILE_W + 2 * ROUND_W);
+  // A rejected command changes no projected state, except where the sweep forgets a stale merge
+  localparam int unsigned ProjectedW = NUM_TILES * (3 + DIST_W + 2 * TILE_W + 3 * ROUND_W);
 
   logic [ProjectedW-1:0] projected;
   logic [ProjectedW-1:0] projected_q;
 
-  assign projected = {live_q, distance_q, open_q, partner_q, end_q, last_q};
+  assign projected = {
+    live_q, distance_q, open_q, partner_q, end_q, closed_q, closed_partner_q, closed_end_q, last_q
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,9 +151,23 @@ module psc_cmd_ctrl_checker
 
   assert_reject_keeps_state :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    !commit |=> (projected == projected_q));
+    !commit && (stale_open_tiles == '0) && !stale_closed |=> (projected == projected_q));
+
+  assert_close_needs_commit :
+  assert property (@(posedge clk_i) disable iff (checks_off) (close_tiles != '0) |-> commit);
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    // Both tiles of an open merge name each other and the same E
+    assert_open_pairs :
+    assert property (@(posedge clk_i) disable iff (checks_off) open_q[t] |-> open_q[partner_q[t]]
+      && (partner_q[partner_q[t]] == tile_t'(t)) && (end_q[partner_q[t]] == end_q[t])
+      && (partner_q[t] != tile_t'(t)));
+
+    // A closing command closes both tiles of a merge
+    assert_close_both :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      close_tiles[t] |-> close_tiles[partner_q[t]]);
+
     // Queue never overflows or underflows
     assert_count_range :
     assert property (@(posedge clk_i) disable iff (checks_off) count[t] <= COUNT_W'(QUEUE_DEPTH));
@@ -255,7 +277,13 @@ bind psc_cmd_ctrl psc_cmd_ctrl_checker u_checker (
     .open_q(open_q),
     .partner_q(partner_q),
     .end_q(end_q),
+    .closed_q(closed_q),
+    .closed_partner_q(closed_partner_q),
+    .closed_end_q(closed_end_q),
     .last_q(last_q),
+    .close_tiles(close_tiles),
+    .stale_open_tiles(stale_open_tiles),
+    .stale_closed(stale_closed),
     .build_cmd_promote_i(build_cmd_promote_i),
     .cmd_build_promote_done_o(cmd_build_promote_done_o),
     .cmd_build_shadow_o(cmd_build_shadow_o),

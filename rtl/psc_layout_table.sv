@@ -181,6 +181,9 @@ module psc_layout_table
             end else begin
               record.merged_side = owner ? SIDE_EAST : SIDE_WEST;
             end
+
+            // Take the seam readout basis that a SPLIT must name, since a merge may end without one
+            record.split_basis = entry.vertical ? BASIS_Z : BASIS_X;
           end
         end
         OP_SPLIT: begin

@@ -166,6 +166,9 @@ package psc_tb_cmd_pkg;
     logic merge_open;
     tile_t partner;
     round_t merge_end;
+    logic closed_valid;
+    tile_t closed_partner;
+    round_t closed_end;
     logic last_valid;
     round_t last_round;
   } projected_t;
@@ -212,6 +215,10 @@ package psc_tb_cmd_pkg;
     longint last_retire_cycle[NUM_TILES];
     layout_entry_t queue[NUM_TILES][$];
     active_record_t active[NUM_TILES];
+
+    // What the last check saw: merges that it closes, and TILE_BUSY from the same-pair rule
+    bit check_closes;
+    bit check_same_pair;
 
     function new(input bit surgery_en, input int grid_rows, input int grid_cols);
       this.surgery_en = surgery_en;
@@ -273,6 +280,51 @@ package psc_tb_cmd_pkg;
       return tile < partner ? SIDE_SOUTH : SIDE_NORTH;
     endfunction
 
+    // Projected state of a tile as a command at a round sees it: a merge whose E is before
+    // the round has ended, SPLIT or not
+    function projected_t state_at(input int tile, input round_t round);
+      projected_t state;
+      state = projected[tile];
+      if (state.merge_open && round_after(round, state.merge_end)) begin
+        state.merge_open = 1'b0;
+        state.closed_valid = 1'b1;
+        state.closed_partner = state.partner;
+        state.closed_end = state.merge_end;
+      end
+      return state;
+    endfunction
+
+    // Close the merge of a tile on both of its tiles
+    function void close_merge(input int tile, input round_t merge_end);
+      int partner;
+      partner = int'(projected[tile].partner);
+      projected[tile].merge_open = 1'b0;
+      projected[tile].closed_valid = 1'b1;
+      projected[tile].closed_partner = tile_t'(partner);
+      projected[tile].closed_end = merge_end;
+      projected[partner].merge_open = 1'b0;
+      projected[partner].closed_valid = 1'b1;
+      projected[partner].closed_partner = tile_t'(tile);
+      projected[partner].closed_end = merge_end;
+    endfunction
+
+    // Close an open merge of a tile that ended before a round. Both tiles also take E as
+    // their last command round, as the SPLIT would have given them, so that the partner
+    // takes no command at a round of the merge.
+    function void close_ended(input int tile, input round_t round);
+      int partner;
+      round_t merge_end;
+      if (projected[tile].merge_open && round_after(round, projected[tile].merge_end)) begin
+        partner = int'(projected[tile].partner);
+        merge_end = projected[tile].merge_end;
+        close_merge(tile, merge_end);
+        projected[tile].last_valid = 1'b1;
+        projected[tile].last_round = merge_end;
+        projected[partner].last_valid = 1'b1;
+        projected[partner].last_round = merge_end;
+      end
+    endfunction
+
     // Last command round of a tile takes part in the check
     function bit last_round_counts(input int tile, input round_t current, input longint taken);
       bit pending;
@@ -290,9 +342,14 @@ package psc_tb_cmd_pkg;
       bit two_tiles;
       bit uses_tile_b;
       bit uses_basis;
+      projected_t state_a;
+      projected_t state_b;
+      round_t previous_round;
       opcode = command.opcode;
       a = int'(command.tile_a);
       b = int'(command.tile_b);
+      check_closes = 1'b0;
+      check_same_pair = 1'b0;
 
       if (opcode < OP_ALLOC || opcode > OP_FENCE) begin
         return ERR_BAD_OPCODE;
@@ -343,14 +400,36 @@ package psc_tb_cmd_pkg;
         if (opcode == OP_SPLIT && (kind == 1) == (command.basis == BASIS_Z)) return ERR_BAD_BASIS;
       end
 
+      // Close the merges that a MERGE or MEASURE finds ended
+      state_a = projected[a];
+      state_b = two_tiles ? projected[b] : '0;
+      if (opcode == OP_MERGE || opcode == OP_MEASURE) begin
+        state_a = state_at(a, command.round);
+        check_closes = state_a.merge_open != projected[a].merge_open;
+      end
+      if (opcode == OP_MERGE) begin
+        state_b = state_at(b, command.round);
+        check_closes |= state_b.merge_open != projected[b].merge_open;
+      end
+
       // Tile state
       if (opcode != OP_ALLOC && !projected[a].live) return ERR_NOT_ALLOCATED;
       if (two_tiles && !projected[b].live) return ERR_NOT_ALLOCATED;
       if (opcode == OP_ALLOC && projected[a].live) return ERR_TILE_BUSY;
-      if (opcode == OP_MERGE && (projected[a].merge_open || projected[b].merge_open)) begin
+      if (opcode == OP_MERGE && (state_a.merge_open || state_b.merge_open)) begin
         return ERR_TILE_BUSY;
       end
-      if (opcode == OP_MEASURE && projected[a].merge_open) return ERR_TILE_BUSY;
+      if (opcode == OP_MEASURE && state_a.merge_open) return ERR_TILE_BUSY;
+
+      // The same pair again at E + 1, as seen from either tile's last closed merge
+      previous_round = command.round - 1;
+      if (opcode == OP_MERGE && ((state_a.closed_valid && int'(state_a.closed_partner) == b &&
+                                  state_a.closed_end == previous_round) ||
+                                 (state_b.closed_valid && int'(state_b.closed_partner) == a &&
+                                  state_b.closed_end == previous_round))) begin
+        check_same_pair = 1'b1;
+        return ERR_TILE_BUSY;
+      end
       if (opcode == OP_SPLIT) begin
         if (!projected[a].merge_open || !projected[b].merge_open ||
             int'(projected[a].partner) != b || int'(projected[b].partner) != a) begin
@@ -391,6 +470,13 @@ package psc_tb_cmd_pkg;
       if (command.opcode == OP_FRAME || command.opcode == OP_FENCE) begin
         return;
       end
+      // Close the merges that ended before the round, as the SPLIT would have
+      if (command.opcode == OP_MERGE || command.opcode == OP_MEASURE) begin
+        close_ended(a, command.round);
+      end
+      if (command.opcode == OP_MERGE) begin
+        close_ended(b, command.round);
+      end
       case (command.opcode)
         OP_ALLOC: begin
           projected[a].live = 1'b1;
@@ -406,8 +492,7 @@ package psc_tb_cmd_pkg;
           projected[b].merge_end = command.round + round_t'(command.length);
         end
         OP_SPLIT: begin
-          projected[a].merge_open = 1'b0;
-          projected[b].merge_open = 1'b0;
+          close_merge(a, command.round);
         end
         default: begin
           projected[a].live = 1'b0;
@@ -574,6 +659,52 @@ package psc_tb_cmd_pkg;
       return candidates[$urandom_range(candidates.size()-1)];
     endfunction
 
+    // A MERGE or MEASURE of a merged tile at or after E, with the SPLIT left out
+    function cmd_word_t after_merge(input int tile, input projected_t state, input round_t current,
+                                    input logic [7:0] lead);
+      int other;
+      int kind;
+      int pick;
+      int candidates[$];
+      round_t round;
+      round_t base;
+      pick = $urandom_range(99);
+      if (pick < 35) begin
+        round = state.merge_end + 1;
+      end else if (pick < 55) begin
+        round = state.merge_end + 2;
+      end else if (pick < 65) begin
+        round = state.merge_end;
+      end else begin
+        round = state.merge_end + 1 + round_t'($urandom_range(12));
+        base = pick_round(tile, tile, current, lead);
+        if (round_after(base, round)) round = base;
+      end
+      if ($urandom_range(99) < 40) begin
+        return measure_command(tile, 2'($urandom_range(1)), round);
+      end
+
+      // A live neighbour of the same distance with queue room and no merge at the round, the
+      // old partner too
+      for (int t = 0; t < model.tile_count(); t++) begin
+        if (model.neighbour_kind(tile, t) != 0 && model.projected[t].live &&
+            model.projected[t].distance == state.distance &&
+            model.queue[t].size() < QUEUE_DEPTH &&
+            (t == int'(state.partner) || !model.state_at(t, round).merge_open)) begin
+          candidates.push_back(t);
+        end
+      end
+      other = candidates.size() != 0 ? candidates[$urandom_range(candidates.size()-1)] :
+          random_neighbour(tile);
+      kind = model.neighbour_kind(tile, other);
+      if ($urandom_range(1) == 1) begin
+        return merge_command(other, tile, kind == 1 ? BASIS_Z : BASIS_X,
+                             int'(state.distance) + $urandom_range(3), round);
+      end
+      return merge_command(tile, other, kind == 1 ? BASIS_Z : BASIS_X,
+                           int'(state.distance) + $urandom_range(3), round);
+    endfunction
+
     // A command that the projected state should accept
     function cmd_word_t planned(input round_t current, input logic [7:0] lead);
       int tile;
@@ -592,9 +723,22 @@ package psc_tb_cmd_pkg;
                              pick_round(tile, tile, current, lead));
       end
       if (state.merge_open) begin
+        if ($urandom_range(99) < 35) begin
+          return after_merge(tile, state, current, lead);
+        end
         other = int'(state.partner);
         kind  = model.neighbour_kind(tile, other);
         return split_command(tile, other, kind == 1 ? BASIS_X : BASIS_Z, state.merge_end);
+      end
+      // The pair of the last closed merge again at E + 1 or E + 2, while those lie ahead
+      other = int'(state.closed_partner);
+      if (model.surgery_en && state.closed_valid && model.projected[other].live &&
+          round_after(state.closed_end + 1, current + round_t'(lead)) &&
+          $urandom_range(99) < 30) begin
+        kind = model.neighbour_kind(tile, other);
+        return merge_command(tile, other, kind == 1 ? BASIS_Z : BASIS_X,
+                             int'(state.distance) + $urandom_range(3),
+                             state.closed_end + 1 + round_t'($urandom_range(1)));
       end
       if (model.surgery_en && $urandom_range(99) < 60) begin
         for (int t = 0; t < model.tile_count(); t++) begin

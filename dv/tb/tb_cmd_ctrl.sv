@@ -134,6 +134,10 @@ module tb_cmd_ctrl
   int unsigned race_retire;
   int unsigned horizon_inside;
   int unsigned horizon_outside;
+  int unsigned close_by_merge;
+  int unsigned close_by_measure;
+  int unsigned same_pair_after_split;
+  int unsigned same_pair_no_split;
   string test_name;
 
   // Environment knobs, written by the test thread at a rising edge
@@ -810,6 +814,7 @@ module tb_cmd_ctrl
     // Update the projected state now and queue the command at this edge or the next
     if (check_due) begin
       count_horizon(taken, code);
+      count_merge_end(taken, code);
       if (code == ERR_NONE) begin
         model.accept(taken.command);
         if (QueuePushDelay == 0) begin
@@ -890,6 +895,25 @@ module tb_cmd_ctrl
     end
     if (code == ERR_PAST_ROUND && ahead >= HORIZON_ROUNDS && ahead < HORIZON_ROUNDS + 16) begin
       horizon_outside++;
+    end
+  endfunction
+
+  // Count random commands that reach the rules of a merge's end: accepted MERGE and MEASURE
+  // that close an ended merge, and TILE_BUSY for the same pair at E + 1
+  function automatic void count_merge_end(input taken_t taken, input error_e code);
+    if (taken.label != "random") begin
+      return;
+    end
+    if (code == ERR_NONE && model.check_closes) begin
+      if (taken.command.opcode == OP_MERGE) close_by_merge++;
+      if (taken.command.opcode == OP_MEASURE) close_by_measure++;
+    end
+    if (code == ERR_TILE_BUSY && model.check_same_pair) begin
+      if (model.check_closes) begin
+        same_pair_no_split++;
+      end else begin
+        same_pair_after_split++;
+      end
     end
   endfunction
 
@@ -1243,11 +1267,11 @@ module tb_cmd_ctrl
     // TILE_BUSY
     send_all(alloc_command(0, 5, BASIS_Z, 230), ERR_TILE_BUSY, "alloc live");
     send_all(alloc_command(2, 5, BASIS_Z, 50), ERR_TILE_BUSY, "alloc live before past");
-    send_only(1'b1, measure_command(0, BASIS_X, 230), ERR_TILE_BUSY, "measure merged");
-    send_both(merge_command(1, 2, BASIS_Z, 5, 230), ERR_TILE_BUSY, ERR_UNSUPPORTED,
-              "merge tile_a merged");
-    send_both(merge_command(2, 1, BASIS_Z, 5, 230), ERR_TILE_BUSY, ERR_UNSUPPORTED,
-              "merge tile_b merged");
+    send_only(1'b1, measure_command(0, BASIS_X, 215), ERR_TILE_BUSY, "measure merged, at E");
+    send_both(merge_command(1, 2, BASIS_Z, 5, 215), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge tile_a merged, at E");
+    send_both(merge_command(2, 1, BASIS_Z, 5, 212), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge tile_b merged, before E");
 
     // NOT_MERGED
     send_both(split_command(2, 6, BASIS_Z, 230), ERR_NOT_MERGED, ERR_UNSUPPORTED, "split unmerged");
@@ -1312,8 +1336,8 @@ module tb_cmd_ctrl
     run_rounds_to(240, 3);
     send_both(split_command(2, 3, BASIS_X, 215), ERR_PAST_ROUND, ERR_UNSUPPORTED,
               "merge t2-t3 still open after drain");
-    send_both(merge_command(2, 1, BASIS_Z, 5, target_round + 10), ERR_TILE_BUSY, ERR_UNSUPPORTED,
-              "t2 still merged");
+    send_both(merge_command(2, 1, BASIS_Z, 5, target_round + 10), ERR_NONE, ERR_UNSUPPORTED,
+              "merge after E closes t2-t3 with no split");
     send_all(alloc_command(6, 3, BASIS_Z, target_round + 10), ERR_NONE, "t6 free after drain");
     wait_quiet();
   endtask
@@ -1829,6 +1853,100 @@ module tb_cmd_ctrl
     expect_value("merges live at once", 128'(live_merges_max), 128'(SURGERY_EN != 0 ? 4 : 0));
   endtask
 
+  // Merges whose SPLIT is never sent, closed by the next MERGE or MEASURE after E, and the
+  // same pair again at E + 1 and E + 2, with the records promoted at the end
+  task automatic test_merge_no_split();
+    cmd_word_t command;
+    start_test("merge without split", 100, 4);
+    for (int t = 0; t < 8; t++) begin
+      send_all(alloc_command(t, 3, basis_e'(t % 2), 110), ERR_NONE, "setup");
+    end
+
+    // Tile 1 merged with tile 0 to E = 123, then with tile 2 at E + 1
+    send_both(merge_command(0, 1, BASIS_Z, 3, 120), ERR_NONE, ERR_UNSUPPORTED, "merge 0-1 to 123");
+    send_both(merge_command(1, 2, BASIS_Z, 3, 123), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 1-2 at E");
+    send_both(merge_command(2, 1, BASIS_Z, 3, 123), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 2-1 at E");
+    send_both(merge_command(1, 2, BASIS_Z, 3, 124), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 1-2 at E + 1 closes 0-1");
+    send_both(split_command(0, 1, BASIS_X, 123), ERR_NOT_MERGED, ERR_UNSUPPORTED,
+              "split 0-1 after its close");
+    send_both(split_command(1, 0, BASIS_X, 123), ERR_NOT_MERGED, ERR_UNSUPPORTED,
+              "split 1-0 after its close");
+    send_both(measure_command(0, BASIS_Z, 123), ERR_PAST_ROUND, ERR_NONE,
+              "measure t0 at E of its closed merge");
+    send_both(merge_command(4, 0, BASIS_X, 3, 124), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 4-0 at E + 1");
+
+    // Tile 2 read out at E and after E of its merge with tile 1, to 127
+    send_both(measure_command(2, BASIS_X, 127), ERR_TILE_BUSY, ERR_NONE, "measure t2 at E");
+    send_both(measure_command(2, BASIS_X, 128), ERR_NONE, ERR_NOT_ALLOCATED,
+              "measure t2 after E closes 1-2");
+    send_both(split_command(1, 2, BASIS_X, 127), ERR_NOT_ALLOCATED, ERR_UNSUPPORTED,
+              "split 1-2 after its close by a measure");
+    send_both(split_command(2, 1, BASIS_X, 127), ERR_NOT_ALLOCATED, ERR_UNSUPPORTED,
+              "split 2-1 after its close by a measure");
+    send_both(measure_command(1, BASIS_Z, 127), ERR_PAST_ROUND, ERR_NONE,
+              "measure t1 at E of its closed merge");
+    send_both(measure_command(1, BASIS_Z, 128), ERR_NONE, ERR_NOT_ALLOCATED,
+              "measure t1 after E");
+
+    // The same pair again after a SPLIT at 133
+    send_both(merge_command(5, 6, BASIS_Z, 3, 130), ERR_NONE, ERR_UNSUPPORTED, "merge 5-6 to 133");
+    send_both(split_command(6, 5, BASIS_X, 133), ERR_NONE, ERR_UNSUPPORTED, "split 6-5 at 133");
+    send_both(merge_command(5, 6, BASIS_Z, 3, 134), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 5-6 at E + 1 after a split");
+    send_both(merge_command(6, 5, BASIS_Z, 3, 134), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 6-5 at E + 1 after a split");
+    send_both(merge_command(6, 5, BASIS_Z, 4, 135), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 6-5 at E + 2 after a split");
+
+    // The same pair again after a merge without SPLIT to 133
+    send_both(merge_command(3, 7, BASIS_X, 3, 130), ERR_NONE, ERR_UNSUPPORTED, "merge 3-7 to 133");
+    send_both(merge_command(7, 3, BASIS_X, 3, 134), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 7-3 at E + 1 without split");
+    send_both(merge_command(3, 7, BASIS_X, 3, 134), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 3-7 at E + 1 without split");
+    send_both(merge_command(7, 3, BASIS_X, 3, 135), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 7-3 at E + 2 without split");
+    send_both(split_command(3, 7, BASIS_Z, 133), ERR_NOT_MERGED, ERR_UNSUPPORTED,
+              "split 3-7 of the closed merge");
+    send_both(split_command(3, 7, BASIS_Z, 138), ERR_NONE, ERR_UNSUPPORTED, "split 3-7 at 138");
+    wait_quiet();
+
+    // Promote every record, then read out the tiles still live
+    run_rounds_to(140, 3);
+    send_both(measure_command(0, BASIS_Z, target_round + 6), ERR_NONE, ERR_NOT_ALLOCATED,
+              "measure t0 after 4-0 ended");
+    send_both(merge_command(5, 4, BASIS_Z, 3, target_round + 6), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 5-4 after 6-5 ended, t4 freed by 4-0 ending");
+
+    // A rejected command after E closes nothing, and the SPLIT still comes
+    command = measure_command(5, BASIS_Z, target_round + 10);
+    command.reserved = 8'h01;
+    send_all(command, ERR_BAD_FIELD, "rejected measure t5 after E");
+    send_both(merge_command(4, 5, BASIS_Z, 2, target_round + 10), ERR_BAD_FIELD, ERR_UNSUPPORTED,
+              "rejected merge 4-5 after E");
+    send_both(split_command(4, 5, BASIS_X, target_round + 9), ERR_NONE, ERR_UNSUPPORTED,
+              "split 4-5 after rejected commands");
+    wait_quiet();
+    run_rounds_to(target_round + 12, 3);
+
+    // The same pair at E + 1 across the wrap of the round counter
+    start_test("merge without split across the wrap", 24'hFFFFF0, 4);
+    send_all(alloc_command(0, 3, BASIS_Z, 24'hFFFFF6), ERR_NONE, "alloc t0");
+    send_all(alloc_command(1, 3, BASIS_X, 24'hFFFFF6), ERR_NONE, "alloc t1");
+    send_both(merge_command(0, 1, BASIS_Z, 5, 24'hFFFFFA), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 0-1 to the last round before the wrap");
+    send_both(merge_command(1, 0, BASIS_Z, 3, 0), ERR_TILE_BUSY, ERR_UNSUPPORTED,
+              "merge 1-0 at E + 1 = 0");
+    send_both(merge_command(1, 0, BASIS_Z, 3, 1), ERR_NONE, ERR_UNSUPPORTED,
+              "merge 1-0 at E + 2 = 1");
+    wait_quiet();
+    run_rounds_to(8, 3);
+  endtask
+
   // TREADY with no free result slot
   task automatic test_result_slots();
     int transfers_before;
@@ -2004,6 +2122,18 @@ module tb_cmd_ctrl
         fail("random commands missed one side of the horizon");
       end
     end
+
+    // Require both rules of a merge's end in a long run of variant A
+    $display(
+        "random: ended merges closed by %0d MERGE and %0d MEASURE, same pair at E + 1 rejected %0d times after a SPLIT and %0d times without",
+        close_by_merge, close_by_measure, same_pair_after_split, same_pair_no_split);
+    if (commands >= 1000 && SURGERY_EN != 0) begin
+      checks++;
+      if (close_by_merge == 0 || close_by_measure == 0 || same_pair_after_split == 0 ||
+          same_pair_no_split == 0) begin
+        fail("random commands missed a rule of a merge's end");
+      end
+    end
   endtask
 
   initial begin
@@ -2025,6 +2155,10 @@ module tb_cmd_ctrl
     race_retire = 0;
     horizon_inside = 0;
     horizon_outside = 0;
+    close_by_merge = 0;
+    close_by_measure = 0;
+    same_pair_after_split = 0;
+    same_pair_no_split = 0;
     cycle_compares = 0;
     test_name = "setup";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2097,6 +2231,7 @@ module tb_cmd_ctrl
       test_far_round();
       test_promote_boundary();
       test_merges();
+      test_merge_no_split();
       test_result_slots();
       test_reset(1'b0);
       test_reset(1'b1);
@@ -2107,6 +2242,9 @@ module tb_cmd_ctrl
     end
     if (tests == "merges") begin
       test_merges();
+    end
+    if (tests == "merge_no_split") begin
+      test_merge_no_split();
     end
     if (tests == "all" || tests == "random") begin
       test_random(commands, reset_every);

@@ -36,3 +36,16 @@ cmd_merges_b_TOP := tb_cmd_ctrl
 cmd_merges_b_FILES := $(CMD_TB_FILES)
 cmd_merges_b_PARAMS := SURGERY_EN=0
 cmd_merges_b_ARGS := +tests=merges
+
+# Merges without SPLIT closed by the next MERGE or MEASURE after E, and the same pair at E + 1
+TESTS += cmd_merge_no_split_a
+cmd_merge_no_split_a_TOP := tb_cmd_ctrl
+cmd_merge_no_split_a_FILES := $(CMD_TB_FILES)
+cmd_merge_no_split_a_PARAMS := SURGERY_EN=1
+cmd_merge_no_split_a_ARGS := +tests=merge_no_split
+
+TESTS += cmd_merge_no_split_b
+cmd_merge_no_split_b_TOP := tb_cmd_ctrl
+cmd_merge_no_split_b_FILES := $(CMD_TB_FILES)
+cmd_merge_no_split_b_PARAMS := SURGERY_EN=0
+cmd_merge_no_split_b_ARGS := +tests=merge_no_split
