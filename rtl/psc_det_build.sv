@@ -40,6 +40,12 @@ module psc_det_build
     output logic         [NUM_TILES-1:0] build_sched_built_valid_o,
     output built_round_t [NUM_TILES-1:0] build_sched_built_o,
 
+    // Rebuilds of a window's rows after an uncorrectable detector word, one per tile at a time
+    input  logic         [NUM_TILES-1:0] sched_build_rebuild_valid_i,
+    input  rebuild_req_t [NUM_TILES-1:0] sched_build_rebuild_i,
+    output logic         [NUM_TILES-1:0] build_sched_rebuilt_valid_o,
+    output logic         [NUM_TILES-1:0] build_sched_rebuilt_failed_o,
+
     // Raw parity events to the frame unit
     output logic       build_frame_event_valid_o,
     input  logic       frame_build_event_ready_i,
@@ -58,6 +64,17 @@ module psc_det_build
   logic [NUM_TILES-1:0] lane_share_fault_valid;
   logic [NUM_TILES-1:0] share_lane_fault_taken;
   fault_record_t [NUM_TILES-1:0] lane_share_fault;
+  logic [NUM_TILES-1:0] rebuild_share_fault_valid;
+  logic [NUM_TILES-1:0] share_rebuild_fault_taken;
+  fault_record_t [NUM_TILES-1:0] rebuild_share_fault;
+
+  // Bank ports of the lanes, in front of the rebuilds
+  logic [NUM_TILES-1:0] lane_rebuild_req_valid;
+  logic [NUM_TILES-1:0] rebuild_lane_req_ready;
+  logic [NUM_TILES-1:0] lane_rebuild_req_write;
+  logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] lane_rebuild_req_addr;
+  logic [NUM_TILES-1:0][WORD_W-1:0] lane_rebuild_req_wdata;
+  logic [NUM_TILES-1:0] rebuild_lane_rsp_valid;
 
   // Tile lanes
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_lane
@@ -77,12 +94,12 @@ module psc_det_build
         .cmd_build_promote_done_i       (cmd_build_promote_done_i[t]),
         .cmd_build_shadow_i             (cmd_build_shadow_i[t]),
         .cmd_build_active_i             (cmd_build_active_i[t]),
-        .build_store_req_valid_o        (build_store_req_valid_o[t]),
-        .store_build_req_ready_i        (store_build_req_ready_i[t]),
-        .build_store_req_write_o        (build_store_req_write_o[t]),
-        .build_store_req_addr_o         (build_store_req_addr_o[t]),
-        .build_store_req_wdata_o        (build_store_req_wdata_o[t]),
-        .store_build_rsp_valid_i        (store_build_rsp_valid_i[t]),
+        .build_store_req_valid_o        (lane_rebuild_req_valid[t]),
+        .store_build_req_ready_i        (rebuild_lane_req_ready[t]),
+        .build_store_req_write_o        (lane_rebuild_req_write[t]),
+        .build_store_req_addr_o         (lane_rebuild_req_addr[t]),
+        .build_store_req_wdata_o        (lane_rebuild_req_wdata[t]),
+        .store_build_rsp_valid_i        (rebuild_lane_rsp_valid[t]),
         .store_build_rsp_data_i         (store_build_rsp_data_i[t]),
         .store_build_rsp_uncorrectable_i(store_build_rsp_uncorrectable_i[t]),
         .build_sched_built_valid_o      (build_sched_built_valid_o[t]),
@@ -93,6 +110,35 @@ module psc_det_build
         .lane_share_fault_valid_o       (lane_share_fault_valid[t]),
         .share_lane_fault_taken_i       (share_lane_fault_taken[t]),
         .lane_share_fault_o             (lane_share_fault[t])
+    );
+
+    psc_det_rebuild #(
+        .SURGERY_EN(SURGERY_EN),
+        .TILE      (t)
+    ) u_rebuild (
+        .clk_i                          (clk_i),
+        .rst_ni                         (rst_ni),
+        .sched_build_rebuild_valid_i    (sched_build_rebuild_valid_i[t]),
+        .sched_build_rebuild_i          (sched_build_rebuild_i[t]),
+        .build_sched_rebuilt_valid_o    (build_sched_rebuilt_valid_o[t]),
+        .build_sched_rebuilt_failed_o   (build_sched_rebuilt_failed_o[t]),
+        .lane_rebuild_req_valid_i       (lane_rebuild_req_valid[t]),
+        .rebuild_lane_req_ready_o       (rebuild_lane_req_ready[t]),
+        .lane_rebuild_req_write_i       (lane_rebuild_req_write[t]),
+        .lane_rebuild_req_addr_i        (lane_rebuild_req_addr[t]),
+        .lane_rebuild_req_wdata_i       (lane_rebuild_req_wdata[t]),
+        .rebuild_lane_rsp_valid_o       (rebuild_lane_rsp_valid[t]),
+        .build_store_req_valid_o        (build_store_req_valid_o[t]),
+        .store_build_req_ready_i        (store_build_req_ready_i[t]),
+        .build_store_req_write_o        (build_store_req_write_o[t]),
+        .build_store_req_addr_o         (build_store_req_addr_o[t]),
+        .build_store_req_wdata_o        (build_store_req_wdata_o[t]),
+        .store_build_rsp_valid_i        (store_build_rsp_valid_i[t]),
+        .store_build_rsp_data_i         (store_build_rsp_data_i[t]),
+        .store_build_rsp_uncorrectable_i(store_build_rsp_uncorrectable_i[t]),
+        .rebuild_share_fault_valid_o    (rebuild_share_fault_valid[t]),
+        .share_rebuild_fault_taken_i    (share_rebuild_fault_taken[t]),
+        .rebuild_share_fault_o          (rebuild_share_fault[t])
     );
   end
 
@@ -111,16 +157,16 @@ module psc_det_build
       .share_out_data_o  (build_frame_event_o)
   );
 
-  // Fault records of the lanes
+  // Fault records of the lanes and the rebuilds
   psc_det_share #(
-      .NUM_LANES(NUM_TILES),
+      .NUM_LANES(2 * NUM_TILES),
       .DATA_W   ($bits(fault_record_t))
   ) u_fault_share (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .lane_share_valid_i(lane_share_fault_valid),
-      .lane_share_data_i (lane_share_fault),
-      .share_lane_taken_o(share_lane_fault_taken),
+      .lane_share_valid_i({rebuild_share_fault_valid, lane_share_fault_valid}),
+      .lane_share_data_i ({rebuild_share_fault, lane_share_fault}),
+      .share_lane_taken_o({share_rebuild_fault_taken, share_lane_fault_taken}),
       .share_out_valid_o (build_health_fault_valid_o),
       .share_out_ready_i (health_build_fault_ready_i),
       .share_out_data_o  (build_health_fault_o)

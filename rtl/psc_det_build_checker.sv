@@ -15,12 +15,24 @@ module psc_det_build_checker
     input round_t [NUM_TILES-1:0] build_cmd_promote_round_o,
     input logic   [NUM_TILES-1:0] cmd_build_promote_done_i,
 
-    // Bank ports
+    // Bank ports of the lanes, in front of the rebuilds
     input logic [NUM_TILES-1:0]                  build_store_req_valid_o,
     input logic [NUM_TILES-1:0]                  store_build_req_ready_i,
     input logic [NUM_TILES-1:0]                  build_store_req_write_o,
     input logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] build_store_req_addr_o,
     input logic [NUM_TILES-1:0][     WORD_W-1:0] build_store_req_wdata_o,
+
+    // Bank ports
+    input logic [NUM_TILES-1:0]                  bank_req_valid,
+    input logic [NUM_TILES-1:0]                  bank_req_ready,
+    input logic [NUM_TILES-1:0]                  bank_req_write,
+    input logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] bank_req_addr,
+    input logic [NUM_TILES-1:0][     WORD_W-1:0] bank_req_wdata,
+
+    // Rebuilds and the reads that they have outstanding at the bank
+    input logic [NUM_TILES-1:0]        sched_build_rebuild_valid_i,
+    input logic [NUM_TILES-1:0]        build_sched_rebuilt_valid_o,
+    input logic [NUM_TILES-1:0][3:0]   owner_count,
 
     // Built rounds
     input logic         [NUM_TILES-1:0] build_sched_built_valid_o,
@@ -63,6 +75,12 @@ module psc_det_build_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     build_frame_event_valid_o && build_frame_event_o.erased |-> (build_frame_event_o.parity == '0));
 
+  // Only a split event carries closure parities
+  a_event_closure :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    build_frame_event_valid_o && ((build_frame_event_o.kind != RAW_SEAM_SPLIT) ||
+        build_frame_event_o.erased) |-> (build_frame_event_o.closure == '0));
+
   a_fault_stable :
   assert property (@(posedge clk_i) disable iff (checks_off)
     build_health_fault_valid_o && !health_build_fault_ready_i |=> build_health_fault_valid_o &&
@@ -101,6 +119,40 @@ module psc_det_build_checker
         && (build_store_req_addr_o[t][BANK_ADDR_W-1] == RING_RAW)
         && (write_word == ROW_WORD_W'(ROW_WORD_HEADER));
     assign header = row_header_t'(build_store_req_wdata_o[t]);
+
+    // Rebuilds of one tile come one at a time, and the response routing never overflows
+    logic rebuild_open_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rebuild_open_q <= 1'b0;
+      end else if (sched_build_rebuild_valid_i[t]) begin
+        rebuild_open_q <= 1'b1;
+      end else if (build_sched_rebuilt_valid_o[t]) begin
+        rebuild_open_q <= 1'b0;
+      end
+    end
+
+    a_rebuild_single :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      sched_build_rebuild_valid_i[t] |-> !rebuild_open_q);
+
+    a_rebuilt_open :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_rebuilt_valid_o[t] |-> rebuild_open_q);
+
+    a_owner_room :
+    assert property (@(posedge clk_i) disable iff (checks_off) owner_count[t] < 4'd8);
+
+    a_bank_stable :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      bank_req_valid[t] && !bank_req_ready[t] |=> bank_req_valid[t] && $stable(
+        bank_req_write[t]
+    ) && $stable(
+        bank_req_addr[t]
+    ) && $stable(
+        bank_req_wdata[t]
+    ));
 
     // Bank requests hold until taken
     a_store_stable :
@@ -240,11 +292,28 @@ bind psc_det_build psc_det_build_checker #(
     .build_cmd_promote_o(build_cmd_promote_o),
     .build_cmd_promote_round_o(build_cmd_promote_round_o),
     .cmd_build_promote_done_i(cmd_build_promote_done_i),
-    .build_store_req_valid_o(build_store_req_valid_o),
-    .store_build_req_ready_i(store_build_req_ready_i),
-    .build_store_req_write_o(build_store_req_write_o),
-    .build_store_req_addr_o(build_store_req_addr_o),
-    .build_store_req_wdata_o(build_store_req_wdata_o),
+    .build_store_req_valid_o(lane_rebuild_req_valid),
+    .store_build_req_ready_i(rebuild_lane_req_ready),
+    .build_store_req_write_o(lane_rebuild_req_write),
+    .build_store_req_addr_o(lane_rebuild_req_addr),
+    .build_store_req_wdata_o(lane_rebuild_req_wdata),
+    .bank_req_valid(build_store_req_valid_o),
+    .bank_req_ready(store_build_req_ready_i),
+    .bank_req_write(build_store_req_write_o),
+    .bank_req_addr(build_store_req_addr_o),
+    .bank_req_wdata(build_store_req_wdata_o),
+    .sched_build_rebuild_valid_i(sched_build_rebuild_valid_i),
+    .build_sched_rebuilt_valid_o(build_sched_rebuilt_valid_o),
+    .owner_count({
+      g_lane[7].u_rebuild.owner_count_q,
+      g_lane[6].u_rebuild.owner_count_q,
+      g_lane[5].u_rebuild.owner_count_q,
+      g_lane[4].u_rebuild.owner_count_q,
+      g_lane[3].u_rebuild.owner_count_q,
+      g_lane[2].u_rebuild.owner_count_q,
+      g_lane[1].u_rebuild.owner_count_q,
+      g_lane[0].u_rebuild.owner_count_q
+    }),
     .build_sched_built_valid_o(build_sched_built_valid_o),
     .build_sched_built_o(build_sched_built_o),
     .build_frame_event_valid_o(build_frame_event_valid_o),

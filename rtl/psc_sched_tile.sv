@@ -45,6 +45,12 @@ module psc_sched_tile
     output round_t                          tile_sched_queued_commit_end_o,
     output round_t                          tile_sched_queued_last_round_o,
 
+    // Rebuild of the oldest window's rows after a row error
+    output logic         sched_build_rebuild_valid_o,
+    output rebuild_req_t sched_build_rebuild_o,
+    input  logic         build_sched_rebuilt_valid_i,
+    input  logic         build_sched_rebuilt_failed_i,
+
     // Link receiver
     output round_t sched_link_released_round_o,
     input  logic   link_sched_abort_i,
@@ -96,6 +102,12 @@ module psc_sched_tile
   logic push;
   logic pop;
   window_t push_window;
+
+  // Rebuild after a row error
+  logic rebuild_wait_q;
+  logic rebuild_head_q;
+  logic rebuild_valid_q;
+  logic rebuild_failed;
 
   // Built progress and link requests
   round_t built_last_q;
@@ -357,10 +369,10 @@ module psc_sched_tile
   assign queue_full = (count_q == CountW'(SLOTS));
   assign tail = head_q + SlotW'(count_q);
 
-  // Retire the oldest window once it has committed or ended, in the decoder or here; only a table
-  // error restarts it
-  assign pop = sched_tile_retire_i ||
-      (sched_tile_done_accept_i && (sched_tile_done_status_i != DEC_TABLE_UNCORRECTABLE));
+  // Retire the oldest window once it has committed or ended, in the decoder or here; a table or
+  // row error restarts it
+  assign pop = sched_tile_retire_i || (sched_tile_done_accept_i &&
+      (sched_tile_done_status_i inside {DEC_OK, DEC_ABORTED}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,7 +455,7 @@ module psc_sched_tile
       end else if (slot_pop) begin
         slot_valid_q[i] <= 1'b0;
         slot_abort_q[i] <= 1'b0;
-      end else if (head_link_abort && (head_q == SlotW'(i))) begin
+      end else if ((head_link_abort || rebuild_failed) && (head_q == SlotW'(i))) begin
         slot_abort_q[i] <= 1'b1;
       end
     end
@@ -510,16 +522,54 @@ module psc_sched_tile
     end
   end
 
-  assign sched_dec_job_valid_o = head_free && (offer_q || (dec_ready_q && !slot_aborted[head_q]));
+  assign sched_dec_job_valid_o = head_free && !rebuild_wait_q &&
+      (offer_q || (dec_ready_q && !slot_aborted[head_q]));
 
   // End an aborted window that was never sent here, without the decoder
   assign tile_sched_retire_o   = head_free && !offer_q && slot_aborted[head_q];
+
+  // Rebuild the rows of a window that met an uncorrectable detector word, then send it again
+  // No job goes out until the rebuild ends, even when the window is retired meanwhile, so that
+  // no later window reads rows that are being written. A failed rebuild ends the window as an
+  // abort if it is still the oldest.
+  assign rebuild_failed = build_sched_rebuilt_valid_i && build_sched_rebuilt_failed_i
+      && rebuild_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_wait_q <= 1'b0;
+      rebuild_head_q <= 1'b0;
+      rebuild_valid_q <= 1'b0;
+    end else begin
+      rebuild_valid_q <= row_end;
+      if (row_end) begin
+        rebuild_wait_q <= 1'b1;
+        rebuild_head_q <= 1'b1;
+      end else begin
+        if (build_sched_rebuilt_valid_i) begin
+          rebuild_wait_q <= 1'b0;
+          rebuild_head_q <= 1'b0;
+        end
+        if (pop) begin
+          rebuild_head_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign sched_build_rebuild_valid_o = rebuild_valid_q;
+  assign sched_build_rebuild_o = '{
+          first_round: slot_q[head_q].first_round,
+          num_layers: slot_q[head_q].num_layers,
+          distance: slot_q[head_q].distance,
+          patch_first: slot_q[head_q].patch_first
+      };
 
   // Clear the decoder's carry row after a window that ended without its abort
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_carry_q <= 1'b0;
-    end else if (sched_tile_retire_i || row_end) begin
+    end else if (sched_tile_retire_i) begin
       clear_carry_q <= 1'b1;
     end else if (job_taken) begin
       clear_carry_q <= 1'b0;
@@ -567,6 +617,9 @@ module psc_sched_tile
     if (!rst_ni) begin
       released_q <= '1;
       release_window_q <= 1'b0;
+    end else if (rebuild_wait_q) begin
+      // Hold the point while a rebuild reads the raw ring, even past a retired window
+      released_q <= released_q;
     end else if (!queue_empty) begin
       released_q <= slot_q[head_q].first_round - head_back;
       release_window_q <= 1'b1;

@@ -50,6 +50,12 @@ module psc_win_sched
     output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
     input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
 
+    // Rebuilds of the rows of a window that met an uncorrectable detector word
+    output logic         [NUM_TILES-1:0] sched_build_rebuild_valid_o,
+    output rebuild_req_t [NUM_TILES-1:0] sched_build_rebuild_o,
+    input  logic         [NUM_TILES-1:0] build_sched_rebuilt_valid_i,
+    input  logic         [NUM_TILES-1:0] build_sched_rebuilt_failed_i,
+
     // Link receiver
     output round_t [NUM_TILES-1:0] sched_link_released_round_o,
     input  logic   [NUM_TILES-1:0] link_sched_abort_i,
@@ -241,6 +247,10 @@ module psc_win_sched
         .tile_sched_committed_round_o   (committed_round[t]),
         .tile_sched_queued_commit_end_o (queued_commit_end[t]),
         .tile_sched_queued_last_round_o (queued_last_round[t]),
+        .sched_build_rebuild_valid_o    (sched_build_rebuild_valid_o[t]),
+        .sched_build_rebuild_o          (sched_build_rebuild_o[t]),
+        .build_sched_rebuilt_valid_i    (build_sched_rebuilt_valid_i[t]),
+        .build_sched_rebuilt_failed_i   (build_sched_rebuilt_failed_i[t]),
         .sched_link_released_round_o    (sched_link_released_round_o[t]),
         .link_sched_abort_i             (link_sched_abort_i[t]),
         .link_sched_abort_round_i       (link_sched_abort_round_i[t]),
@@ -261,7 +271,6 @@ module psc_win_sched
   logic [FaultCountW-1:0] fault_count;
   logic [EndCountW-1:0] end_count;
   logic record_room;
-  logic record_row;
   tile_t grant_pointer_q;
   logic grant_valid;
   tile_t grant_tile;
@@ -282,7 +291,7 @@ module psc_win_sched
       tile_t candidate;
       candidate = grant_pointer_q + tile_t'(offset);
       if (record_request[candidate]) begin
-        grant_valid = record_room && !record_row;
+        grant_valid = record_room;
         grant_tile  = candidate;
       end
     end
@@ -316,7 +325,6 @@ module psc_win_sched
   logic record_final_q;
   logic record_restart;
   logic record_abort;
-  logic row_abort_q;
   logic window_abort;
   logic fault_push;
 
@@ -341,26 +349,17 @@ module psc_win_sched
     end
   end
 
-  assign record_restart = record_valid_q && (record_status_q == DEC_TABLE_UNCORRECTABLE);
-  assign record_row = record_valid_q && (record_status_q == DEC_ROW_UNCORRECTABLE);
+  // A row error restarts the window once the builder has rebuilt its rows
+  assign record_restart = record_valid_q && (record_status_q inside {DEC_TABLE_UNCORRECTABLE,
+      DEC_ROW_UNCORRECTABLE});
   assign record_abort = record_valid_q && (record_status_q == DEC_ABORTED);
 
-  // End a window with a row error as aborted in the next cycle, after its ring fault. The stage
-  // keeps the window because nothing is granted while it holds a row error.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_abort_q <= 1'b0;
-    end else begin
-      row_abort_q <= record_row;
-    end
-  end
+  assign window_abort = record_abort;
+  assign fault_push = record_valid_q;
 
-  assign window_abort = record_abort || row_abort_q;
-  assign fault_push = record_valid_q || row_abort_q;
-
-  // Leave room for the records pushed now and the two of a row error granted now
-  assign record_room = (fault_count + FaultCountW'(fault_push) + FaultCountW'(1) <
-      FaultCountW'(FaultDepth)) && (end_count + EndCountW'(window_abort) < EndCountW'(EndDepth));
+  // Leave room for the records pushed now and the one granted now
+  assign record_room = (fault_count + FaultCountW'(fault_push) < FaultCountW'(FaultDepth)) &&
+      (end_count + EndCountW'(window_abort) < EndCountW'(EndDepth));
 
   // ---------------------------------------------------------------------------
   // Fault records and window ends
@@ -374,15 +373,11 @@ module psc_win_sched
   always_comb begin
     fault_push_record.tile  = TILE_FIELD_W'(record_tile_q);
     fault_push_record.round = record_first_round_q;
-    if (row_abort_q) begin
-      fault_push_record.kind = FAULT_WINDOW_ABORT;
-    end else begin
-      unique case (record_status_q)
-        DEC_TABLE_UNCORRECTABLE: fault_push_record.kind = FAULT_ENGINE_UNCORRECTABLE;
-        DEC_ROW_UNCORRECTABLE: fault_push_record.kind = FAULT_RING_UNCORRECTABLE;
-        default: fault_push_record.kind = FAULT_WINDOW_ABORT;
-      endcase
-    end
+    unique case (record_status_q)
+      DEC_TABLE_UNCORRECTABLE: fault_push_record.kind = FAULT_ENGINE_UNCORRECTABLE;
+      DEC_ROW_UNCORRECTABLE: fault_push_record.kind = FAULT_RING_UNCORRECTABLE;
+      default: fault_push_record.kind = FAULT_WINDOW_ABORT;
+    endcase
   end
 
   assign end_push_record = '{

@@ -27,6 +27,10 @@ module psc_win_sched_checker
     // Release points
     input round_t [NUM_TILES-1:0] sched_link_released_round_o,
 
+    // Rebuilds
+    input logic [NUM_TILES-1:0] sched_build_rebuild_valid_o,
+    input logic [NUM_TILES-1:0] build_sched_rebuilt_valid_i,
+
     // Record streams and their queues
     input logic                                      sched_frame_end_valid_o,
     input logic                                      frame_sched_end_ready_i,
@@ -109,7 +113,7 @@ module psc_win_sched_checker
     end
   end
 
-  // Carry rows that the next job must clear: after a window retired here or ended by a row error
+  // Carry rows that the next job must clear: after a window retired here
   logic [NUM_TILES-1:0] carry_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,11 +121,31 @@ module psc_win_sched_checker
       carry_stale_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TILES; t++) begin
-        if (retire_grant[t] || (dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t] &&
-                                (dec_sched_done_i[t].status == DEC_ROW_UNCORRECTABLE))) begin
+        if (retire_grant[t]) begin
           carry_stale_q[t] <= 1'b1;
         end else if (sched_dec_job_valid_o[t] && sched_dec_job_ready_i[t]) begin
           carry_stale_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Rebuilds asked for and not yet ended, and row errors taken
+  logic [NUM_TILES-1:0] rebuild_open_q;
+  logic [NUM_TILES-1:0] row_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_open_q <= '0;
+      row_error_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        row_error_q[t] <= dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t] &&
+            (dec_sched_done_i[t].status == DEC_ROW_UNCORRECTABLE);
+        if (sched_build_rebuild_valid_o[t]) begin
+          rebuild_open_q[t] <= 1'b1;
+        end else if (build_sched_rebuilt_valid_i[t]) begin
+          rebuild_open_q[t] <= 1'b0;
         end
       end
     end
@@ -219,6 +243,23 @@ module psc_win_sched_checker
           $stable(
         dec_sched_done_i[t].status
     ));
+
+    // A row error asks for one rebuild in the next cycle, and no job goes out until it ends
+    a_rebuild_after_row_error :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_build_rebuild_valid_o[t] == row_error_q[t]);
+
+    a_rebuild_single :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_build_rebuild_valid_o[t] |-> !rebuild_open_q[t]);
+
+    a_rebuild_no_job :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      rebuild_open_q[t] |-> !sched_dec_job_valid_o[t]);
+
+    a_rebuilt_open :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_rebuilt_valid_i[t] |-> rebuild_open_q[t]);
 
     // The release point never steps back, unless it only follows the builder's point
     a_release_forward :
@@ -322,6 +363,8 @@ bind psc_win_sched psc_win_sched_checker #(
     .sched_dec_done_ready_o(sched_dec_done_ready_o),
     .dec_sched_done_i(dec_sched_done_i),
     .sched_link_released_round_o(sched_link_released_round_o),
+    .sched_build_rebuild_valid_o(sched_build_rebuild_valid_o),
+    .build_sched_rebuilt_valid_i(build_sched_rebuilt_valid_i),
     .sched_frame_end_valid_o(sched_frame_end_valid_o),
     .frame_sched_end_ready_i(frame_sched_end_ready_i),
     .sched_frame_end_o(sched_frame_end_o),
