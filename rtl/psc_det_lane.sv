@@ -559,6 +559,8 @@ module psc_det_lane
   end
 
   // Seam fields, words and events of a merge
+  logic [1:0] seam_event_closure;
+
   assign seam_latch = cmd_build_promote_done_i && (state_q == LANE_BUILD);
 
   if (SURGERY_EN) begin : g_seam
@@ -590,7 +592,8 @@ module psc_det_lane
         .seam_lane_event_o        (seam_event),
         .seam_lane_event_start_o  (seam_event_start),
         .seam_lane_event_basis_o  (seam_event_basis),
-        .seam_lane_event_parity_o (seam_event_parity)
+        .seam_lane_event_parity_o (seam_event_parity),
+        .seam_lane_event_closure_o(seam_event_closure)
     );
   end else begin : g_no_seam
     logic unused_latch;
@@ -605,6 +608,7 @@ module psc_det_lane
     assign seam_event_start = 1'b0;
     assign seam_event_basis = BASIS_Z;
     assign seam_event_parity = 1'b0;
+    assign seam_event_closure = '0;
   end
 
   // C1: select the stabilizer source
@@ -748,14 +752,17 @@ module psc_det_lane
           event_q.kind   <= RAW_ALLOC;
           event_q.basis  <= alloc_graph_q ? BASIS_X : BASIS_Z;
           event_q.parity <= erased ? '0 : parity_q;
+          event_q.closure <= '0;
         end else if (readout_q) begin
           event_q.kind   <= RAW_READOUT;
           event_q.basis  <= readout_graph_q ? BASIS_X : BASIS_Z;
           event_q.parity <= {1'b0, logical_q && !erased};
+          event_q.closure <= '0;
         end else begin
           event_q.kind   <= seam_event_start ? RAW_SEAM_START : RAW_SEAM_SPLIT;
           event_q.basis  <= seam_event_basis;
           event_q.parity <= {1'b0, seam_event_parity && !erased};
+          event_q.closure <= erased ? '0 : seam_event_closure;
         end
       end else if (share_lane_event_taken_i) begin
         event_valid_q <= 1'b0;

@@ -39,10 +39,11 @@ module psc_det_seam
     output logic [SEAM_STAB_BITS-1:0] seam_lane_fill_o,
 
     // Raw parity event
-    output logic   seam_lane_event_o,
-    output logic   seam_lane_event_start_o,
-    output basis_e seam_lane_event_basis_o,
-    output logic   seam_lane_event_parity_o
+    output logic         seam_lane_event_o,
+    output logic         seam_lane_event_start_o,
+    output basis_e       seam_lane_event_basis_o,
+    output logic         seam_lane_event_parity_o,
+    output logic   [1:0] seam_lane_event_closure_o
 );
 
   seam_phase_e seam_phase;
@@ -58,6 +59,7 @@ module psc_det_seam
   logic start_q;
   logic [SEAM_STAB_BITS-1:0] seam_q;
   logic seam_parity_q;
+  logic [1:0] closure_q;
   logic [SEAM_STAB_BITS-1:0] last_seam_q;
 
   // Find the merge phase of the round in the active record
@@ -187,16 +189,27 @@ module psc_det_seam
   end
 
   // Capture the seam field with the C1 words, its product in C2
+  // The closure parities of a split round are the readouts at the chain nodes of each tile,
+  // readouts 0 to d - 2 for the nodes with even k' and 1 to d - 1 for those with odd k'.
+  logic [SEAM_QUBITS-1:0] closure_even_mask;
+  logic [SEAM_QUBITS-1:0] closure_odd_mask;
+
+  assign closure_even_mask = lane_seam_qubit_mask_i >> 1;
+  assign closure_odd_mask  = lane_seam_qubit_mask_i & ~SEAM_QUBITS'(1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seam_q <= '0;
       seam_parity_q <= 1'b0;
+      closure_q <= '0;
     end else begin
       if (lane_seam_capture_i) begin
         seam_q <= lane_seam_field_i;
       end
       if (lane_seam_c2_i) begin
         seam_parity_q <= ^(seam_q & lane_seam_row_mask_i);
+        closure_q[0]  <= ^(seam_q[SEAM_QUBITS-1:0] & closure_even_mask);
+        closure_q[1]  <= ^(seam_q[SEAM_QUBITS-1:0] & closure_odd_mask);
       end
     end
   end
@@ -224,6 +237,7 @@ module psc_det_seam
   assign seam_lane_event_start_o = (seam_phase_q == SEAM_FIRST);
   assign seam_lane_event_basis_o = (seam_phase_q == SEAM_FIRST) ? merge_basis_q : split_basis_q;
   assign seam_lane_event_parity_o = (seam_phase_q == SEAM_FIRST) ? seam_parity_q : seam_q[0];
+  assign seam_lane_event_closure_o = (seam_phase_q == SEAM_SPLIT) ? closure_q : '0;
 
   // Records carry fields for the rest of the lane and the link receiver
   logic unused_record;

@@ -12,6 +12,7 @@ module psc_frame_merge
     input  cmd_word_t                      frame_merge_check_cmd_i,
     input  logic                           frame_merge_check_merge_i,
     input  logic                           frame_merge_check_split_i,
+    input  logic                           frame_merge_check_close_i,
     input  logic      [     NUM_TILES-1:0] frame_merge_check_tiles_i,
     output logic                           merge_frame_check_wait_o,
 
@@ -47,11 +48,14 @@ module psc_frame_merge
     // Untrusted tiles
     input logic [NUM_TILES-1:0] frame_merge_untrusted_i,
 
-    // Byproduct folded into the seam owner's frame
+    // Byproduct folded into the seam owner's frame, closure parities into both tiles' offsets
     output logic  merge_frame_fold_valid_o,
     output tile_t merge_frame_fold_owner_o,
+    output tile_t merge_frame_fold_partner_o,
     output logic  merge_frame_fold_vertical_o,
     output logic  merge_frame_fold_value_o,
+    output logic  merge_frame_fold_owner_closure_o,
+    output logic  merge_frame_fold_partner_closure_o,
 
     // Tiles of an erased split round, an aborted seam window or a lost tile window
     output logic [NUM_TILES-1:0] merge_frame_lost_o,
@@ -94,55 +98,73 @@ module psc_frame_merge
   logic [Slots-1:0][1:0] sampled_q;
   slot_mask_t seam_done_q;
   slot_mask_t aborted_q;
-  slot_mask_t split_accepted_q;
+  slot_mask_t closed_q;
   slot_mask_t split_seen_q;
   slot_mask_t folded_q;
   slot_mask_t formed_q;
   slot_mask_t value_q;
   slot_mask_t untrusted_q;
   slot_mask_t byproduct_q;
+  logic [Slots-1:0][1:0] closure_q;
 
   // Row s: the records whose split was pending when the command of slot s was checked
   slot_mask_t [Slots-1:0] split_wait_q;
 
-  // Splits that were accepted and not yet folded
+  // Closed merges not yet folded: the SPLIT was accepted, or a later MERGE or MEASURE of a tile
+  // closed the merge at E without one
   slot_mask_t split_busy;
 
-  assign split_busy = active_q & split_accepted_q & ~folded_q;
+  assign split_busy = active_q & closed_q & ~folded_q;
 
-  // Fold one byproduct a cycle, once its own merge has sampled the owner's frame
+  // Fold one byproduct a cycle, once its own merge has sampled the owner's frame. A merge ends at
+  // E with or without its SPLIT, whose basis the merge's direction fixes, so the fold waits only
+  // for the seam readouts and the seam windows
   slot_mask_t fold_ready;
   slot_mask_t fold_mask;
   logic fold_valid;
   tile_t fold_owner;
+  tile_t fold_partner;
   logic fold_vertical;
   logic fold_value;
+  logic [1:0] fold_closure;
 
   for (genvar s = 0; s < Slots; s++) begin : g_fold_ready
-    assign fold_ready[s] = split_busy[s] && split_seen_q[s] && seam_done_q[s] &&
+    assign fold_ready[s] = active_q[s] && !folded_q[s] && split_seen_q[s] && seam_done_q[s] &&
         sampled_q[s][SideOwner];
   end
 
   assign fold_mask  = lowest_slot(fold_ready);
   assign fold_valid = (fold_ready != '0);
 
+  // Take each tile's closure parity from its side of the chain: the owner's nodes have even k'
+  // in a ZZ merge and odd k' in an XX merge
   always_comb begin
     fold_owner = '0;
+    fold_partner = '0;
     fold_vertical = 1'b0;
     fold_value = 1'b0;
+    fold_closure = '0;
     for (int s = 0; s < Slots; s++) begin
       if (fold_mask[s]) begin
         fold_owner = fold_owner | owner_q[s];
+        fold_partner = fold_partner | partner_q[s];
         fold_vertical = fold_vertical | vertical_q[s];
         fold_value = fold_value | (byproduct_q[s] && !aborted_q[s]);
+        if (!aborted_q[s]) begin
+          fold_closure[SideOwner] = fold_closure[SideOwner] | closure_q[s][vertical_q[s]];
+          fold_closure[SidePartner] = fold_closure[SidePartner] | closure_q[s][!vertical_q[s]];
+        end
       end
     end
   end
 
   assign merge_frame_fold_valid_o = fold_valid;
   assign merge_frame_fold_owner_o = fold_owner;
+  assign merge_frame_fold_partner_o = fold_partner;
   assign merge_frame_fold_vertical_o = fold_vertical;
   assign merge_frame_fold_value_o = fold_value;
+  assign merge_frame_fold_owner_closure_o = fold_closure[SideOwner];
+  assign merge_frame_fold_partner_closure_o = fold_closure[SidePartner];
 
   // Checked command
   tile_t check_tile_a;
@@ -152,6 +174,7 @@ module psc_frame_merge
   slot_mask_t check_hit;
   slot_mask_t check_split_wait;
   slot_mask_t split_find;
+  slot_mask_t close_find;
 
   assign check_tile_a = frame_merge_check_cmd_i.tile_a[TILE_W-1:0];
   assign check_tile_b = frame_merge_check_cmd_i.tile_b[TILE_W-1:0];
@@ -159,18 +182,41 @@ module psc_frame_merge
   assign check_partner = (check_tile_b < check_tile_a) ? check_tile_a : check_tile_b;
   assign check_hit = frame_merge_check_valid_i ? (slot_mask_t'(1) << frame_merge_check_slot_i) : '0;
 
-  // Snapshot the splits of the command's tiles; a split folded in this cycle is done
   for (genvar s = 0; s < Slots; s++) begin : g_check
-    assign check_split_wait[s] = split_busy[s] && !fold_mask[s] &&
-        ((tiles_q[s] & frame_merge_check_tiles_i) != '0);
+    logic check_overlap;
+
+    assign check_overlap = ((tiles_q[s] & frame_merge_check_tiles_i) != '0);
 
     // Find the open merge that a SPLIT closes
     assign split_find[s] = frame_merge_check_valid_i && frame_merge_check_split_i &&
-        active_q[s] && !split_accepted_q[s] && (owner_q[s] == check_owner) &&
+        active_q[s] && !closed_q[s] && (owner_q[s] == check_owner) &&
         (partner_q[s] == check_partner);
+
+    // Find the open merges that an accepted MERGE or MEASURE closes; the controller accepts
+    // one only with a round after E of every open merge of its tiles
+    assign close_find[s] = frame_merge_check_valid_i && frame_merge_check_close_i &&
+        active_q[s] && !closed_q[s] && check_overlap;
+
+    // Snapshot the splits of the command's tiles, with those that it closes; a split folded
+    // in this cycle is done
+    assign check_split_wait[s] = ((split_busy[s] && check_overlap) ||
+        (close_find[s] && !folded_q[s])) && !fold_mask[s];
   end
 
-  assign merge_frame_check_wait_o = (check_split_wait != '0);
+  // Gather the tiles of the unfolded splits from the records alone, so that the checked command
+  // meets them in one small compare on the way to the result order
+  logic [NUM_TILES-1:0] split_busy_tiles;
+
+  always_comb begin
+    split_busy_tiles = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (split_busy[s] && !fold_mask[s]) begin
+        split_busy_tiles = split_busy_tiles | tiles_q[s];
+      end
+    end
+  end
+
+  assign merge_frame_check_wait_o = ((split_busy_tiles & frame_merge_check_tiles_i) != '0);
 
   // Raw seam parities of the owner: the seam product at S and the seam readout at E
   slot_mask_t start_hit;
@@ -400,22 +446,35 @@ module psc_frame_merge
     assign sample_lost[s] = (end_sample != '0);
   end
 
-  // Add a folded byproduct to every merge that waited for it and has already sampled the
-  // frame of its partner, which merges on its west or north edge; only a split of the other
-  // orientation changes the frame bit it samples. The owner's east and south frame bits take
-  // no byproduct
+  // Add a fold to every merge that waited for it and has already sampled a tile that the fold
+  // changes; only a split of the other orientation changes the terms it samples. The partner
+  // merges on its west or north edge and samples its X or Z frame bit, which takes the
+  // byproduct. The owner merges on its east or south edge and samples its east X or south Z
+  // frame bit, which takes the byproduct too, and its offset, which takes the closure parity.
+  slot_mask_t fold_add_partner;
+  slot_mask_t fold_add_owner;
   slot_mask_t fold_add;
 
   for (genvar s = 0; s < Slots; s++) begin : g_fold_add
     logic waited;
-    logic partner_side;
+    logic partner_sampled;
+    logic owner_sampled;
+    logic partner_change;
+    logic owner_change;
 
     assign waited = ((split_wait_q[s] & fold_mask) != '0);
-    assign partner_side = (partner_q[s] == fold_owner) &&
-        (sampled_q[s][SidePartner] || sample_now[s][SidePartner]);
-    assign fold_add[s] = fold_valid && waited && (vertical_q[s] != fold_vertical) &&
-        partner_side && fold_value;
+    assign partner_sampled = sampled_q[s][SidePartner] || sample_now[s][SidePartner];
+    assign owner_sampled = sampled_q[s][SideOwner] || sample_now[s][SideOwner];
+    assign partner_change = (partner_q[s] == fold_owner) && fold_value;
+    assign owner_change = ((owner_q[s] == fold_owner) && (fold_value ^ fold_closure[SideOwner])) ||
+        ((owner_q[s] == fold_partner) && fold_closure[SidePartner]);
+    assign fold_add_partner[s] = fold_valid && waited && (vertical_q[s] != fold_vertical) &&
+        partner_sampled && partner_change;
+    assign fold_add_owner[s] = fold_valid && waited && (vertical_q[s] != fold_vertical) &&
+        owner_sampled && owner_change;
   end
+
+  assign fold_add = fold_add_partner ^ fold_add_owner;
 
   // Form an outcome once every part is in and every earlier split of its tiles is folded
   slot_mask_t split_clear;
@@ -451,13 +510,14 @@ module psc_frame_merge
       sampled_q <= '0;
       seam_done_q <= '0;
       aborted_q <= '0;
-      split_accepted_q <= '0;
+      closed_q <= '0;
       split_seen_q <= '0;
       folded_q <= '0;
       formed_q <= '0;
       value_q <= '0;
       untrusted_q <= '0;
       byproduct_q <= '0;
+      closure_q <= '0;
       split_wait_q <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
@@ -468,13 +528,14 @@ module psc_frame_merge
           sampled_q[s] <= '0;
           seam_done_q[s] <= 1'b0;
           aborted_q[s] <= 1'b0;
-          split_accepted_q[s] <= 1'b0;
+          closed_q[s] <= 1'b0;
           split_seen_q[s] <= 1'b0;
           folded_q[s] <= 1'b0;
           formed_q[s] <= 1'b0;
           value_q[s] <= 1'b0;
           untrusted_q[s] <= 1'b0;
           byproduct_q[s] <= 1'b0;
+          closure_q[s] <= '0;
         end else begin
           if (retire[s]) begin
             active_q[s] <= 1'b0;
@@ -490,8 +551,8 @@ module psc_frame_merge
             split_seen_q[s] <= 1'b1;
           end
 
-          if (split_find[s]) begin
-            split_accepted_q[s] <= 1'b1;
+          if (split_find[s] || close_find[s]) begin
+            closed_q[s] <= 1'b1;
           end
 
           // Seam window result
@@ -521,6 +582,11 @@ module psc_frame_merge
           untrusted_q[s] <= untrusted_q[s] || sample_lost[s];
           byproduct_q[s] <= byproduct_q[s] ^ (split_hit[s] && frame_merge_event_i.parity[0]) ^
               (seam_hit[s] && !seam_q.aborted && seam_q.byproduct);
+
+          // Closure parities by side of the chain: the seam readouts at E and the seam windows'
+          // closure flips
+          closure_q[s] <= closure_q[s] ^ (split_hit[s] ? frame_merge_event_i.closure : '0) ^
+              ((seam_hit[s] && !seam_q.aborted) ? seam_q.closure : '0);
         end
 
         // Every checked command keeps the splits that it waits for

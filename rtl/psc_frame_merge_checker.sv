@@ -11,6 +11,7 @@ module psc_frame_merge_checker
     input logic [RESULT_INDEX_W-1:0] frame_merge_check_slot_i,
     input logic                      frame_merge_check_merge_i,
     input logic                      frame_merge_check_split_i,
+    input logic                      frame_merge_check_close_i,
     input logic                      frame_merge_start_valid_i,
     input logic                      frame_merge_split_valid_i,
     input logic                      event_parity_x,
@@ -21,9 +22,12 @@ module psc_frame_merge_checker
     input logic  [RESULT_SLOTS-1:0]      active_q,
     input logic  [RESULT_SLOTS-1:0]      formed_q,
     input logic  [RESULT_SLOTS-1:0]      folded_q,
-    input logic  [RESULT_SLOTS-1:0]      split_accepted_q,
+    input logic  [RESULT_SLOTS-1:0]      closed_q,
+    input logic  [RESULT_SLOTS-1:0]      split_seen_q,
+    input logic  [RESULT_SLOTS-1:0]      seam_done_q,
     input logic  [RESULT_SLOTS-1:0][1:0] sampled_q,
     input logic  [RESULT_SLOTS-1:0]      split_find,
+    input logic  [RESULT_SLOTS-1:0]      close_find,
     input logic  [RESULT_SLOTS-1:0]      start_hit,
     input logic  [RESULT_SLOTS-1:0]      split_hit,
     input logic                          seam_valid_q,
@@ -32,6 +36,14 @@ module psc_frame_merge_checker
     input logic  [RESULT_SLOTS-1:0]      seg_match,
     input logic  [   NUM_TILES-1:0]      seg_grant,
     input logic  [RESULT_SLOTS-1:0]      fold_mask,
+    input logic  [RESULT_SLOTS-1:0]      aborted_q,
+    input logic                          fold_valid,
+    input tile_t                         fold_owner,
+    input tile_t                         fold_partner,
+    input logic                          fold_value,
+    input logic  [             1:0]      fold_closure,
+    input logic  [RESULT_SLOTS-1:0]      fold_add_owner,
+    input logic  [RESULT_SLOTS-1:0]      fold_add_partner,
     input logic  [RESULT_SLOTS-1:0]      form,
     input logic  [RESULT_SLOTS-1:0]      retire,
     input logic                          tail_write,
@@ -68,6 +80,19 @@ module psc_frame_merge_checker
       split_find
   ));
 
+  // A SPLIT is accepted before the builder starts round E, so a merge never folds before it
+  for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_split_early
+    assert_split_before_readout :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      split_find[s] |-> !split_seen_q[s]);
+  end
+
+  // A MERGE or MEASURE closes at most one merge of each tile that it names
+  assert_close_count :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    frame_merge_check_valid_i && frame_merge_check_close_i |->
+        ($countones(close_find) <= (frame_merge_check_merge_i ? 2 : 1)));
+
   // Every seam parity of the builder and every seam result belongs to exactly one record
   assert_start_event_hit :
   assert property (@(posedge clk_i) disable iff (checks_off) frame_merge_start_valid_i |-> $onehot(
@@ -97,11 +122,13 @@ module psc_frame_merge_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     (seg_grant & ~frame_merge_seg_request_i) == '0);
 
-  // A byproduct folds once, after its split was accepted and its owner's frame was sampled
+  // A byproduct folds once, after the seam readouts and the last seam window, and after its
+  // owner's frame was sampled
   for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_record
     assert_fold_once :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      fold_mask[s] |-> active_q[s] && split_accepted_q[s] && !folded_q[s] && sampled_q[s][0]);
+      fold_mask[s] |-> active_q[s] && !folded_q[s] && split_seen_q[s] && seam_done_q[s] &&
+          sampled_q[s][0]);
 
     assert_form_once :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -114,6 +141,15 @@ module psc_frame_merge_checker
 
   assert_fold_one :
   assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(fold_mask));
+
+  // A fold names two tiles and takes nothing from an aborted seam window
+  assert_fold_tiles :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    fold_valid |-> (fold_owner != fold_partner));
+
+  assert_fold_aborted :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    fold_valid && ((fold_mask & aborted_q) != '0) |-> !fold_value && (fold_closure == '0));
 
   // Both tiles of a merge are live at its split round, so no ALLOC takes effect on them then
   assert_tail_live :
@@ -128,8 +164,26 @@ module psc_frame_merge_checker
   cover_fold :
   cover property (@(posedge clk_i) disable iff (checks_off) fold_mask != '0);
 
+  cover_fold_closure :
+  cover property (@(posedge clk_i) disable iff (checks_off) fold_valid && (fold_closure != '0));
+
   cover_retire :
   cover property (@(posedge clk_i) disable iff (checks_off) retire != '0);
+
+  // Cover a merge that folds without a SPLIT, and a closing command that waits for the fold
+  cover_fold_unclosed :
+  cover property (@(posedge clk_i) disable iff (checks_off) (fold_mask & ~closed_q) != '0);
+
+  cover_close_pending :
+  cover property (@(posedge clk_i) disable iff (checks_off) (close_find & ~folded_q) != '0);
+
+  // Cover a fold added to a merge that sampled before it, on each side; the slots of other
+  // commands compute a sum that no outcome uses
+  cover_fold_add_owner :
+  cover property (@(posedge clk_i) disable iff (checks_off) (fold_add_owner & active_q) != '0);
+
+  cover_fold_add_partner :
+  cover property (@(posedge clk_i) disable iff (checks_off) (fold_add_partner & active_q) != '0);
 
   // Cover a lost tile window found in a record and after its record retired
   cover_end_lost :
@@ -148,6 +202,7 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .frame_merge_check_slot_i(frame_merge_check_slot_i),
     .frame_merge_check_merge_i(frame_merge_check_merge_i),
     .frame_merge_check_split_i(frame_merge_check_split_i),
+    .frame_merge_check_close_i(frame_merge_check_close_i),
     .frame_merge_start_valid_i(frame_merge_start_valid_i),
     .frame_merge_split_valid_i(frame_merge_split_valid_i),
     .event_parity_x(frame_merge_event_i.parity[GRAPH_X]),
@@ -156,9 +211,12 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .active_q(active_q),
     .formed_q(formed_q),
     .folded_q(folded_q),
-    .split_accepted_q(split_accepted_q),
+    .closed_q(closed_q),
+    .split_seen_q(split_seen_q),
+    .seam_done_q(seam_done_q),
     .sampled_q(sampled_q),
     .split_find(split_find),
+    .close_find(close_find),
     .start_hit(start_hit),
     .split_hit(split_hit),
     .seam_valid_q(seam_valid_q),
@@ -167,6 +225,14 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .seg_match(seg_match),
     .seg_grant(seg_grant),
     .fold_mask(fold_mask),
+    .aborted_q(aborted_q),
+    .fold_valid(fold_valid),
+    .fold_owner(fold_owner),
+    .fold_partner(fold_partner),
+    .fold_value(fold_value),
+    .fold_closure(fold_closure),
+    .fold_add_owner(fold_add_owner),
+    .fold_add_partner(fold_add_partner),
     .form(form),
     .retire(retire),
     .tail_write(tail_write),

@@ -53,6 +53,13 @@ module psc_frame_out
     output fault_record_t                 frame_health_fault_o
 );
 
+  // Round a is later than round b, modulo 2^24
+  function automatic logic round_after(input round_t a, input round_t b);
+    round_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[ROUND_W-1];
+  endfunction
+
   // Start after the initialization sweep
   logic run_q;
 
@@ -71,6 +78,7 @@ module psc_frame_out
   logic [NUM_TILES-1:0] commit_hold;
   commit_rec_t [NUM_TILES-1:0] commit_q;
   round_t [NUM_TILES-1:0] segment_round_q;
+  round_t [NUM_TILES-1:0] commit_last_q;
   logic end_take;
   logic end_valid_q;
   logic end_hold;
@@ -81,10 +89,13 @@ module psc_frame_out
   logic event_stall;
   logic [NUM_TILES-1:0] outcome_wait;
 
-  // Take the commit records of a tile whose last outcome is formed; the next window of a tile
-  // that waits for its readout outcome belongs to the next patch. A record that holds a merge
-  // start waits in its register until the merge unit has matched it
-  assign frame_dec_commit_ready_o = {NUM_TILES{run_q}} & ~outcome_wait & ~commit_hold;
+  // Take the commit records of a tile whose ALLOC has been applied and whose last outcome is
+  // formed; the next window of a tile that waits for its readout outcome belongs to the next
+  // patch, and so does a window of a free tile whose ALLOC still waits behind the event port. A
+  // record that holds a merge start waits in its register until the merge unit has matched it
+  logic [NUM_TILES-1:0] live_q;
+
+  assign frame_dec_commit_ready_o = {NUM_TILES{run_q}} & live_q & ~outcome_wait & ~commit_hold;
   assign commit_take = dec_frame_commit_valid_i & frame_dec_commit_ready_o;
 
   // Take every window end; one that meets a held commit record of its tile is the later window
@@ -112,13 +123,17 @@ module psc_frame_out
     end
   end
 
-  // Register each record with the round of its merge start
+  // Register each record with the round of its merge start and its last committed round; the
+  // last round is added here, because the apply select of a record that waits for the merge unit
+  // arrives late in its cycle
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_in
     always_ff @(posedge clk_i) begin
       if (commit_take[t]) begin
         commit_q[t] <= dec_frame_commit_i[t];
         segment_round_q[t] <= dec_frame_commit_i[t].first_round +
             round_t'(dec_frame_commit_i[t].segment_layer);
+        commit_last_q[t] <= dec_frame_commit_i[t].first_round +
+            round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
       end
     end
   end
@@ -139,7 +154,6 @@ module psc_frame_out
   logic [NUM_TILES-1:0][NUM_GRAPHS-1:0] offset_q;
   graph_e [NUM_TILES-1:0] offset_graph_q;
   logic [NUM_TILES-1:0] untrusted_q;
-  logic [NUM_TILES-1:0] live_q;
   round_t [NUM_TILES-1:0] committed_q;
   logic [NUM_TILES-1:0] final_done_q;
   logic [NUM_TILES-1:0] readout_valid_q;
@@ -158,6 +172,17 @@ module psc_frame_out
   logic [NUM_TILES-1:0] readout_pending_parity_q;
   logic [NUM_TILES-1:0] readout_pending_erased_q;
   round_t [NUM_TILES-1:0] readout_pending_round_q;
+
+  // Parked window ends: the aborted windows of a tile's next patch, gathered until that patch
+  // has started
+  logic [NUM_TILES-1:0] end_pending_q;
+  logic [NUM_TILES-1:0] end_pending_final_q;
+  round_t [NUM_TILES-1:0] end_pending_round_q;
+  logic [NUM_TILES-1:0] end_park;
+  logic [NUM_TILES-1:0] end_resume;
+  logic [NUM_TILES-1:0] end_final;
+  round_t [NUM_TILES-1:0] end_round;
+  logic [NUM_TILES-1:0] commit_behind;
 
   // Route the held raw event; seam events go to the merge unit in variant A
   logic event_alloc;
@@ -198,6 +223,8 @@ module psc_frame_out
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_hit
     logic alloc_event;
     logic readout_event;
+    logic end_event;
+    logic patch_open;
 
     assign alloc_event = event_alloc && !event_stall && event_tile[t];
     assign readout_event = event_readout && !event_stall && event_tile[t];
@@ -213,23 +240,45 @@ module psc_frame_out
     assign readout_park[t] = readout_event && readout_valid_q[t];
     assign readout_resume[t] = readout_pending_q[t] && !readout_valid_q[t];
 
-    assign end_hit[t] = end_valid_q && !end_hold && (end_q.tile == tile_t'(t));
+    // Park the window end of a patch that has not started, or has ended with its final window,
+    // and any end behind a parked one; the patch is the next one
+    assign patch_open = live_q[t] && !final_done_q[t];
+    assign end_event = end_valid_q && !end_hold && (end_q.tile == tile_t'(t));
+    assign end_park[t] = end_event && (!patch_open || end_pending_q[t]);
 
-    // Apply a record at once, or one that holds a merge start once it is matched
-    assign segment_wait[t] = SURGERY_EN && commit_valid_q[t] && commit_q[t].segment_valid;
-    assign commit_apply[t] = commit_valid_q[t] && (!segment_wait[t] || segment_apply[t]);
+    // Apply the parked ends once the patch has started, after the commit records of earlier
+    // windows and before those of later ones
+    assign commit_behind[t] = commit_valid_q[t] && end_pending_q[t] && round_after(
+        commit_q[t].first_round, end_pending_round_q[t]
+    );
+    assign end_resume[t] = end_pending_q[t] && patch_open && !end_event &&
+        (commit_valid_q[t] ? commit_behind[t] : !dec_frame_commit_valid_i[t]);
+
+    assign end_hit[t] = (end_event && !end_park[t]) || end_resume[t];
+    assign end_final[t] = end_resume[t] ? end_pending_final_q[t] : end_q.final_window;
+    assign end_round[t] = end_resume[t] ? end_pending_round_q[t] : end_q.last_round;
+
+    // Apply a record at once, or one that holds a merge start once it is matched; a record
+    // behind a parked end waits for it before it asks the merge unit
+    assign segment_wait[t] = SURGERY_EN && commit_valid_q[t] && commit_q[t].segment_valid &&
+        !commit_behind[t];
+    assign commit_apply[t] = commit_valid_q[t] && !commit_behind[t] &&
+        (!segment_wait[t] || segment_apply[t]);
     assign commit_hold[t] = commit_valid_q[t] && !commit_apply[t];
 
     // Wait from the final window until the readout outcome is formed
     assign outcome_wait[t] = final_done_q[t] || (commit_valid_q[t] && commit_q[t].final_window) ||
-        (end_hit[t] && end_q.final_window);
+        (end_hit[t] && end_final[t]);
   end
 
-  // Byproduct fold of the merge unit
+  // Byproduct and closure fold of the merge unit
   logic fold_valid;
   tile_t fold_owner;
+  tile_t fold_partner;
   logic fold_vertical;
   logic fold_value;
+  logic fold_owner_closure;
+  logic fold_partner_closure;
   logic [NUM_TILES-1:0] seam_lost;
 
   // Frame terms of a record that holds a merge start, by measured graph
@@ -239,7 +288,6 @@ module psc_frame_out
 
   // Update the frames; a window end in the same cycle as a commit is the later window
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
-    round_t commit_last;
     round_t alloc_round;
     basis_e alloc_basis;
     logic alloc_late;
@@ -254,18 +302,18 @@ module psc_frame_out
     logic [NUM_GRAPHS-1:0] cut_high_full;
     logic fold_x;
     logic fold_z;
+    logic fold_closure;
+    logic [NUM_GRAPHS-1:0] fold_offset;
 
-    assign commit_last = commit_q[t].first_round +
-        round_t'(commit_q[t].commit_layers) - round_t'(1);
-    assign alloc_round = alloc_resume[t] ? alloc_round_q[t] : event_q.round;
-    assign alloc_basis = alloc_resume[t] ? alloc_basis_q[t] : event_q.basis;
-    assign alloc_late = alloc_resume[t] ? alloc_late_q[t] : event_q.erased;
+    assign alloc_round  = alloc_resume[t] ? alloc_round_q[t] : event_q.round;
+    assign alloc_basis  = alloc_resume[t] ? alloc_basis_q[t] : event_q.basis;
+    assign alloc_late   = alloc_resume[t] ? alloc_late_q[t] : event_q.erased;
     assign alloc_parity = alloc_resume[t] ? alloc_parity_q[t] : event_q.parity;
 
     // Offset of the graph other than the allocation basis, from its raw product at A. When A
     // is erased the builder sends the event with round A + 1 and its products, where that
     // graph's bottom boundary then lies, so the erased flag only moves the round back
-    assign alloc_graph = (alloc_basis == BASIS_Z) ? GRAPH_X : GRAPH_Z;
+    assign alloc_graph  = (alloc_basis == BASIS_Z) ? GRAPH_X : GRAPH_Z;
 
     always_comb begin
       start_offset = '0;
@@ -298,9 +346,16 @@ module psc_frame_out
         {NUM_GRAPHS{commit_q[t].facing_parity}};
     assign segment_offset[t] = offset_next;
 
-    // Fold a byproduct into the owner's Z frame after a ZZ merge, X frame after an XX merge
+    // Fold a byproduct into the owner's Z and south Z frame bits after a ZZ merge, X and east X
+    // frame bits after an XX merge
     assign fold_x = fold_valid && (fold_owner == tile_t'(t)) && fold_vertical && fold_value;
     assign fold_z = fold_valid && (fold_owner == tile_t'(t)) && !fold_vertical && fold_value;
+
+    // Add the tile's closure parity to its offset of the merge's other graph, X after a ZZ merge
+    assign fold_closure = fold_valid && (((fold_owner == tile_t'(t)) && fold_owner_closure) ||
+        ((fold_partner == tile_t'(t)) && fold_partner_closure));
+    assign fold_offset[GRAPH_X] = fold_closure && !fold_vertical;
+    assign fold_offset[GRAPH_Z] = fold_closure && fold_vertical;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -316,8 +371,8 @@ module psc_frame_out
       end else begin
         frame_x_q[t] <= frame_base[GRAPH_Z] ^ (commit_apply[t] && cut_full[GRAPH_Z]) ^ fold_x;
         frame_z_q[t] <= frame_base[GRAPH_X] ^ (commit_apply[t] && cut_full[GRAPH_X]) ^ fold_z;
-        frame_high_q[t] <= high_base ^ (commit_apply[t] ? cut_high_full : '0);
-        offset_q[t] <= offset_next;
+        frame_high_q[t] <= high_base ^ (commit_apply[t] ? cut_high_full : '0) ^ {fold_z, fold_x};
+        offset_q[t] <= offset_next ^ fold_offset;
 
         // Start a patch
         if (alloc_hit[t]) begin
@@ -328,9 +383,9 @@ module psc_frame_out
           final_done_q[t] <= 1'b0;
         end
 
-        // Apply a commit record, on top of a start in the same cycle
+        // Apply a commit record
         if (commit_apply[t]) begin
-          committed_q[t] <= commit_last;
+          committed_q[t] <= commit_last_q[t];
           if (commit_q[t].final_window) begin
             final_done_q[t] <= 1'b1;
           end
@@ -339,8 +394,8 @@ module psc_frame_out
         // Apply an aborted window
         if (end_hit[t]) begin
           untrusted_q[t] <= 1'b1;
-          committed_q[t] <= end_q.last_round;
-          if (end_q.final_window) begin
+          committed_q[t] <= end_round[t];
+          if (end_final[t]) begin
             final_done_q[t] <= 1'b1;
           end
         end
@@ -376,6 +431,24 @@ module psc_frame_out
           alloc_parity_q[t] <= event_q.parity;
         end else if (alloc_resume[t]) begin
           alloc_pending_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    // Gather the parked window ends of the next patch
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        end_pending_q[t] <= 1'b0;
+        end_pending_final_q[t] <= 1'b0;
+        end_pending_round_q[t] <= '0;
+      end else begin
+        if (end_park[t]) begin
+          end_pending_q[t] <= 1'b1;
+          end_pending_final_q[t] <= end_pending_final_q[t] || end_q.final_window;
+          end_pending_round_q[t] <= end_q.last_round;
+        end else if (end_resume[t]) begin
+          end_pending_q[t] <= 1'b0;
+          end_pending_final_q[t] <= 1'b0;
         end
       end
     end
@@ -588,6 +661,7 @@ module psc_frame_out
         .frame_merge_check_cmd_i(cmd_frame_cmd_i),
         .frame_merge_check_merge_i(check_merge),
         .frame_merge_check_split_i(check_split),
+        .frame_merge_check_close_i(check_merge || check_measure),
         .frame_merge_check_tiles_i(check_tiles),
         .merge_frame_check_wait_o(check_split_wait),
         .frame_merge_start_valid_i(event_start && !event_stall),
@@ -612,8 +686,11 @@ module psc_frame_out
         .frame_merge_untrusted_i(untrusted_q),
         .merge_frame_fold_valid_o(fold_valid),
         .merge_frame_fold_owner_o(fold_owner),
+        .merge_frame_fold_partner_o(fold_partner),
         .merge_frame_fold_vertical_o(fold_vertical),
         .merge_frame_fold_value_o(fold_value),
+        .merge_frame_fold_owner_closure_o(fold_owner_closure),
+        .merge_frame_fold_partner_closure_o(fold_partner_closure),
         .merge_frame_lost_o(seam_lost),
         .merge_queue_split_clear_o(split_clear),
         .merge_queue_hold_o(slot_hold),
@@ -628,8 +705,11 @@ module psc_frame_out
     assign segment_apply = '0;
     assign fold_valid = 1'b0;
     assign fold_owner = '0;
+    assign fold_partner = '0;
     assign fold_vertical = 1'b0;
     assign fold_value = 1'b0;
+    assign fold_owner_closure = 1'b0;
+    assign fold_partner_closure = 1'b0;
     assign seam_lost = '0;
     assign split_clear = '1;
     assign slot_hold = '0;
@@ -650,6 +730,7 @@ module psc_frame_out
       segment_high,
       segment_offset,
       end_q.first_round,
+      event_q.closure,
       frame_high_q
     };
   end

@@ -49,6 +49,8 @@ module psc_frame_out_checker
     input logic                        end_hold,
     input window_end_t                 end_q,
     input logic        [NUM_TILES-1:0] end_hit,
+    input logic        [NUM_TILES-1:0] end_park,
+    input logic        [NUM_TILES-1:0] end_pending_q,
     input logic        [NUM_TILES-1:0] head_valid,
     input logic        [NUM_TILES-1:0] final_done_q,
     input logic        [NUM_TILES-1:0] alloc_hit,
@@ -65,6 +67,8 @@ module psc_frame_out_checker
     input logic  [  RESULT_SLOTS-1:0]                   used_q,
     input logic  [  RESULT_SLOTS-1:0]                   pending_q,
     input logic  [  RESULT_SLOTS-1:0]                   outcome_q,
+    input logic  [  RESULT_SLOTS-1:0][   NUM_TILES-1:0] slot_tiles_q,
+    input logic  [     NUM_TILES-1:0]                   outcome_tiles_q,
     input logic  [  RESULT_SLOTS-1:0]                   measure_q,
     input logic  [  RESULT_SLOTS-1:0]                   formed_q,
     input tile_t [  RESULT_SLOTS-1:0]                   low_tile_q,
@@ -355,6 +359,54 @@ module psc_frame_out_checker
       commit_valid_q[t] |-> !final_done_q[t]);
   end
 
+  // A record of a patch lands only after the patch's ALLOC, never between a readout outcome and
+  // the next ALLOC, where that ALLOC would clear it, even while the event port waits
+  logic [NUM_TILES-1:0] idle_update_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_update_q <= '0;
+    end else begin
+      idle_update_q <= (idle_update_q | ((commit_apply | end_hit) & ~live_q)) & ~alloc_hit;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_patch_order
+    assert_no_lost_update :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_hit[t] |-> !idle_update_q[t] && !commit_valid_q[t] && !commit_apply[t] && !end_hit[t]);
+
+    assert_commit_in_patch :
+    assert property (@(posedge clk_i) disable iff (checks_off) commit_valid_q[t] |-> live_q[t]);
+
+    assert_end_in_patch :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      end_hit[t] |-> live_q[t] && !final_done_q[t]);
+
+    // A parked end leaves only by being applied
+    assert_end_park_kept :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      end_pending_q[t] && !end_hit[t] |=> end_pending_q[t]);
+  end
+
+  cover_end_park :
+  cover property (@(posedge clk_i) disable iff (checks_off) end_park != '0);
+
+  // The registered tiles of outstanding outcomes match the slot state
+  logic [NUM_TILES-1:0] outcome_tiles;
+
+  always_comb begin
+    outcome_tiles = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (pending_q[s] && !pick_mask_q[s] && outcome_q[s]) begin
+        outcome_tiles = outcome_tiles | slot_tiles_q[s];
+      end
+    end
+  end
+
+  assert_outcome_tiles :
+  assert property (@(posedge clk_i) disable iff (checks_off) outcome_tiles_q == outcome_tiles);
+
   // Cover the stall of a tile that runs more than one patch ahead
   cover_event_stall :
   cover property (@(posedge clk_i) disable iff (checks_off) event_stall);
@@ -405,6 +457,8 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .end_hold(end_hold),
     .end_q(end_q),
     .end_hit(end_hit),
+    .end_park(end_park),
+    .end_pending_q(end_pending_q),
     .head_valid(head_valid),
     .final_done_q(final_done_q),
     .alloc_hit(alloc_hit),
@@ -419,6 +473,8 @@ bind psc_frame_out psc_frame_out_checker u_checker (
     .used_q(u_queue.used_q),
     .pending_q(u_queue.pending_q),
     .outcome_q(u_queue.outcome_q),
+    .slot_tiles_q(u_queue.tiles_q),
+    .outcome_tiles_q(u_queue.outcome_tiles_q),
     .measure_q(u_queue.measure_q),
     .formed_q(u_queue.formed_q),
     .low_tile_q(u_queue.low_tile_q),

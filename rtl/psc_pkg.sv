@@ -337,6 +337,14 @@ package psc_pkg;
     logic clear_carry;
   } dec_job_t;
 
+  // Rebuild of a tile window's detector rows from the raw ring, from the scheduler to the builder
+  typedef struct packed {
+    round_t first_round;
+    logic [LAYER_COUNT_W-1:0] num_layers;
+    distance_t distance;
+    logic patch_first;
+  } rebuild_req_t;
+
   // Detector row read from a decoder to the window store
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -417,16 +425,18 @@ package psc_pkg;
     logic [ROW_WORD_W-1:0] word;
   } seam_req_t;
 
-  // Result of one seam window, from the scheduler to the frame unit
+  // Result of one seam window, from the scheduler to the frame unit; closure holds the closure
+  // flip parities of the chain nodes with even k' in bit 0 and odd k' in bit 1
   typedef struct packed {
-    tile_t  owner;
-    tile_t  partner;
-    logic   vertical;
+    tile_t owner;
+    tile_t partner;
+    logic vertical;
     round_t merge_start;
-    logic   final_window;
-    logic   aborted;
-    logic   outcome_cut;
-    logic   byproduct;
+    logic final_window;
+    logic aborted;
+    logic outcome_cut;
+    logic byproduct;
+    logic [1:0] closure;
   } seam_result_t;
 
   // Committed correction, one flipped edge
@@ -452,6 +462,8 @@ package psc_pkg;
     RAW_SEAM_SPLIT = 2'd3
   } raw_event_e;
 
+  // A split event also carries the seam readout parities of the chain nodes in closure: readouts
+  // 0 to d - 2 in bit 0, 1 to d - 1 in bit 1
   typedef struct packed {
     tile_t tile;
     round_t round;
@@ -459,6 +471,7 @@ package psc_pkg;
     basis_e basis;
     logic erased;
     logic [NUM_GRAPHS-1:0] parity;
+    logic [1:0] closure;
   } raw_event_t;
 
   // Window that ended without a commit record, from the scheduler to the frame unit

@@ -127,10 +127,14 @@ module psc_result_queue
   // A slot picked in the last cycle is already in the ready order
   assign check_wait = pending_q & ~pick_mask_q & outcome_q & check_overlap;
 
-  // Send ERROR, FRAME and a FENCE with nothing outstanding to the order at once
+  // Send ERROR, FRAME and a FENCE with nothing outstanding to the order at once; the tiles with
+  // an outstanding outcome come from a register, so the checked command meets them in one small
+  // compare on the way to the order
+  logic [NUM_TILES-1:0] outcome_tiles_q;
   logic check_fence_wait;
 
-  assign check_fence_wait = (check_wait != '0) || frame_queue_check_split_wait_i;
+  assign check_fence_wait = ((outcome_tiles_q & frame_queue_check_tiles_i) != '0) ||
+      frame_queue_check_split_wait_i;
 
   assign check_push = frame_queue_check_valid_i &&
       (frame_queue_check_reply_i || (frame_queue_check_fence_i && !check_fence_wait));
@@ -251,6 +255,30 @@ module psc_result_queue
       pick_q <= pick;
       pick_mask_q <= pick ? pick_mask : '0;
       pick_tile_q <= (pick && (cand_fence == '0)) ? outcome_tile : '0;
+    end
+  end
+
+  // Tiles of the outcome slots that are pending and not picked in the next cycle: those of this
+  // cycle less the pick, and the checked command's when it is an outcome
+  logic [NUM_TILES-1:0] outcome_tiles_d;
+
+  always_comb begin
+    outcome_tiles_d = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (pending_q[s] && !pick_mask_q[s] && outcome_q[s] && !(pick && pick_mask[s])) begin
+        outcome_tiles_d = outcome_tiles_d | tiles_q[s];
+      end
+    end
+    if (frame_queue_check_valid_i && frame_queue_check_outcome_i) begin
+      outcome_tiles_d = outcome_tiles_d | frame_queue_check_tiles_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outcome_tiles_q <= '0;
+    end else begin
+      outcome_tiles_q <= outcome_tiles_d;
     end
   end
 

@@ -541,9 +541,11 @@ module psc_seam_sched
   // Commit records
   // ---------------------------------------------------------------------------
 
-  // Keep the outcome cut and byproduct parities of the window in flight until its done
+  // Keep the outcome cut, byproduct and closure flip parities of the window in flight until its
+  // done; a seam record carries the closure flip parities in its high cut fields
   logic [NUM_SEAM_ENGINES-1:0] outcome_cut_q;
   logic [NUM_SEAM_ENGINES-1:0] byproduct_q;
+  logic [NUM_SEAM_ENGINES-1:0][1:0] closure_q;
 
   for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_commit
     graph_e measured;
@@ -554,9 +556,12 @@ module psc_seam_sched
       if (!rst_ni) begin
         outcome_cut_q[e] <= 1'b0;
         byproduct_q[e]   <= 1'b0;
+        closure_q[e]     <= '0;
       end else if (seam_sched_commit_valid_i[e]) begin
         outcome_cut_q[e] <= seam_sched_commit_i[e].offset_parity[measured];
         byproduct_q[e]   <= seam_sched_commit_i[e].cut_parity[!measured];
+        closure_q[e][0]  <= seam_sched_commit_i[e].cut_high[!measured];
+        closure_q[e][1]  <= seam_sched_commit_i[e].cut_high_late[!measured];
       end
     end
 
@@ -661,7 +666,8 @@ module psc_seam_sched
           final_window: final_q[end_entry],
           aborted: !end_ok,
           outcome_cut: end_ok && outcome_cut_q[end_engine],
-          byproduct: end_ok && byproduct_q[end_engine]
+          byproduct: end_ok && byproduct_q[end_engine],
+          closure: end_ok ? closure_q[end_engine] : '0
       };
       fault_q.tile <= TILE_FIELD_W'(merge_q[end_entry].owner);
       fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;

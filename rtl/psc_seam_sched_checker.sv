@@ -117,6 +117,12 @@ module psc_seam_sched_checker
       sched_frame_seam_o
   ));
 
+  // An aborted seam window reports no parity
+  a_result_aborted :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    sched_frame_seam_valid_o && sched_frame_seam_o.aborted |-> !sched_frame_seam_o.outcome_cut &&
+        !sched_frame_seam_o.byproduct && (sched_frame_seam_o.closure == '0));
+
   logic unused_ready;
   assign unused_ready = ^sched_seam_done_ready_o;
 
