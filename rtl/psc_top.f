@@ -2,6 +2,7 @@
 psc_pkg.sv
 psc_secded_pkg.sv
 psc_uf_pkg.sv
+psc_peel_pkg.sv
 psc_ram_sp.sv
 psc_reset_sync.sv
 psc_secded_enc.sv
@@ -30,6 +31,8 @@ psc_uf_reader.sv
 psc_uf_graph.sv
 psc_uf_engine.sv
 psc_reg_fifo.sv
+psc_peel_queue.sv
+psc_peel_walk.sv
 psc_peel.sv
 psc_tile_decoder.sv
 psc_seam_reader.sv
@@ -41,6 +44,7 @@ psc_det_readout.sv
 psc_det_share.sv
 psc_det_seam.sv
 psc_det_lane.sv
+psc_det_rebuild.sv
 psc_det_build.sv
 psc_sched_deadline.sv
 psc_sched_span.sv
@@ -60,6 +64,7 @@ psc_seam_store_checker.sv
 psc_seam_reader_checker.sv
 psc_health_csr_checker.sv
 psc_peel_checker.sv
+psc_peel_walk_checker.sv
 psc_uf_engine_checker.sv
 psc_decode_bind.sv
 psc_det_build_checker.sv

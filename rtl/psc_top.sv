@@ -65,132 +65,144 @@ module psc_top
   );
 
   // Register settings
-  logic                                                   csr_link_start;
-  logic          [                 15:0]                  csr_link_round_period;
-  logic          [                  7:0]                  csr_cmd_lead;
-  logic          [                  3:0]                  csr_link_miss_rounds;
-  logic          [                  3:0]                  csr_link_retry_rounds;
-  logic          [                  7:0]                  csr_link_replay_deadline;
-  logic          [                  3:0]                  csr_link_ahead_rounds;
-  logic          [                  7:0]                  csr_sched_soft_deadline;
-  logic          [                  7:0]                  csr_sched_hard_deadline;
-  logic                                                   csr_store_scrub_en;
-  logic          [                 15:0]                  csr_store_scrub_interval;
+  logic csr_link_start;
+  logic [15:0] csr_link_round_period;
+  logic [7:0] csr_cmd_lead;
+  logic [3:0] csr_link_miss_rounds;
+  logic [3:0] csr_link_retry_rounds;
+  logic [7:0] csr_link_replay_deadline;
+  logic [3:0] csr_link_ahead_rounds;
+  logic [7:0] csr_sched_soft_deadline;
+  logic [7:0] csr_sched_hard_deadline;
+  logic csr_store_scrub_en;
+  logic [15:0] csr_store_scrub_interval;
 
   // Initialization
-  logic                                                   store_init_done;
-  logic          [        NUM_TILES-1:0]                  dec_job_ready;
-  logic                                                   init_done_q;
+  logic store_init_done;
+  logic [NUM_TILES-1:0] dec_job_ready;
+  logic init_done_q;
 
   // Timer
-  round_t                                                 link_round;
-  logic                                                   link_round_tick;
-  logic                                                   link_running;
+  round_t link_round;
+  logic link_round_tick;
+  logic link_running;
 
   // Layout
-  logic          [        NUM_TILES-1:0]                  layout_live;
-  round_t        [        NUM_TILES-1:0]                  layout_alloc_round;
-  logic          [        NUM_TILES-1:0]                  layout_measure_valid;
-  round_t        [        NUM_TILES-1:0]                  layout_measure_round;
-  logic          [        NUM_TILES-1:0]                  promote;
-  round_t        [        NUM_TILES-1:0]                  promote_round;
-  logic          [        NUM_TILES-1:0]                  promote_done;
-  logic          [        NUM_TILES-1:0]                  promoted;
-  layout_rec_t   [        NUM_TILES-1:0]                  shadow_rec;
-  layout_rec_t   [        NUM_TILES-1:0]                  active_rec;
-  logic          [        NUM_TILES-1:0]                  sched_measure_valid;
-  round_t        [        NUM_TILES-1:0]                  sched_measure_round;
+  logic [NUM_TILES-1:0] layout_live;
+  round_t [NUM_TILES-1:0] layout_alloc_round;
+  logic [NUM_TILES-1:0] layout_measure_valid;
+  round_t [NUM_TILES-1:0] layout_measure_round;
+  logic [NUM_TILES-1:0] promote;
+  round_t [NUM_TILES-1:0] promote_round;
+  logic [NUM_TILES-1:0] promote_done;
+  logic [NUM_TILES-1:0] promoted;
+  layout_rec_t [NUM_TILES-1:0] shadow_rec;
+  layout_rec_t [NUM_TILES-1:0] active_rec;
+  logic [NUM_TILES-1:0] sched_measure_valid;
+  round_t [NUM_TILES-1:0] sched_measure_round;
 
   // Result slots and checked commands
-  logic                                                   slot_free;
-  logic          [   RESULT_INDEX_W-1:0]                  slot_offer;
-  logic                                                   slot_take;
-  logic          [   RESULT_INDEX_W-1:0]                  slot_take_index;
-  logic                                                   checked_valid;
-  cmd_word_t                                              checked_cmd;
-  logic                                                   checked_accept;
-  error_e                                                 checked_error;
-  logic          [   RESULT_INDEX_W-1:0]                  checked_slot;
-  logic                                                   cmd_accept_event;
-  logic                                                   cmd_reject_event;
+  logic slot_free;
+  logic [RESULT_INDEX_W-1:0] slot_offer;
+  logic slot_take;
+  logic [RESULT_INDEX_W-1:0] slot_take_index;
+  logic checked_valid;
+  cmd_word_t checked_cmd;
+  logic checked_accept;
+  error_e checked_error;
+  logic [RESULT_INDEX_W-1:0] checked_slot;
+  logic cmd_accept_event;
+  logic cmd_reject_event;
 
   // Raw ring
-  logic          [        NUM_TILES-1:0]                  link_write_valid;
-  logic          [        NUM_TILES-1:0]                  link_write_ready;
-  logic          [        NUM_TILES-1:0][BANK_ADDR_W-1:0] link_write_addr;
-  logic          [        NUM_TILES-1:0][     WORD_W-1:0] link_write_data;
-  logic          [        NUM_TILES-1:0][ RING_SLOTS-1:0] slot_valid;
-  logic          [        NUM_TILES-1:0][ RING_SLOTS-1:0] slot_erased;
-  round_t        [        NUM_TILES-1:0]                  link_released;
-  round_t        [        NUM_TILES-1:0]                  build_released;
-  round_t        [        NUM_TILES-1:0]                  sched_released;
-  logic          [        NUM_TILES-1:0]                  link_abort;
-  round_t        [        NUM_TILES-1:0]                  link_abort_round;
-  logic          [     NUM_COUNTERS-1:0]                  link_events;
+  logic [NUM_TILES-1:0] link_write_valid;
+  logic [NUM_TILES-1:0] link_write_ready;
+  logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] link_write_addr;
+  logic [NUM_TILES-1:0][WORD_W-1:0] link_write_data;
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] slot_valid;
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] slot_erased;
+  round_t [NUM_TILES-1:0] link_released;
+  round_t [NUM_TILES-1:0] build_released;
+  round_t [NUM_TILES-1:0] sched_released;
+  logic [NUM_TILES-1:0] link_abort;
+  round_t [NUM_TILES-1:0] link_abort_round;
+  logic [NUM_COUNTERS-1:0] link_events;
 
   // Builder accesses
-  logic          [        NUM_TILES-1:0]                  build_req_valid;
-  logic          [        NUM_TILES-1:0]                  build_req_ready;
-  logic          [        NUM_TILES-1:0]                  build_req_write;
-  logic          [        NUM_TILES-1:0][BANK_ADDR_W-1:0] build_req_addr;
-  logic          [        NUM_TILES-1:0][     WORD_W-1:0] build_req_wdata;
-  logic          [        NUM_TILES-1:0]                  build_rsp_valid;
-  logic          [        NUM_TILES-1:0][     WORD_W-1:0] build_rsp_data;
-  logic          [        NUM_TILES-1:0]                  build_rsp_corrected;
-  logic          [        NUM_TILES-1:0]                  build_rsp_uncorrectable;
+  logic [NUM_TILES-1:0] build_req_valid;
+  logic [NUM_TILES-1:0] build_req_ready;
+  logic [NUM_TILES-1:0] build_req_write;
+  logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] build_req_addr;
+  logic [NUM_TILES-1:0][WORD_W-1:0] build_req_wdata;
+  logic [NUM_TILES-1:0] build_rsp_valid;
+  logic [NUM_TILES-1:0][WORD_W-1:0] build_rsp_data;
+  logic [NUM_TILES-1:0] build_rsp_corrected;
+  logic [NUM_TILES-1:0] build_rsp_uncorrectable;
 
   // Builder results
-  logic          [        NUM_TILES-1:0]                  built_valid;
-  built_round_t  [        NUM_TILES-1:0]                  built;
-  logic                                                   raw_event_valid;
-  logic                                                   raw_event_ready;
-  raw_event_t                                             raw_event;
-  logic                                                   build_round_erased;
+  logic [NUM_TILES-1:0] built_valid;
+  built_round_t [NUM_TILES-1:0] built;
+  logic [NUM_TILES-1:0] rebuild_valid;
+  rebuild_req_t [NUM_TILES-1:0] rebuild;
+  logic [NUM_TILES-1:0] rebuilt_valid;
+  logic [NUM_TILES-1:0] rebuilt_failed;
+  logic raw_event_valid;
+  logic raw_event_ready;
+  raw_event_t raw_event;
+  logic build_round_erased;
 
   // Decoder accesses
-  logic          [        NUM_TILES-1:0]                  dec_req_valid;
-  logic          [        NUM_TILES-1:0]                  dec_req_ready;
-  row_req_t      [        NUM_TILES-1:0]                  dec_req;
-  logic          [        NUM_TILES-1:0]                  dec_rsp_valid;
-  row_rsp_t      [        NUM_TILES-1:0]                  dec_rsp;
+  logic [NUM_TILES-1:0] dec_req_valid;
+  logic [NUM_TILES-1:0] dec_req_ready;
+  row_req_t [NUM_TILES-1:0] dec_req;
+  logic [NUM_TILES-1:0] dec_rsp_valid;
+  row_rsp_t [NUM_TILES-1:0] dec_rsp;
 
   // Store ECC events
-  logic          [        NUM_TILES-1:0]                  ecc_corrected;
-  logic          [        NUM_TILES-1:0]                  ecc_uncorrectable;
-  logic          [        NUM_TILES-1:0][            1:0] ecc_requester;
-  logic          [        NUM_TILES-1:0][BANK_ADDR_W-1:0] ecc_addr;
+  logic [NUM_TILES-1:0] ecc_corrected;
+  logic [NUM_TILES-1:0] ecc_uncorrectable;
+  logic [NUM_TILES-1:0][1:0] ecc_requester;
+  logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] ecc_addr;
+  logic seam_store_ecc_corrected;
+  logic seam_store_ecc_uncorrectable;
+
+  // Decoder ECC events
+  logic [NUM_TILES-1:0][psc_uf_pkg::DEC_ECC_SOURCES-1:0] dec_ecc_corrected;
+  logic [NUM_TILES-1:0][psc_uf_pkg::DEC_ECC_SOURCES-1:0] dec_ecc_uncorrectable;
+  logic [NUM_SEAM_ENGINES-1:0][psc_uf_pkg::DEC_ECC_SOURCES-1:0] seam_ecc_corrected;
+  logic [NUM_SEAM_ENGINES-1:0][psc_uf_pkg::DEC_ECC_SOURCES-1:0] seam_ecc_uncorrectable;
 
   // Jobs and results of the tile decoders
-  logic          [        NUM_TILES-1:0]                  job_valid;
-  dec_job_t      [        NUM_TILES-1:0]                  job;
-  logic          [        NUM_TILES-1:0]                  dec_abort;
-  logic          [        NUM_TILES-1:0]                  done_valid;
-  logic          [        NUM_TILES-1:0]                  done_ready;
-  dec_done_t     [        NUM_TILES-1:0]                  done;
-  logic          [        NUM_TILES-1:0]                  commit_valid;
-  logic          [        NUM_TILES-1:0]                  commit_ready;
-  commit_rec_t   [        NUM_TILES-1:0]                  commit;
+  logic [NUM_TILES-1:0] job_valid;
+  dec_job_t [NUM_TILES-1:0] job;
+  logic [NUM_TILES-1:0] dec_abort;
+  logic [NUM_TILES-1:0] done_valid;
+  logic [NUM_TILES-1:0] done_ready;
+  dec_done_t [NUM_TILES-1:0] done;
+  logic [NUM_TILES-1:0] commit_valid;
+  logic [NUM_TILES-1:0] commit_ready;
+  commit_rec_t [NUM_TILES-1:0] commit;
 
   // Scheduler results
-  logic                                                   window_end_valid;
-  logic                                                   window_end_ready;
-  window_end_t                                            window_end;
-  logic          [ NUM_LATE_SOURCES-1:0]                  late;
-  logic                                                   window_done_event;
-  logic                                                   window_late_event;
-  logic                                                   window_abort_event;
-  logic                                                   window_restart_event;
+  logic window_end_valid;
+  logic window_end_ready;
+  window_end_t window_end;
+  logic [NUM_LATE_SOURCES-1:0] late;
+  logic window_done_event;
+  logic window_late_event;
+  logic window_abort_event;
+  logic window_restart_event;
 
   // Health inputs
-  logic          [     NUM_COUNTERS-1:0]                  health_events;
-  logic          [NUM_FAULT_SOURCES-1:0]                  fault_valid;
-  logic          [NUM_FAULT_SOURCES-1:0]                  fault_ready;
-  fault_record_t [NUM_FAULT_SOURCES-1:0]                  fault;
-  logic          [        NUM_TILES-1:0]                  untrusted_set;
-  logic          [        NUM_TILES-1:0]                  frame_alloc;
-  logic          [        NUM_TILES-1:0]                  frame_untrusted;
-  logic          [       NumEngines-1:0]                  engine_done_valid;
-  dec_done_t     [       NumEngines-1:0]                  engine_done;
+  logic [NUM_COUNTERS-1:0] health_events;
+  logic [NUM_FAULT_SOURCES-1:0] fault_valid;
+  logic [NUM_FAULT_SOURCES-1:0] fault_ready;
+  fault_record_t [NUM_FAULT_SOURCES-1:0] fault;
+  logic [NUM_TILES-1:0] untrusted_set;
+  logic [NUM_TILES-1:0] frame_alloc;
+  logic [NUM_TILES-1:0] frame_untrusted;
+  logic [NumEngines-1:0] engine_done_valid;
+  dec_done_t [NumEngines-1:0] engine_done;
 
   // Finish initialization once the banks and every node table are swept
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -335,6 +347,10 @@ module psc_top
       .store_build_rsp_uncorrectable_i(build_rsp_uncorrectable),
       .build_sched_built_valid_o      (built_valid),
       .build_sched_built_o            (built),
+      .sched_build_rebuild_valid_i    (rebuild_valid),
+      .sched_build_rebuild_i          (rebuild),
+      .build_sched_rebuilt_valid_o    (rebuilt_valid),
+      .build_sched_rebuilt_failed_o   (rebuilt_failed),
       .build_frame_event_valid_o      (raw_event_valid),
       .frame_build_event_ready_i      (raw_event_ready),
       .build_frame_event_o            (raw_event),
@@ -360,43 +376,45 @@ module psc_top
   psc_win_store #(
       .SURGERY_EN(SURGERY_EN)
   ) u_win_store (
-      .clk_i                          (clk_i),
-      .rst_ni                         (rst_n),
-      .init_done_o                    (store_init_done),
-      .csr_store_scrub_en_i           (csr_store_scrub_en),
-      .csr_store_scrub_interval_i     (csr_store_scrub_interval),
-      .link_store_write_valid_i       (link_write_valid),
-      .store_link_write_ready_o       (link_write_ready),
-      .link_store_write_addr_i        (link_write_addr),
-      .link_store_write_data_i        (link_write_data),
-      .build_store_req_valid_i        (build_req_valid),
-      .store_build_req_ready_o        (build_req_ready),
-      .build_store_req_write_i        (build_req_write),
-      .build_store_req_addr_i         (build_req_addr),
-      .build_store_req_wdata_i        (build_req_wdata),
-      .store_build_rsp_valid_o        (build_rsp_valid),
-      .store_build_rsp_data_o         (build_rsp_data),
-      .store_build_rsp_corrected_o    (build_rsp_corrected),
-      .store_build_rsp_uncorrectable_o(build_rsp_uncorrectable),
-      .dec_store_req_valid_i          (dec_req_valid),
-      .store_dec_req_ready_o          (dec_req_ready),
-      .dec_store_req_i                (dec_req),
-      .store_dec_rsp_valid_o          (dec_rsp_valid),
-      .store_dec_rsp_o                (dec_rsp),
-      .build_store_built_valid_i      (built_valid),
-      .build_store_built_i            (built),
-      .dec_store_xor_valid_i          (seam_xor_valid),
-      .store_dec_xor_ready_o          (seam_xor_ready),
-      .dec_store_xor_i                (seam_xor),
-      .seam_store_req_valid_i         (seam_req_valid),
-      .store_seam_req_ready_o         (seam_req_ready),
-      .seam_store_req_i               (seam_req),
-      .store_seam_rsp_valid_o         (seam_rsp_valid),
-      .store_seam_rsp_o               (seam_rsp),
-      .store_unit_ecc_corrected_o     (ecc_corrected),
-      .store_unit_ecc_uncorrectable_o (ecc_uncorrectable),
-      .store_unit_ecc_requester_o     (ecc_requester),
-      .store_unit_ecc_addr_o          (ecc_addr)
+      .clk_i                              (clk_i),
+      .rst_ni                             (rst_n),
+      .init_done_o                        (store_init_done),
+      .csr_store_scrub_en_i               (csr_store_scrub_en),
+      .csr_store_scrub_interval_i         (csr_store_scrub_interval),
+      .link_store_write_valid_i           (link_write_valid),
+      .store_link_write_ready_o           (link_write_ready),
+      .link_store_write_addr_i            (link_write_addr),
+      .link_store_write_data_i            (link_write_data),
+      .build_store_req_valid_i            (build_req_valid),
+      .store_build_req_ready_o            (build_req_ready),
+      .build_store_req_write_i            (build_req_write),
+      .build_store_req_addr_i             (build_req_addr),
+      .build_store_req_wdata_i            (build_req_wdata),
+      .store_build_rsp_valid_o            (build_rsp_valid),
+      .store_build_rsp_data_o             (build_rsp_data),
+      .store_build_rsp_corrected_o        (build_rsp_corrected),
+      .store_build_rsp_uncorrectable_o    (build_rsp_uncorrectable),
+      .dec_store_req_valid_i              (dec_req_valid),
+      .store_dec_req_ready_o              (dec_req_ready),
+      .dec_store_req_i                    (dec_req),
+      .store_dec_rsp_valid_o              (dec_rsp_valid),
+      .store_dec_rsp_o                    (dec_rsp),
+      .build_store_built_valid_i          (built_valid),
+      .build_store_built_i                (built),
+      .dec_store_xor_valid_i              (seam_xor_valid),
+      .store_dec_xor_ready_o              (seam_xor_ready),
+      .dec_store_xor_i                    (seam_xor),
+      .seam_store_req_valid_i             (seam_req_valid),
+      .store_seam_req_ready_o             (seam_req_ready),
+      .seam_store_req_i                   (seam_req),
+      .store_seam_rsp_valid_o             (seam_rsp_valid),
+      .store_seam_rsp_o                   (seam_rsp),
+      .store_unit_ecc_corrected_o         (ecc_corrected),
+      .store_unit_ecc_uncorrectable_o     (ecc_uncorrectable),
+      .store_unit_ecc_requester_o         (ecc_requester),
+      .store_unit_ecc_addr_o              (ecc_addr),
+      .store_unit_seam_ecc_corrected_o    (seam_store_ecc_corrected),
+      .store_unit_seam_ecc_uncorrectable_o(seam_store_ecc_uncorrectable)
   );
 
   // Seam results to the frame unit
@@ -424,27 +442,29 @@ module psc_top
       carry_row_t  carry;
 
       psc_seam_decoder u_seam_decoder (
-          .clk_i                    (clk_i),
-          .rst_ni                   (rst_n),
-          .sched_seam_job_valid_i   (seam_job_valid[e]),
-          .seam_sched_job_ready_o   (seam_job_ready[e]),
-          .sched_seam_job_i         (seam_job[e]),
-          .sched_seam_abort_i       (seam_abort[e]),
-          .seam_store_req_valid_o   (seam_req_valid[e]),
-          .store_seam_req_ready_i   (seam_req_ready[e]),
-          .seam_store_req_o         (seam_req[e]),
-          .store_seam_rsp_valid_i   (seam_rsp_valid[e]),
-          .store_seam_rsp_i         (seam_rsp[e]),
-          .seam_sched_done_valid_o  (seam_done_valid[e]),
-          .sched_seam_done_ready_i  (seam_done_ready[e]),
-          .seam_sched_done_o        (seam_done[e]),
-          .seam_sched_commit_valid_o(seam_commit_valid[e]),
-          .sched_seam_commit_ready_i(seam_commit_ready[e]),
-          .seam_sched_commit_o      (seam_commit[e]),
-          .seam_trace_valid_o       (trace_valid),
-          .trace_seam_ready_i       (1'b1),
-          .seam_trace_o             (trace),
-          .seam_carry_o             (carry)
+          .clk_i                          (clk_i),
+          .rst_ni                         (rst_n),
+          .sched_seam_job_valid_i         (seam_job_valid[e]),
+          .seam_sched_job_ready_o         (seam_job_ready[e]),
+          .sched_seam_job_i               (seam_job[e]),
+          .sched_seam_abort_i             (seam_abort[e]),
+          .seam_store_req_valid_o         (seam_req_valid[e]),
+          .store_seam_req_ready_i         (seam_req_ready[e]),
+          .seam_store_req_o               (seam_req[e]),
+          .store_seam_rsp_valid_i         (seam_rsp_valid[e]),
+          .store_seam_rsp_i               (seam_rsp[e]),
+          .seam_sched_done_valid_o        (seam_done_valid[e]),
+          .sched_seam_done_ready_i        (seam_done_ready[e]),
+          .seam_sched_done_o              (seam_done[e]),
+          .seam_sched_commit_valid_o      (seam_commit_valid[e]),
+          .sched_seam_commit_ready_i      (seam_commit_ready[e]),
+          .seam_sched_commit_o            (seam_commit[e]),
+          .seam_trace_valid_o             (trace_valid),
+          .trace_seam_ready_i             (1'b1),
+          .seam_trace_o                   (trace),
+          .seam_carry_o                   (carry),
+          .seam_health_ecc_corrected_o    (seam_ecc_corrected[e]),
+          .seam_health_ecc_uncorrectable_o(seam_ecc_uncorrectable[e])
       );
 
       logic unused_seam_decoder;
@@ -459,6 +479,8 @@ module psc_top
     assign seam_commit = '0;
     assign seam_req_valid = '0;
     assign seam_req = '0;
+    assign seam_ecc_corrected = '0;
+    assign seam_ecc_uncorrectable = '0;
 
     logic unused_seam_decoders;
     assign unused_seam_decoders = ^{seam_job_valid, seam_job, seam_abort, seam_done_ready,
@@ -501,6 +523,10 @@ module psc_top
       .seam_sched_commit_valid_i      (seam_commit_valid),
       .sched_seam_commit_ready_o      (seam_commit_ready),
       .seam_sched_commit_i            (seam_commit),
+      .sched_build_rebuild_valid_o    (rebuild_valid),
+      .sched_build_rebuild_o          (rebuild),
+      .build_sched_rebuilt_valid_i    (rebuilt_valid),
+      .build_sched_rebuilt_failed_i   (rebuilt_failed),
       .sched_link_released_round_o    (sched_released),
       .link_sched_abort_i             (link_abort),
       .link_sched_abort_round_i       (link_abort_round),
@@ -530,30 +556,32 @@ module psc_top
     carry_row_t  carry;
 
     psc_tile_decoder u_decoder (
-        .clk_i                 (clk_i),
-        .rst_ni                (rst_n),
-        .sched_dec_job_valid_i (job_valid[t]),
-        .sched_dec_job_ready_o (dec_job_ready[t]),
-        .sched_dec_job_i       (job[t]),
-        .sched_dec_abort_i     (dec_abort[t]),
-        .dec_store_req_valid_o (dec_req_valid[t]),
-        .store_dec_req_ready_i (dec_req_ready[t]),
-        .dec_store_req_o       (dec_req[t]),
-        .store_dec_rsp_valid_i (dec_rsp_valid[t]),
-        .store_dec_rsp_i       (dec_rsp[t]),
-        .dec_sched_done_valid_o(done_valid[t]),
-        .sched_dec_done_ready_i(done_ready[t]),
-        .dec_sched_done_o      (done[t]),
-        .dec_commit_valid_o    (commit_valid[t]),
-        .commit_dec_ready_i    (commit_ready[t]),
-        .dec_commit_o          (commit[t]),
-        .dec_trace_valid_o     (trace_valid),
-        .trace_dec_ready_i     (1'b1),
-        .dec_trace_o           (trace),
-        .dec_carry_o           (carry),
-        .dec_seam_xor_valid_o  (seam_xor_valid[t]),
-        .seam_dec_xor_ready_i  (seam_xor_ready[t]),
-        .dec_seam_xor_o        (seam_xor[t])
+        .clk_i                  (clk_i),
+        .rst_ni                 (rst_n),
+        .sched_dec_job_valid_i  (job_valid[t]),
+        .sched_dec_job_ready_o  (dec_job_ready[t]),
+        .sched_dec_job_i        (job[t]),
+        .sched_dec_abort_i      (dec_abort[t]),
+        .dec_store_req_valid_o  (dec_req_valid[t]),
+        .store_dec_req_ready_i  (dec_req_ready[t]),
+        .dec_store_req_o        (dec_req[t]),
+        .store_dec_rsp_valid_i  (dec_rsp_valid[t]),
+        .store_dec_rsp_i        (dec_rsp[t]),
+        .dec_sched_done_valid_o (done_valid[t]),
+        .sched_dec_done_ready_i (done_ready[t]),
+        .dec_sched_done_o       (done[t]),
+        .dec_commit_valid_o     (commit_valid[t]),
+        .commit_dec_ready_i     (commit_ready[t]),
+        .dec_commit_o           (commit[t]),
+        .dec_trace_valid_o      (trace_valid),
+        .trace_dec_ready_i      (1'b1),
+        .dec_trace_o            (trace),
+        .dec_carry_o            (carry),
+        .dec_seam_xor_valid_o   (seam_xor_valid[t]),
+        .seam_dec_xor_ready_i   (seam_xor_ready[t]),
+        .dec_seam_xor_o         (seam_xor[t]),
+        .dec_ecc_corrected_o    (dec_ecc_corrected[t]),
+        .dec_ecc_uncorrectable_o(dec_ecc_uncorrectable[t])
     );
 
     logic unused_decoder;
@@ -598,26 +626,33 @@ module psc_top
       .frame_health_fault_o        (fault[FAULT_SOURCE_FRAME])
   );
 
-  // Merge the ECC events of every bank and the erased rounds of two units
+  // Merge the ECC events of every bank and tile decoder and the erased rounds of two units
   logic ecc_corrected_event;
   logic ecc_uncorrectable_event;
   logic round_erased_event;
 
   psc_event_merge #(
-      .SOURCES(NUM_TILES)
+      .SOURCES(NUM_TILES + 1 + (NUM_TILES + NUM_SEAM_ENGINES) * psc_uf_pkg::DEC_ECC_SOURCES)
   ) u_merge_corrected (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .unit_merge_event_i  (ecc_corrected),
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .unit_merge_event_i({
+        seam_ecc_corrected, dec_ecc_corrected, seam_store_ecc_corrected, ecc_corrected
+      }),
       .merge_health_event_o(ecc_corrected_event)
   );
 
   psc_event_merge #(
-      .SOURCES(NUM_TILES)
+      .SOURCES(NUM_TILES + 1 + (NUM_TILES + NUM_SEAM_ENGINES) * psc_uf_pkg::DEC_ECC_SOURCES)
   ) u_merge_uncorrectable (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .unit_merge_event_i  (ecc_uncorrectable),
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .unit_merge_event_i({
+        seam_ecc_uncorrectable,
+        dec_ecc_uncorrectable,
+        seam_store_ecc_uncorrectable,
+        ecc_uncorrectable
+      }),
       .merge_health_event_o(ecc_uncorrectable_event)
   );
 

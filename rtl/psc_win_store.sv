@@ -56,11 +56,13 @@ module psc_win_store
     output logic      [NUM_SEAM_ENGINES-1:0] store_seam_rsp_valid_o,
     output row_rsp_t  [NUM_SEAM_ENGINES-1:0] store_seam_rsp_o,
 
-    // ECC events; the seam store reports through bank 0's outputs
+    // ECC events of the banks and of the seam store
     output logic [NUM_BANKS-1:0]                  store_unit_ecc_corrected_o,
     output logic [NUM_BANKS-1:0]                  store_unit_ecc_uncorrectable_o,
     output logic [NUM_BANKS-1:0][ RequesterW-1:0] store_unit_ecc_requester_o,
-    output logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] store_unit_ecc_addr_o
+    output logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] store_unit_ecc_addr_o,
+    output logic                                  store_unit_seam_ecc_corrected_o,
+    output logic                                  store_unit_seam_ecc_uncorrectable_o
 );
 
   logic [BANK_ADDR_W-1:0] sweep_addr_q;
@@ -155,10 +157,6 @@ module psc_win_store
   end
 
   if (SURGERY_EN) begin : g_seam
-    // Requester code of seam traffic in the ECC events
-    localparam logic [RequesterW-1:0] RequesterSeam = 2'd3;
-    localparam int unsigned PendingW = 4;
-
     logic [NUM_SEAM_ENGINES-1:0][NUM_BANKS-1:0] engine_bank_want;
     logic [NUM_BANKS-1:0] last_engine_q;
     logic [NUM_BANKS-1:0] hold_q;
@@ -168,15 +166,7 @@ module psc_win_store
     logic [NUM_SEAM_ENGINES-1:0][SEAM_STORE_ADDR_W-1:0] store_req_addr;
     logic [NUM_SEAM_ENGINES-1:0] store_rsp_valid;
     row_rsp_t [NUM_SEAM_ENGINES-1:0] store_rsp;
-    logic seam_ecc_corrected;
-    logic seam_ecc_uncorrectable;
     logic [SEAM_STORE_ADDR_W-1:0] seam_ecc_addr;
-    logic [PendingW-1:0] corrected_pending_q;
-    logic [PendingW-1:0] uncorrectable_pending_q;
-    logic bank_event;
-    logic corrected_inject;
-    logic uncorrectable_inject;
-    logic [SEAM_STORE_ADDR_W-1:0] seam_ecc_addr_q;
 
     // Route each read to its tile bank or to the seam store
     for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_route
@@ -248,8 +238,8 @@ module psc_win_store
         .seam_store_req_addr_i         (store_req_addr),
         .store_seam_rsp_valid_o        (store_rsp_valid),
         .store_seam_rsp_o              (store_rsp),
-        .store_unit_ecc_corrected_o    (seam_ecc_corrected),
-        .store_unit_ecc_uncorrectable_o(seam_ecc_uncorrectable),
+        .store_unit_ecc_corrected_o    (store_unit_seam_ecc_corrected_o),
+        .store_unit_ecc_uncorrectable_o(store_unit_seam_ecc_uncorrectable_o),
         .store_unit_ecc_addr_o         (seam_ecc_addr)
     );
 
@@ -268,40 +258,8 @@ module psc_win_store
       end
     end
 
-    // Pass seam store events out in bank 0's cycles without an event, so none is lost
-    assign bank_event = bank_ecc_corrected[0] || bank_ecc_uncorrectable[0];
-    assign corrected_inject = !bank_event && (corrected_pending_q != '0);
-    assign uncorrectable_inject = !bank_event && !corrected_inject
-        && (uncorrectable_pending_q != '0);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        corrected_pending_q <= '0;
-        uncorrectable_pending_q <= '0;
-        seam_ecc_addr_q <= '0;
-      end else begin
-        corrected_pending_q <= corrected_pending_q + PendingW'(seam_ecc_corrected)
-            - PendingW'(corrected_inject);
-        uncorrectable_pending_q <= uncorrectable_pending_q + PendingW'(seam_ecc_uncorrectable)
-            - PendingW'(uncorrectable_inject);
-        if (seam_ecc_corrected || seam_ecc_uncorrectable) begin
-          seam_ecc_addr_q <= seam_ecc_addr;
-        end
-      end
-    end
-
-    always_comb begin
-      store_unit_ecc_corrected_o = bank_ecc_corrected;
-      store_unit_ecc_uncorrectable_o = bank_ecc_uncorrectable;
-      store_unit_ecc_requester_o = bank_ecc_requester;
-      store_unit_ecc_addr_o = bank_ecc_addr;
-      if (corrected_inject || uncorrectable_inject) begin
-        store_unit_ecc_corrected_o[0] = corrected_inject;
-        store_unit_ecc_uncorrectable_o[0] = uncorrectable_inject;
-        store_unit_ecc_requester_o[0] = RequesterSeam;
-        store_unit_ecc_addr_o[0] = BANK_ADDR_W'(seam_ecc_addr_q);
-      end
-    end
+    logic unused_seam_ecc;
+    assign unused_seam_ecc = ^seam_ecc_addr;
   end else begin : g_no_seam
     // Variant B has no merges, so no crossing or seam read ever arrives
     assign bank_seam_valid = '0;
@@ -311,10 +269,8 @@ module psc_win_store
     assign store_seam_req_ready_o = '0;
     assign store_seam_rsp_valid_o = '0;
     assign store_seam_rsp_o = '0;
-    assign store_unit_ecc_corrected_o = bank_ecc_corrected;
-    assign store_unit_ecc_uncorrectable_o = bank_ecc_uncorrectable;
-    assign store_unit_ecc_requester_o = bank_ecc_requester;
-    assign store_unit_ecc_addr_o = bank_ecc_addr;
+    assign store_unit_seam_ecc_corrected_o = 1'b0;
+    assign store_unit_seam_ecc_uncorrectable_o = 1'b0;
 
     logic unused_seam;
     assign unused_seam = ^{build_store_built_valid_i, build_store_built_i, dec_store_xor_valid_i,
@@ -322,5 +278,11 @@ module psc_win_store
                            bank_seam_ready, bank_seam_rsp_valid, bank_seam_rsp_engine,
                            bank_seam_rsp};
   end
+
+  // Bank ECC events
+  assign store_unit_ecc_corrected_o = bank_ecc_corrected;
+  assign store_unit_ecc_uncorrectable_o = bank_ecc_uncorrectable;
+  assign store_unit_ecc_requester_o = bank_ecc_requester;
+  assign store_unit_ecc_addr_o = bank_ecc_addr;
 
 endmodule

@@ -69,6 +69,8 @@ module tb_win_store;
 
   // Seam store internals
   logic seam_ecc_corrected;
+  logic seam_out_corrected;
+  logic seam_out_uncorrectable;
   logic seam_ecc_uncorrectable;
   logic [SEAM_STORE_ADDR_W-1:0] seam_ecc_addr;
   logic seam_scrub_grant;
@@ -127,7 +129,6 @@ module tb_win_store;
   longint built_last[NumBanks];
   xor_script_t xor_script[NumBanks][$];
   seam_script_t seam_script[NUM_SEAM_ENGINES][$];
-  int unsigned fold_pending[2];
 
   // Seam stimulus settings
   bit seam_on;
@@ -270,7 +271,9 @@ module tb_win_store;
       .store_unit_ecc_corrected_o     (ecc_corrected),
       .store_unit_ecc_uncorrectable_o (ecc_uncorrectable),
       .store_unit_ecc_requester_o     (ecc_requester),
-      .store_unit_ecc_addr_o          (ecc_addr)
+      .store_unit_ecc_addr_o          (ecc_addr),
+      .store_unit_seam_ecc_corrected_o(seam_out_corrected),
+      .store_unit_seam_ecc_uncorrectable_o(seam_out_uncorrectable)
   );
 
   psc_secded_enc u_enc (
@@ -837,7 +840,6 @@ module tb_win_store;
     for (int unsigned t = 0; t < NumBanks; t++) begin
       xor_fired[t] = 1'b0;
     end
-    fold_pending = '{0, 0};
   endfunction
 
   function automatic int unsigned seam_addr_of(input seam_req_t request);
@@ -961,9 +963,6 @@ module tb_win_store;
                                       ref seam_read_t seam_now[$]);
     int unsigned grants;
     int unsigned waiting;
-    bit bank_event;
-    bit inject_corrected;
-    bit inject_uncorrectable;
 
     // Faults land before the RAM reads of this cycle
     if (c > InitCycles + 1) begin
@@ -1141,40 +1140,19 @@ module tb_win_store;
             "seam store event with no read 4 cycles before");
     end
 
-    // Outputs are the banks' events, with the seam store's in bank 0's quiet cycles
-    for (int unsigned b = 1; b < bank_count; b++) begin
+    // Outputs are the banks' and the seam store's own events
+    for (int unsigned b = 0; b < bank_count; b++) begin
       check(
           ecc_corrected[b] === bank_corrected[b] && ecc_uncorrectable[b] === bank_uncorrectable[b]
             && (!(bank_corrected[b] || bank_uncorrectable[b])
             || (ecc_requester[b] === bank_requester[b] && ecc_addr[b] === bank_event_addr[b])),
           $sformatf("bank %0d: event outputs differ from the bank's", b));
     end
-    bank_event = bank_corrected[0] || bank_uncorrectable[0];
-    inject_corrected = !bank_event && fold_pending[0] > 0;
-    inject_uncorrectable = !bank_event && !inject_corrected && fold_pending[1] > 0;
-    if (bank_event) begin
-      check(
-          ecc_corrected[0] === bank_corrected[0] && ecc_uncorrectable[0] === bank_uncorrectable[0]
-            && ecc_requester[0] === bank_requester[0] && ecc_addr[0] === bank_event_addr[0],
-          "bank 0: own event not passed out");
-    end else begin
-      check(ecc_corrected[0] === inject_corrected && ecc_uncorrectable[0] === inject_uncorrectable,
-            $sformatf(
-            "bank 0: folded events %b/%b, expected %b/%b",
-            ecc_corrected[0],
-            ecc_uncorrectable[0],
-            inject_corrected,
-            inject_uncorrectable
-            ));
-      if (inject_corrected || inject_uncorrectable) begin
-        check(ecc_requester[0] === 2'd3, "folded seam store event without the seam requester");
-      end
-    end
-    n_folded[0] += int'(inject_corrected);
-    n_folded[1] += int'(inject_uncorrectable);
-    fold_pending[0] = fold_pending[0] + int'(seam_ecc_corrected === 1'b1) - int'(inject_corrected);
-    fold_pending[1] = fold_pending[1] + int'(seam_ecc_uncorrectable === 1'b1)
-        - int'(inject_uncorrectable);
+    check(seam_out_corrected === seam_ecc_corrected
+            && seam_out_uncorrectable === seam_ecc_uncorrectable,
+          "seam store event outputs differ from the seam store's");
+    n_folded[0] += int'(seam_out_corrected === 1'b1);
+    n_folded[1] += int'(seam_out_uncorrectable === 1'b1);
   endfunction
 
   // Every seam store word against the model
@@ -1212,8 +1190,7 @@ module tb_win_store;
     return xor_valid == '0 && seam_valid == '0 && built_valid == '0
         && seam_reads_pending.size() == 0 && seam_expect[0].size() == 0
         && seam_expect[1].size() == 0 && seam_event_expect.size() == 0 && seam_writes.size() == 0
-        && seam_pending_valid == '0 && !seam_scrub_write_valid && fold_pending[0] == 0
-        && fold_pending[1] == 0 && !seam_claim_any && seam_script[0].size() == 0
+        && seam_pending_valid == '0 && !seam_scrub_write_valid && !seam_claim_any && seam_script[0].size() == 0
         && seam_script[1].size() == 0 && xor_scripts_empty();
   endfunction
 
