@@ -23,7 +23,9 @@ class CircuitCheck:
     * preserved: the joint logical of the other type (X_L X_L after a ZZ merge), before S as
       its circuit value and after the seam readouts at E as the raw value of the circuit
       with the faults, which the frames and the byproduct must correct back to the value
-      before S; None where it is random.
+      before S; None where it is random;
+    * byproduct: the logical Pauli that the split leaves on the owner, the corrected value
+      of the preserved joint logical after the seam readouts at E XOR its value before S.
     """
 
     def __init__(self, run, planted=()):
@@ -55,6 +57,7 @@ class CircuitCheck:
         self.outcome = {}
         self.preserved_before = {}
         self.preserved_after = {}
+        self.byproduct = {}
         self._run()
 
     # Qubits and operators
@@ -136,6 +139,9 @@ class CircuitCheck:
                     self.measure([self.seam_base[key] + q], kind, seam.readout[q])
                 self.preserved_after[key] = self.tableau.peek(
                     *self.logical((merge.owner, merge.partner), kind))
+                after = self.corrected(*self.logical((merge.owner, merge.partner), kind))
+                before = self.preserved_before[key]
+                self.byproduct[key] = None if None in (after, before) else after ^ before
 
             # Read out measured patches
             for tile in live:
@@ -196,6 +202,20 @@ class CircuitCheck:
                               and p.where == (g, row, hcol)) & 1
                 self.measure(support, "Z" if g == GRAPH_Z else "X",
                              history.raw[g][t, row, hcol], flipped)
+
+
+def framed_outcome(check, key):
+    """Circuit value of a merge outcome in the frame that the frame unit keeps: the joint
+    logical XOR the byproducts of earlier splits that the owner took and that anticommute
+    with it (a ZZ split leaves Z_L, an XX split X_L)."""
+    merge = check.seams[key].merge
+    value = check.outcome[key]
+    for other_key, seam in check.seams.items():
+        other = seam.merge
+        if (other.end < merge.start and other.owner in (merge.owner, merge.partner)
+                and other.vertical != merge.vertical):
+            value ^= check.byproduct[other_key]
+    return value
 
 
 def tile_frame_through(run, tile, round_number):

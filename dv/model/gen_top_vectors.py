@@ -25,6 +25,14 @@
 #     state with through >= E lists it folded in, and a FRAME reply sent before the seam
 #     record of that merge has been seen may still lack it
 #   frame tile through live untrusted z x
+#   corrupt_all tile round: every transmission of the packet, first and replays, is corrupted
+#     and the round ends erased
+#   erase tile round: the packet is sent, but the round ends erased (an upset raw row)
+#   upset kind:index:address:bits:cycle[:mode]: an SRAM upset (see psc_tb_upset.sv)
+#   check_faults: the fault log holds exactly the fault records of the file
+#   fault kind tile round|any: one expected fault record; any is the first round of any
+#     window of the tile
+#   counter index value, counter_min index value: a counter's value at the end of the run
 
 import argparse
 import os
@@ -84,6 +92,14 @@ class Scenario:
         self.dropped = []
         self.corrupted = []
         self.deadline_pulses = []
+        self.corrupted_all = []
+        self.upset_erased = []
+        self.seam_aborts = []
+        self.upsets = []
+        self.faults = []
+        self.counters = {}
+        self.counters_min = {}
+        self.check_faults = False
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -667,6 +683,372 @@ SCENARIOS.update(ABORT_SCENARIOS)
 DEFAULT_SEEDS.update({"tile_abort_in_merge": 70, "erased_alloc_merge": 71})
 
 
+def alloc_behind_wait_scenario(name, seed):
+    """Tile 0 runs a whole second patch while the final window of its first patch still
+    decodes, so the ALLOC of its third patch makes the raw-event port wait, and tile 5's ALLOC
+    waits behind it while tile 5's first two windows are decoded.
+
+    A hard deadline of one round at round 36 aborts tile 0's window 10..35 in the decoder,
+    whose node-table sweep holds back the final window 23..40, and a noise rate of 1.3 % makes
+    that window slow, so the port waits from about round 44 to 54. Tile 5's first window
+    commits an X-graph cut parity of 1, which the FRAME replies show if the late ALLOC clears
+    it. The patches of tile 0 after the first have d = 13, so that their windows, held until
+    the first readout outcome, stay within the hard deadline."""
+    scenario = Scenario(name, "A", seed)
+    chain = ((10, 13, "Z", 40, 0.013), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
+    for alloc_round, distance, basis, measure_round, p in chain:
+        scenario.patch(0, alloc_round, distance, basis, measure_round, p,
+                       alloc_send=alloc_round - 8, measure_send=measure_round - 8)
+    scenario.patch(5, 44, 3, "X", 80, 0.02, alloc_send=36, measure_send=70)
+    scenario.deadline_pulse(36, 37)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [5, 0], [0, 5])
+    return scenario, run_rounds
+
+
+SCENARIOS["alloc_behind_wait"] = lambda seed: alloc_behind_wait_scenario("alloc_behind_wait", seed)
+DEFAULT_SEEDS["alloc_behind_wait"] = 60
+
+
+def merge_no_split_scenario(name, seed, p=0.002):
+    """Merges whose SPLIT is never sent. Tile 1 merged with tile 2 to E = 35, then with tile 0
+    at 36 while tile 2 merges with tile 3, which closes the first merge; the same pair at E + 1
+    rejected with and without a SPLIT before it; tiles 5 and 6 merged to E = 34 and read out
+    after it with no SPLIT. No tile is merged on its south edge, where a split of the other
+    type gives a wrong outcome (review M15)."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    measure = 62
+    for tile in (0, 1, 2, 3):
+        scenario.patch(tile, 10 + tile, d, "ZX"[tile % 2], measure + tile, p,
+                       measure_send=measure + tile - SEND_LEAD)
+    for tile in (5, 6):
+        scenario.patch(tile, 10 + tile % 4, d, "ZX"[tile % 2], 35 + tile, p,
+                       measure_send=35 + tile - SEND_LEAD)
+
+    def merge(tile_a, tile_b, length, start, expect=ERR_NONE):
+        return scenario.command(start - MERGE_LEAD, OP_MERGE, expect=expect, tile_a=tile_a,
+                                tile_b=tile_b, basis=BASIS_VALUES["Z"], length=length,
+                                round=start)
+
+    def split(tile_a, tile_b, end, expect=ERR_NONE, send=None):
+        send = end - MERGE_LEAD if send is None else send
+        return scenario.command(send, OP_SPLIT, expect=expect, tile_a=tile_a, tile_b=tile_b,
+                                basis=BASIS_VALUES["X"], round=end)
+
+    merge(1, 2, 5, 30)
+    merge(5, 6, 4, 30)
+    merge(6, 5, 3, 35, ERR_TILE_BUSY)
+    merge(2, 1, 3, 36, ERR_TILE_BUSY)
+    merge(0, 1, 3, 36)
+    merge(2, 3, 4, 36)
+    split(1, 2, 35, ERR_NOT_MERGED, send=29)
+    split(1, 0, 39)
+    merge(1, 0, 3, 40, ERR_TILE_BUSY)
+    scenario.last_round = max(scenario.last_round, 40)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 7, [0, 1, 2, 3, 5, 6], [0, 1, 2, 3, 5, 6])
+    scenario.notes.append("merges 1-2, 5-6 and 2-3 end without a SPLIT")
+    return scenario, run_rounds
+
+
+SCENARIOS["merge_no_split"] = lambda seed: merge_no_split_scenario("merge_no_split", seed)
+DEFAULT_SEEDS["merge_no_split"] = 130
+
+
+def seam_late_owner_scenario(name, seed):
+    """Four ZZ merges of 26 rounds at d = 13 end at E = 56, each with two seam windows that
+    become ready together, and four XX merges of d rounds start at E + 1 on the north tiles'
+    south edges. Every tile is read out in the round after the XX merges split, so the first
+    tile window after E is the final one, 15 rounds without a buffer, and it commits while the
+    eight seam windows still queue on the two seam decoders. XX merges then sample their tiles'
+    frames before the ZZ byproducts and closure parities fold, and the merge unit adds the
+    change to their outcomes. The ZZ merges of tiles 0 and 1 and of tiles 4 and 5 get no
+    SPLIT: the XX MERGE of tiles 0 and 4 closes both, and waits for their folds as after a
+    SPLIT. The MEASUREs follow the XX SPLITs, which they would otherwise close. The default seed
+    is one at which late folds change XX outcomes on the owner's side and on the partner's, one
+    of them from a ZZ merge without a SPLIT."""
+    scenario = Scenario(name, "A", seed)
+    d = 13
+    first = 30
+    second = first + 2 * d + 1
+    measure = second + d + 1
+    for tile in range(NUM_TILES):
+        scenario.patch(tile, 10 + tile % 4, d, "ZX"[tile % 2], measure, 0.002,
+                       measure_send=measure - MERGE_LEAD)
+    for tile in (0, 4):
+        scenario.command(first - MERGE_LEAD, OP_MERGE, tile_a=tile, tile_b=tile + 1,
+                         basis=BASIS_VALUES["Z"], length=2 * d, round=first)
+    for tile in (2, 6):
+        scenario.merge(tile, tile + 1, first, 2 * d)
+    for tile in range(4):
+        scenario.merge(tile, tile + 4, second, d)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 10, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    scenario.notes.append("merges 0-1 and 4-5 end without a SPLIT")
+    return scenario, run_rounds
+
+
+SCENARIOS["seam_late_owner"] = lambda seed: seam_late_owner_scenario("seam_late_owner", seed)
+DEFAULT_SEEDS["seam_late_owner"] = 140
+
+
+# Recovery scenarios
+
+ROUND_CYCLES = 480
+RAW_RING = 0
+DETECTOR_RING = 1
+RING_LSB = 10
+SLOT_LSB = 4
+SLOT_MASK = 0x3F
+CNT_WINDOW_RESTART = 15
+CNT_WINDOW_LATE = 11
+SOFT_DEADLINE_MASK = 0xFF
+
+
+def bank_address(ring, round_number, word):
+    """Bank address {ring, slot, word} of a word of a tile-round's row."""
+    return ring << RING_LSB | (round_number & SLOT_MASK) << SLOT_LSB | word
+
+
+def upset_raw_word(scenario, tile, round_number, bits):
+    """Upset payload word 2 of a raw row right after the link receiver writes it: the builder
+    reads the payload once, as soon as the slot is Valid, and nothing else reads it but the
+    scrubber."""
+    address = bank_address(RAW_RING, round_number, 2)
+    scenario.upsets.append((f"bank:{tile}:{address}:{bits:x}:{round_number * ROUND_CYCLES}:write",
+                            f"raw row of tile {tile} round {round_number}, word 2, after the "
+                            f"link receiver writes it and before the builder reads it"))
+
+
+def upset_detector_header(scenario, tile, round_number, bits):
+    """Upset the detector row header of a round right after the builder writes it: every
+    window that holds the round reads the header of each of its layers first."""
+    address = bank_address(DETECTOR_RING, round_number, 0)
+    scenario.upsets.append((f"bank:{tile}:{address}:{bits:x}:{round_number * ROUND_CYCLES}:write",
+                            f"detector row header of tile {tile} round {round_number}, after "
+                            f"the builder writes it and before the engine reads it"))
+
+
+def recovery_static_scenario(name, variant, seed, p=0.003, erasure=0.0, extra=None):
+    """Four static patches at d = 3 to 7 for about 75 rounds, FRAME and FENCE throughout, and
+    the fault log checked at the end."""
+    scenario = Scenario(name, variant, seed)
+    for tile, (distance, basis) in enumerate(((3, "Z"), (5, "X"), (7, "Z"), (5, "X"))):
+        scenario.patch(tile, 10 + tile, distance, basis, 70 + tile, p, measure_send=50)
+        if erasure:
+            key = (tile, 10 + tile)
+            scenario.noise[key] = scenario.noise[key] + (erasure,)
+    scenario.check_faults = True
+    if extra is not None:
+        extra(scenario)
+
+    # A window that holds a round erased at its replay deadline of 6 rounds is late at d below 7
+    if scenario.dropped or scenario.corrupted_all or scenario.upset_erased:
+        scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 7, list(range(NUM_TILES)), [0, 1, 2, 3])
+    return scenario, run_rounds
+
+
+def hard_abort_scenario(name, variant, seed):
+    """One window of tile 1 ends at round 40 and is aborted by a hard deadline of one round
+    from round 41 to 42; every window before and after it commits, and FRAME and FENCE run
+    throughout."""
+    scenario = Scenario(name, variant, seed)
+    for tile, (distance, basis) in enumerate(((7, "Z"), (5, "X"))):
+        scenario.patch(tile, 10 + tile, distance, basis, 70 + tile, 0.003, measure_send=50)
+    scenario.check_faults = True
+    scenario.deadline_pulse(41, 43)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 5, [0, 1, 2], [0, 1])
+    return scenario, run_rounds
+
+
+def recovery_merge_scenario(name, seed, extra=None, p=0.004):
+    """Tiles 0 and 1 at d = 5 merged from S = 30 to E = 35, with the fault log checked."""
+    def more(scenario, start, end):
+        scenario.check_faults = True
+        if extra is not None:
+            extra(scenario, start, end)
+        if scenario.dropped:
+            scenario.expect_hold = True
+    return merge_pair_scenario(name, seed, p=p, extra=more)
+
+
+def soft_late(scenario):
+    """SOFT_DEADLINE of one round from round 20 to 40: windows turn late and hold rises, and
+    it falls once the deadline is back at its default."""
+    scenario.csr(20, CSR_DEADLINES, 1)
+    scenario.csr(40, CSR_DEADLINES, 0)
+    scenario.expect_hold = True
+    scenario.counters_min[CNT_WINDOW_LATE] = 1
+
+
+def raw_double(scenario):
+    upset_raw_word(scenario, 1, 32, 0x6)
+    scenario.upset_erased.append((1, 32))
+    scenario.faults.append((2, 1, 32))
+
+
+def detector_double(scenario):
+    # A restart pays a table sweep of 4,096 cycles, so the window may turn late
+    scenario.expect_hold = True
+    upset_detector_header(scenario, 2, 32, 0x6)
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+    scenario.faults.append((3, 2, "any"))
+
+
+def node_double(scenario):
+    scenario.expect_hold = True
+    scenario.upsets.append((f"node:4:0:6:{30 * ROUND_CYCLES}:first",
+                            "Z-graph node table of tile 2: the first word that the "
+                            "engine writes from round 30 on, placed again after each write "
+                            "until a read has seen it"))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+    scenario.faults.append((4, 2, "any"))
+
+
+def recovery_eight_scenario(name, variant, seed, rounds):
+    """Eight tiles at d = 13 for the whole run; variant A merges four pairs at a time."""
+    if variant == "A":
+        return backlog_scenario(name, seed, rounds)
+    scenario = Scenario(name, variant, seed)
+    measure = rounds - 4
+    for tile in range(NUM_TILES):
+        scenario.patch(tile, 10 + tile % 4, 13, "ZX"[tile % 2], measure + tile % 4 - 8, 0.001,
+                       measure_send=measure + tile % 4 - 8 - SEND_LEAD)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 37, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+RECOVERY_SCENARIOS = {}
+for _variant in "AB":
+    _v = _variant.lower()
+    RECOVERY_SCENARIOS.update({
+        f"replay_erased_{_v}": lambda seed, v=_variant, n=f"replay_erased_{_v}":
+            recovery_static_scenario(n, v, seed, extra=lambda s: (
+                s.corrupted.append((0, 25)), s.corrupted_all.extend([(1, 30), (2, 41)]))),
+        f"missing_erased_{_v}": lambda seed, v=_variant, n=f"missing_erased_{_v}":
+            recovery_static_scenario(n, v, seed, extra=lambda s: s.dropped.extend(
+                [(0, 30), (1, 31), (1, 32), (3, 45)])),
+        f"herald_{_v}": lambda seed, v=_variant, n=f"herald_{_v}":
+            recovery_static_scenario(n, v, seed, p=0.002, erasure=0.01),
+        f"readout_erased_{_v}": lambda seed, v=_variant, n=f"readout_erased_{_v}":
+            recovery_static_scenario(n, v, seed, extra=lambda s: s.dropped.append((1, 71))),
+        f"soft_late_{_v}": lambda seed, v=_variant, n=f"soft_late_{_v}":
+            recovery_static_scenario(n, v, seed, extra=soft_late),
+        f"hard_abort_{_v}": lambda seed, v=_variant, n=f"hard_abort_{_v}":
+            hard_abort_scenario(n, v, seed),
+        f"upset_base_{_v}": lambda seed, v=_variant, n=f"upset_base_{_v}":
+            recovery_static_scenario(n, v, seed),
+        f"raw_double_{_v}": lambda seed, v=_variant, n=f"raw_double_{_v}":
+            recovery_static_scenario(n, v, seed, extra=raw_double),
+        f"detector_double_{_v}": lambda seed, v=_variant, n=f"detector_double_{_v}":
+            recovery_static_scenario(n, v, seed, extra=detector_double),
+        f"node_double_{_v}": lambda seed, v=_variant, n=f"node_double_{_v}":
+            recovery_static_scenario(n, v, seed, extra=node_double),
+        f"recovery_short_{_v}": lambda seed, v=_variant, n=f"recovery_short_{_v}":
+            recovery_eight_scenario(n, v, seed, 200),
+    })
+def seam_traffic(scenario, start, end):
+    """X errors on both tiles' qubits at the seam and a seam measurement error, so that tile
+    windows write crossings into the seam store and the seam decoders have defects to match."""
+    plant(scenario, 0, start + 2, "X", (1, 4))
+    plant(scenario, 1, start + 3, "X", (2, 0))
+    plant(scenario, 0, start + 1, "SM", (2,))
+
+
+def seam_double(scenario, start, end):
+    """A double-bit upset in the first seam store word that a crossing writes from round S
+    on: the seam window that reads it is aborted."""
+    seam_traffic(scenario, start, end)
+    scenario.upsets.append((f"seam_store:0:0:6:{start * ROUND_CYCLES}:first",
+                            "seam store: the first word that a crossing writes from round S "
+                            "on, placed again after each write until a read has seen it"))
+    scenario.seam_aborts.append((0, start, start))
+
+
+RECOVERY_SCENARIOS.update({
+    "upset_merge": lambda seed: recovery_merge_scenario("upset_merge", seed,
+                                                        extra=seam_traffic),
+    "split_erased": lambda seed: recovery_merge_scenario(
+        "split_erased", seed, extra=lambda s, start, end: s.dropped.append((0, end))),
+})
+SCENARIOS.update(RECOVERY_SCENARIOS)
+DEFAULT_SEEDS.update({name: 80 + index for index, name in enumerate(sorted(RECOVERY_SCENARIOS))})
+
+# Seeded apart so that the seeds above stay as they were
+RECOVERY_SCENARIOS["seam_double"] = lambda seed: recovery_merge_scenario("seam_double", seed,
+                                                                         extra=seam_double)
+SCENARIOS["seam_double"] = RECOVERY_SCENARIOS["seam_double"]
+DEFAULT_SEEDS["seam_double"] = 110
+
+# Restarts of windows that hold a merge: merge_edges_d5 at its own seed, so the model's results
+# are those of that scenario, whose first merge joins tiles 0 and 1 from S = 20 to E = 25 (ZZ,
+# owner tile 0)
+RESTART_SEED = DEFAULT_SEEDS["merge_edges_d5"]
+FAULT_RING_UNCORRECTABLE = 3
+FAULT_ENGINE_UNCORRECTABLE = 4
+UPSET_BITS_3_17 = 1 << 3 | 1 << 17
+
+
+def restart_split_scenario(name, seed):
+    """Double-bit upsets in detector row headers of merged rounds: tile 1 round 22 and the
+    seam owner tile 0 round E. The model's window plan gives the first window that reads each:
+    tile 1 layers 16 to 25 and tile 0 layers 20 to 30, both holding S and E, and the owner's
+    also the rounds after the split. That window restarts, and the rebuild writes the header
+    again, which ends the upset, so each tile restarts one window and logs one record with
+    the window's first round. The owner's rebuilt rows carry the seam detectors and the seam
+    readouts at E in word 15, which its seam window reads later."""
+    scenario, run_rounds = merge_edges_scenario(name, seed, 5, True)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    upset_detector_header(scenario, 1, 22, UPSET_BITS_3_17)
+    upset_detector_header(scenario, 0, 25, UPSET_BITS_3_17)
+    scenario.counters[CNT_WINDOW_RESTART] = 2
+    scenario.faults += [(FAULT_RING_UNCORRECTABLE, 1, 16), (FAULT_RING_UNCORRECTABLE, 0, 20)]
+    return scenario, run_rounds
+
+
+def restart_peel_scenario(name, seed):
+    """Double-bit upset in entry 1 of tile 1's Z-graph peeling queue, placed at its first
+    write from round 25 on: the first child of a root, which the first search pass of tile 1
+    from then on with a tree of two or more nodes writes and its pop reads in the same pass.
+    Entry 0 is not used, since the root's fields stay in registers. An X error planted on a
+    bulk qubit of tile 1 in round 22 gives such a tree to the window of layers 16 to 25 in
+    the model's plan, which holds S and E. The peeling queue is touched only while a window
+    peels, so the restart comes during peeling."""
+    scenario, run_rounds = merge_edges_scenario(name, seed, 5, True)
+    plant(scenario, 1, 22, "X", (2, 2))
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    scenario.upsets.append((f"peel:2:1:6:{25 * ROUND_CYCLES}:write",
+                            "Z-graph peeling queue of tile 1: entry 1, after its first write "
+                            "from round 25 on"))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+    scenario.faults.append((FAULT_ENGINE_UNCORRECTABLE, 1, 16))
+    return scenario, run_rounds
+
+
+RECOVERY_SCENARIOS["restart_split"] = lambda seed: restart_split_scenario("restart_split", seed)
+RECOVERY_SCENARIOS["restart_peel"] = lambda seed: restart_peel_scenario("restart_peel", seed)
+SCENARIOS["restart_split"] = RECOVERY_SCENARIOS["restart_split"]
+SCENARIOS["restart_peel"] = RECOVERY_SCENARIOS["restart_peel"]
+DEFAULT_SEEDS["restart_split"] = RESTART_SEED
+DEFAULT_SEEDS["restart_peel"] = RESTART_SEED
+
+RECOVERY_SLOW = {
+    "recovery_a": lambda seed: recovery_eight_scenario("recovery_a", "A", seed, 2000),
+    "recovery_b": lambda seed: recovery_eight_scenario("recovery_b", "B", seed, 2000),
+}
+SLOW_SCENARIOS.update(RECOVERY_SLOW)
+DEFAULT_SEEDS.update({"recovery_a": 120, "recovery_b": 121})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -767,6 +1149,23 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         lines.append(f"corrupt {tile} {round_number}")
     for tile, round_number in scenario.dropped:
         lines.append(f"drop {tile} {round_number}")
+    for tile, round_number in scenario.corrupted_all:
+        lines.append(f"corrupt_all {tile} {round_number}")
+    for tile, round_number in scenario.upset_erased:
+        lines.append(f"erase {tile} {round_number}")
+    for text, why in scenario.upsets:
+        lines.append(f"# {why}")
+        lines.append(f"upset {text}")
+    if scenario.check_faults:
+        lines.append("check_faults")
+        for kind, tile, round_number in sorted(model.faults()) + scenario.faults:
+            lines.append(f"fault {kind} {tile} {round_number}")
+    if scenario.check_faults:
+        lines.append(f"counter 12 {model.aborted_windows() + model.aborted_seam_windows()}")
+    for index, value in sorted(scenario.counters.items()):
+        lines.append(f"counter {index} {value}")
+    for index, value in sorted(scenario.counters_min.items()):
+        lines.append(f"counter_min {index} {value}")
     if model.surgery is not None:
         for merge in model.merges:
             result = model.surgery.merge_results[merge.key]
@@ -839,7 +1238,9 @@ def generate(name, folder, seed=None):
     model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
                      hard_deadline=scenario.hard_deadline, seed=seed,
                      planted=scenario.planted, dropped=scenario.dropped,
-                     deadline_pulses=scenario.deadline_pulses)
+                     deadline_pulses=scenario.deadline_pulses,
+                     erased=scenario.corrupted_all + scenario.upset_erased,
+                     seam_aborts=scenario.seam_aborts)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

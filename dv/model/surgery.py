@@ -821,6 +821,7 @@ class SeamCommit:
         self.final = final
         self.outcome_cut = 0
         self.byproduct = 0
+        self.closure = [0, 0]
         self.aborted = False
         self.corrections = []
 
@@ -965,6 +966,12 @@ class SeamGraphDecoder(GraphDecoder):
                 record.outcome_cut ^= 1
             if not self.measured and kind == FAR_BOUNDARY_LOW:
                 record.byproduct ^= 1
+
+            # Count a spacelike flip on the side of each chain node that it touches
+            if not self.measured and index != EDGE_TD and index != EDGE_TU:
+                record.closure[k % 2] ^= 1
+                if kind == FAR_NODE:
+                    record.closure[(k + 1) % 2] ^= 1
         return carry
 
 
@@ -1065,6 +1072,7 @@ class MergeResult:
     untrusted: int = 0
     byproduct: int = 0
     seam_readout: int = 0
+    closure: dict = field(default_factory=dict)
     truth: int = 0
     seam_aborted: bool = False
     split_erased: bool = False
@@ -1095,13 +1103,18 @@ class SurgeryRun:
     is built only after the packet of round L has arrived, and a seam window one round after
     the last layer of the later tile window that commits its last round. The caller keeps
     every other window at least two rounds away from a span's ends.
+
+    seam_aborts lists seam windows (owner, S, first round) that are aborted for a cause other
+    than a deadline, such as an uncorrectable seam store word.
     """
 
-    def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=()):
+    def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=(),
+                 seam_aborts=()):
         self.patches = list(patches)
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
+        self.seam_aborts = set(seam_aborts)
         self.history = RunHistory(self.patches, self.merges, seed, planted, dropped)
         self.rows = {}
         self.windows = {}
@@ -1128,7 +1141,7 @@ class SurgeryRun:
                 layer = max(self._committing_window(tile, last)[1]
                             for tile in (merge.owner, merge.partner))
                 self.seam_deadline_layer[(merge.key, start)] = layer
-                if self.pulsed(layer):
+                if self.pulsed(layer) or (merge.owner, merge.start, start) in self.seam_aborts:
                     aborted.add(start)
             context = SeamContext(seam, owner, partner, self.store)
             self.seam_records[merge.key] = decode_seam(context, aborted)
@@ -1248,12 +1261,29 @@ class SurgeryRun:
                 result.outcome_cut ^= record.outcome_cut
                 result.byproduct ^= record.byproduct
             result.byproduct ^= result.seam_readout
+
+            # Closure parity of each tile: the seam readouts and the committed spacelike
+            # flips at its chain nodes, which change the product of its facing stabilizers
+            geometry = SeamGeometry(merge, owner_rows.lattice.distance)
+            d = geometry.d
+            for side in range(2):
+                value = 0
+                if not split_erased:
+                    value = int(np.bitwise_xor.reduce(seam.readout[side:side + d - 1]))
+                for record in result.seam_records:
+                    value ^= record.closure[side]
+                result.closure[geometry.chain_tile(side)] = 0 if aborted else value
             if aborted:
                 result.byproduct = 0
             result.seam_aborted = aborted
             result.split_erased = split_erased
             first = result.seam_records[0]
             result.formed = self.seam_deadline_layer[(merge.key, first.first_round)]
+
+            # A seam window that holds an erased split round ends after the erasure at
+            # E + REPLAY_DEADLINE, which has marked both frames by then
+            if split_erased and first.last_round >= merge.end:
+                result.formed = max(result.formed, merge.end + REPLAY_DEADLINE)
             self.merge_results[merge.key] = result
 
         # Frame of each patch through every window, and the samples through S - 1
@@ -1286,9 +1316,10 @@ class SurgeryRun:
                     start = record.first_round + record.segment_layer
                     sample = self._folded([frame[0] ^ record.cut[GRAPH_X],
                                            frame[1] ^ record.cut[GRAPH_Z]], folds, start - 1)
-                    samples[(tile, start)] = (sample, record.facing,
-                                              [high[0] ^ record.cut_high[GRAPH_X],
-                                               high[1] ^ record.cut_high[GRAPH_Z]])
+                    high_sample = self._folded([high[0] ^ record.cut_high[GRAPH_X],
+                                                high[1] ^ record.cut_high[GRAPH_Z]], folds,
+                                               start - 1)
+                    samples[(tile, start)] = (sample, record.facing, high_sample)
                 for cut, bits in ((record.cut, frame), (record.cut_late, frame),
                                   (record.cut_high, high), (record.cut_high_late, high)):
                     bits[0] ^= cut[GRAPH_X]
@@ -1327,7 +1358,7 @@ class SurgeryRun:
 
                 # Take the frame bit of the merged edge's column or row
                 if geometry.side(tile) in (SIDE_EAST, SIDE_SOUTH):
-                    terms ^= high[frame_bit] ^ offsets[key][measured]
+                    terms ^= high[frame_bit] ^ self.offset_at(key, measured, merge.start)
                 else:
                     terms ^= sample[frame_bit]
                 tainted = [r for r in taints[key] if r <= result.formed]
@@ -1338,6 +1369,20 @@ class SurgeryRun:
             result.frame_terms = terms
             result.value = result.raw_product ^ result.outcome_cut ^ facing ^ terms
             result.untrusted = untrusted
+
+    def offset_at(self, key, g, round_number):
+        """Offset of a graph of a patch for a merge that starts at a round: the offset at
+        allocation XOR the closure parities of the splits before that round whose other graph
+        it is."""
+        tile = key[0]
+        offset = self.offsets[key][g]
+        for result in self.merge_results.values():
+            merge = result.merge
+            if (tile in (merge.owner, merge.partner) and merge.end < round_number
+                    and self._patch_key(tile, merge.end) == key
+                    and g == (GRAPH_Z if merge.vertical else GRAPH_X)):
+                offset ^= result.closure[tile]
+        return offset
 
     def _folded(self, frame, folds, through):
         """Frame (z, x) with the byproducts of the splits at or before through."""

@@ -12,7 +12,7 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 import numpy as np  # noqa: E402
 
 from builder import TAG_ERASED, tag_absent, tag_bottom
-from circuit import CircuitCheck, tile_frame_through
+from circuit import CircuitCheck, framed_outcome, tile_frame_through
 from decoder import plan_windows
 from lattice import (EDGE_TU, FAR_OPEN_TOP, FAR_SEAM, GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice)
 from surgery import (MergeGraphDecoder, MergeSpec, PatchSpec, Planted, SeamGeometry,
@@ -304,26 +304,106 @@ class DecoderRuleTest(unittest.TestCase):
         up = [edge for edge in decoder.incident(inner) if edge[0] == EDGE_TU]
         self.assertEqual([edge[1] for edge in up], [FAR_OPEN_TOP])
 
-    @unittest.expectedFailure
-    def test_xx_on_south_edge_after_zz_merge(self):
-        # Known issue: a ZZ merge closes the tile's facing X stabilizers with the seam
-        # readouts, which changes the product of its X stabilizers; neither the X offset nor
-        # the south Z frame bit takes that change, so a later XX merge on the tile's south
-        # edge disagrees with the X readouts of both tiles right after it, without noise
-        d = 3
-        wrong = 0
-        for seed in range(6):
-            patches = [PatchSpec(1, 10, d, "Z", 37, "X", 0.0, 1),
-                       PatchSpec(2, 10, d, "Z", 60, "Z", 0.0, 2),
-                       PatchSpec(5, 10, d, "Z", 37, "X", 0.0, 3)]
-            merges = [MergeSpec(1, 2, 20, d), MergeSpec(1, 5, 30, d)]
-            run = SurgeryRun(patches, merges, seed)
-            check = CircuitCheck(run)
-            self.assertEqual(run.merge_results[merges[0].key].value,
-                             check.outcome[merges[0].key])
-            readouts = {key[0]: readout.value for key, readout in run.readouts.items()}
-            wrong += run.merge_results[merges[1].key].value != readouts[1] ^ readouts[5]
-        self.assertEqual(wrong, 0)
+
+class SplitOfOtherTypeTest(unittest.TestCase):
+    """A tile merged on its south edge after a ZZ split, or on its east edge after an XX
+    split: the first split closes the tile's facing stabilizers of the other graph with the
+    seam readouts, and the offset and the south Z or east X frame bit must follow."""
+
+    ORDERS = {
+        # ZZ of tiles 1 and 2 (tile 1's east edge), then XX of 1 and 5 (its south edge)
+        "ZZ then XX": ((1, "X", "X"), (2, "X", "Z"), (5, "Z", "X"), (1, 2), (1, 5)),
+        # XX of tiles 1 and 5 (tile 1's south edge), then ZZ of 1 and 2 (its east edge)
+        "XX then ZZ": ((1, "Z", "Z"), (5, "Z", "X"), (2, "X", "Z"), (1, 5), (1, 2)),
+    }
+
+    def run_order(self, order, d, seed=3, planted=(), p=0.0):
+        tiles = self.ORDERS[order]
+        first, second = tiles[3], tiles[4]
+        patches = [PatchSpec(tile, 10, d, alloc, 60, measure, p, 1 + index)
+                   for index, (tile, alloc, measure) in enumerate(tiles[:3])]
+        merges = [MergeSpec(*first, 20, d), MergeSpec(*second, 35, d)]
+        run = SurgeryRun(patches, merges, seed, planted=planted)
+        return run, merges
+
+    def known(self, d, order):
+        """KNOWN_FAULTS of the first merge, moved to its tiles and to S = 20."""
+        kind = order[:2]
+        tiles = {0: 1, 1: 2} if kind == "ZZ" else {1: 1, 5: 5}
+        return {(tiles[tile], fault, where, r + 6)
+                for tile, fault, where, r in KNOWN_FAULTS.get((d, kind), set())}
+
+    def problems(self, run, merges, check):
+        """What differs from the circuit: the outcomes in the frame with the byproducts, the
+        byproduct of the first split, and the readouts."""
+        problems = []
+        for index, merge in enumerate(merges):
+            if run.merge_results[merge.key].value != framed_outcome(check, merge.key):
+                problems.append(f"outcome {index + 1}")
+        key = merges[0].key
+        needed = check.preserved_after[key] ^ check.preserved_before[key]
+        if run.merge_results[key].byproduct != needed ^ first_split_frames(run, merges[0]):
+            problems.append("byproduct 1")
+        if any(r.value != r.truth for r in run.readouts.values()):
+            problems.append("readout")
+        return problems
+
+    def test_noiseless(self):
+        for order in self.ORDERS:
+            for d in (3, 5):
+                for seed in range(6):
+                    with self.subTest(order=order, d=d, seed=seed):
+                        run, merges = self.run_order(order, d, seed)
+                        check = CircuitCheck(run)
+                        self.assertEqual(self.problems(run, merges, check), [])
+                        for merge in merges:
+                            result = run.merge_results[merge.key]
+                            self.assertEqual(result.value, result.truth)
+
+    def test_single_faults_at_the_first_split(self):
+        # Every single fault in rounds E - 1 to E + 1 of the first merge; only the decoder
+        # ties of KNOWN_FAULTS may differ, as their tile frames are wrong already
+        for order in self.ORDERS:
+            for d in ((3, 5) if FULL else (3,)):
+                with self.subTest(order=order, d=d):
+                    owner, partner = self.ORDERS[order][3]
+                    end = 20 + d
+                    count = 0
+                    wrong = {}
+                    for plant in merge_faults(d, owner, partner, 20, end,
+                                              (end - 1, end, end + 1)):
+                        count += 1
+                        run, merges = self.run_order(order, d, planted=[plant])
+                        problems = self.problems(run, merges, CircuitCheck(run, [plant]))
+                        if problems:
+                            wrong[(plant.tile, plant.kind, plant.where, plant.round)] = problems
+                    print(f"\n{order} d = {d}: {count} single faults at the first split, "
+                          f"{len(wrong)} differ from the circuit", flush=True)
+                    self.assertGreater(count, 0)
+                    self.assertEqual(set(wrong), self.known(d, order) & set(wrong))
+                    self.assertFalse(any("outcome 1" in p for p in wrong.values()))
+
+    def test_noisy(self):
+        # Circuit-level noise at p = 0.1 %, against the ideal values of the run's history
+        for order in self.ORDERS:
+            for d in (3, 5):
+                for seed in range(4):
+                    with self.subTest(order=order, d=d, seed=seed):
+                        run, merges = self.run_order(order, d, seed, p=0.001)
+                        for merge in merges:
+                            result = run.merge_results[merge.key]
+                            self.assertEqual(result.value, result.truth)
+                        for readout in run.readouts.values():
+                            self.assertEqual(readout.value, readout.truth)
+
+
+def first_split_frames(run, merge):
+    """Frame bits of both tiles through E that the byproduct is measured against."""
+    tiles = 0
+    for tile in (merge.owner, merge.partner):
+        z, x = tile_frame_through(run, tile, merge.end)
+        tiles ^= x if merge.vertical else z
+    return tiles
 
 
 class ErasedAllocationTest(unittest.TestCase):

@@ -15,8 +15,10 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 import numpy as np  # noqa: E402
 
 from builder import build, raw_payload_words, unpack_readout, unpack_syndrome
+from circuit import CircuitCheck, framed_outcome
 from decoder import decode_tile
 from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
+from gen_top_vectors import merge_no_split_scenario
 from noise import NoiseSample, sample
 from top_model import (ERR_BAD_BASIS, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_OPCODE,
                        ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED, ERR_NOT_MERGED,
@@ -239,13 +241,53 @@ class CommandCheckTest(unittest.TestCase):
                          ERR_NOT_ALLOCATED)
 
     def test_tile_busy(self):
-        checker = checker_with(live={0: 3, 1: 3, 2: 3, 5: 3}, merges=[(0, 1, 50, 3)])
+        checker = checker_with(live={0: 3, 1: 3, 2: 3, 5: 3}, merges=[(0, 1, 110, 10)])
         self.assertEqual(self.verdict(checker, OP_ALLOC, tile_a=2, distance=3), ERR_TILE_BUSY)
         self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=2, tile_b=1, length=3),
                          ERR_TILE_BUSY)
         self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=5, basis=X, length=3),
                          ERR_TILE_BUSY)
         self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0), ERR_TILE_BUSY)
+
+    def test_merge_ends_without_split(self):
+        """A MERGE or MEASURE after E closes a merge whose SPLIT never came, on both tiles."""
+        checker = checker_with(live={0: 3, 1: 3, 2: 3, 4: 3}, merges=[(0, 1, 110, 5)])
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, length=3,
+                                      round=115), ERR_TILE_BUSY)
+        self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0, round=115), ERR_TILE_BUSY)
+        self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0, round=116), ERR_NONE)
+        merge = Command(OP_MERGE, tile_a=2, tile_b=1, basis=Z, length=3, round=116)
+        self.assertEqual(checker.check(merge, self.NOW), ERR_NONE)
+        checker.accept(merge)
+        self.assertIsNone(checker.tiles[0].merge)
+        self.assertEqual(checker.tiles[0].closed, (1, 115))
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=0, tile_b=1, basis=X,
+                                      round=115), ERR_NOT_MERGED)
+        self.assertEqual(self.verdict(checker, OP_MEASURE, tile_a=0, round=115),
+                         ERR_PAST_ROUND)
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=4, tile_b=0, basis=X, length=3,
+                                      round=116), ERR_NONE)
+
+        # A rejected command closes nothing
+        checker = checker_with(live={0: 3, 1: 3, 2: 3}, merges=[(0, 1, 110, 5)])
+        self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=1, tile_b=2, length=2,
+                                      round=116), ERR_BAD_FIELD)
+        self.assertEqual(self.verdict(checker, OP_SPLIT, tile_a=1, tile_b=0, basis=X,
+                                      round=115), ERR_NONE)
+
+    def test_same_pair_at_e_plus_one(self):
+        for split in (True, False):
+            with self.subTest(split=split):
+                checker = checker_with(live={0: 3, 1: 3}, merges=[(0, 1, 110, 5)])
+                if split:
+                    checker.accept(Command(OP_SPLIT, tile_a=1, tile_b=0, basis=X, round=115))
+                for tile_a, tile_b in ((0, 1), (1, 0)):
+                    self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=tile_a,
+                                                  tile_b=tile_b, length=3, round=116),
+                                     ERR_TILE_BUSY)
+                    self.assertEqual(self.verdict(checker, OP_MERGE, tile_a=tile_a,
+                                                  tile_b=tile_b, length=3, round=117),
+                                     ERR_NONE)
 
     def test_not_merged(self):
         checker = checker_with(live={0: 3, 1: 3, 2: 3, 3: 3, 6: 3},
@@ -523,16 +565,82 @@ class TopModelTest(unittest.TestCase):
     def test_variant_b_rejects_surgery(self):
         commands = [(0, OP_ALLOC, dict(tile_a=0, distance=3, round=10)),
                     (0, OP_ALLOC, dict(tile_a=1, distance=3, round=10)),
-                    (2, OP_MERGE, dict(tile_a=0, tile_b=1, length=3, round=20)),
+                    (2, OP_MERGE, dict(tile_a=0, tile_b=1, length=12, round=20)),
                     (3, OP_MEASURE, dict(tile_a=0, round=30)),
                     (3, OP_MEASURE, dict(tile_a=1, round=30))]
         noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
         model = self.run_model(commands, noise, variant="B")
         self.assertEqual(model.sent[2].verdict, ERR_UNSUPPORTED)
         self.assertEqual(decode_result(model.sent[2].results[0])["info"], ERR_UNSUPPORTED << 16)
-        # Variant A accepts the MERGE, so both MEASUREs meet an open merge
-        with self.assertRaises(ValueError):
+        # Variant A accepts the MERGE, so both MEASUREs meet an open merge before its E
+        with self.assertRaisesRegex(ValueError, "not measured"):
             self.run_model(commands, noise, variant="A")
+
+    def merge_model(self, seam_aborts=(), dropped=()):
+        """Tiles 0 and 1 at d = 5, noiseless, merged from S = 30 to E = 35."""
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=5, round=10)),
+                    (0, Command(OP_ALLOC, id=2, tile_a=1, distance=5, round=10)),
+                    (23, Command(OP_MERGE, id=3, tile_a=0, tile_b=1, length=5, round=30)),
+                    (28, Command(OP_SPLIT, id=4, tile_a=1, tile_b=0, basis=X, round=35)),
+                    (30, Command(OP_MEASURE, id=5, tile_a=0, round=60)),
+                    (30, Command(OP_MEASURE, id=6, tile_a=1, round=60))]
+        noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
+        return TopModel("A", 70, commands, noise, dropped=dropped, seam_aborts=seam_aborts)
+
+    def test_seam_abort_on_request(self):
+        model = self.merge_model(seam_aborts=[(0, 30, 30)])
+        result = model.surgery.merge_results[(0, 30)]
+        self.assertTrue(result.seam_aborted)
+        self.assertEqual(result.untrusted, 1)
+        self.assertEqual(result.byproduct, 0)
+        self.assertIn((5, 0, 30), model.faults())
+        self.assertEqual(model.aborted_seam_windows(), 1)
+        self.assertEqual(self.merge_model().aborted_seam_windows(), 0)
+
+    def test_erased_split_round_in_outcome_window(self):
+        # The only seam window holds E, so the outcome is formed after E is erased
+        model = self.merge_model(dropped=[(0, 35)])
+        result = model.surgery.merge_results[(0, 30)]
+        self.assertTrue(result.split_erased)
+        self.assertGreaterEqual(result.formed, 35 + 6)
+        self.assertEqual(result.untrusted, 1)
+        self.assertIn((7, 0, 35), model.faults())
+        self.assertEqual(self.merge_model().surgery.merge_results[(0, 30)].untrusted, 0)
+
+
+class MergeNoSplitTest(unittest.TestCase):
+    """The top-level scenario of merges whose SPLIT is never sent, against the tableaus."""
+
+    def run_model(self, seed, p):
+        scenario, run_rounds = merge_no_split_scenario("merge_no_split", seed, p=p)
+        model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
+                         seed=seed)
+        verdicts = {sent.command.id: sent.verdict for sent in model.sent}
+        self.assertEqual(verdicts, scenario.expected)
+        self.assertEqual(len(model.merges), 4)
+        return model
+
+    def test_noiseless_against_the_circuit(self):
+        for seed in range(130, 136):
+            with self.subTest(seed=seed):
+                model = self.run_model(seed, 0.0)
+                run = model.surgery
+                check = CircuitCheck(run)
+                for merge in model.merges:
+                    result = run.merge_results[merge.key]
+                    self.assertEqual(result.value, framed_outcome(check, merge.key))
+                    self.assertEqual(result.value, result.truth)
+                    self.assertEqual(result.untrusted, 0)
+                for readout in run.readouts.values():
+                    self.assertEqual(readout.value, readout.truth)
+
+    def test_vector_seed_against_the_logical_tableau(self):
+        model = self.run_model(130, 0.002)
+        for merge in model.merges:
+            result = model.surgery.merge_results[merge.key]
+            self.assertEqual(result.value, result.truth)
+        for readout in model.surgery.readouts.values():
+            self.assertEqual(readout.value, readout.truth)
 
 
 class GeneratorTest(unittest.TestCase):
@@ -546,13 +654,19 @@ class GeneratorTest(unittest.TestCase):
             names = sorted(os.listdir(folder))
             self.assertEqual(names, sorted(f"{name}.txt" for name in (
                 "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
+                "alloc_behind_wait",
                 "reset_part2", "mixed_short", "slots", "frame_exact", "realloc", "aborts",
                 "merge_noiseless", "merge_edges_d3", "merge_edges_d5", "merge_edges_d13",
                 "merge_replay", "merge_erased_first", "split_at_d", "merge_back_to_back",
                 "chain_commit_seam", "review_r2", "review_r3", "review_r4", "review_r5",
                 "review_r7", "review_r10", "review_r11", "merge_east_edge", "split_chain",
                 "seam_abort_pending", "backlog_short", "tile_abort_in_merge",
-                "erased_alloc_merge")))
+                "erased_alloc_merge", "upset_merge", "seam_double", "split_erased",
+                "merge_no_split", "seam_late_owner", "restart_split", "restart_peel") + tuple(
+                    f"{name}_{variant}" for variant in "ab" for name in (
+                        "replay_erased", "missing_erased", "herald", "readout_erased",
+                        "soft_late", "hard_abort", "upset_base", "raw_double",
+                        "detector_double", "node_double", "recovery_short"))))
             for name in names:
                 with self.subTest(name=name), open(os.path.join(folder, name)) as handle:
                     self.check_file(handle.read().splitlines())
@@ -635,8 +749,20 @@ class GeneratorTest(unittest.TestCase):
                 self.assertEqual(int(fields[3]) - int(fields[2]), 4 if fields[4] == "1" else 1)
             elif kind == "byproduct":
                 self.assertEqual(len(fields), 5)
-            elif kind in ("corrupt", "drop"):
+            elif kind in ("corrupt", "drop", "corrupt_all", "erase"):
                 self.assertEqual(len(fields), 3)
+            elif kind == "upset":
+                self.assertEqual(len(fields), 2)
+                self.assertIn(len(fields[1].split(":")), (5, 6))
+            elif kind == "check_faults":
+                self.assertEqual(len(fields), 1)
+            elif kind == "fault":
+                self.assertEqual(len(fields), 4)
+                self.assertIn(int(fields[1]), range(1, 8))
+                self.assertTrue(fields[3] == "any" or fields[3].isdigit())
+            elif kind in ("counter", "counter_min"):
+                self.assertEqual(len(fields), 3)
+                self.assertIn(int(fields[1]), range(16))
             elif kind == "frame":
                 frames.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             else:

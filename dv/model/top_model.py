@@ -83,6 +83,15 @@ ERROR_NAMES = {ERR_NONE: "NONE", ERR_BAD_OPCODE: "BAD_OPCODE", ERR_BAD_FIELD: "B
                ERR_PAST_ROUND: "PAST_ROUND", ERR_QUEUE_FULL: "QUEUE_FULL",
                ERR_UNSUPPORTED: "UNSUPPORTED"}
 
+# Fault kinds
+FAULT_WINDOW_ABORT = 1
+FAULT_LOG_UNCORRECTABLE = 2
+FAULT_RING_UNCORRECTABLE = 3
+FAULT_ENGINE_UNCORRECTABLE = 4
+FAULT_SEAM_ABORT = 5
+FAULT_READOUT_ERASED = 6
+FAULT_SPLIT_ERASED = 7
+
 # Result kinds
 RES_OUTCOME = 1
 RES_FRAME = 2
@@ -244,12 +253,17 @@ class Merge:
     start: int
     length: int
 
+    @property
+    def end(self):
+        return (self.start + self.length) & ROUND_MASK
+
 
 @dataclass
 class ProjectedTile:
     live: bool = False
     distance: int = 0
     merge: Merge = None
+    closed: tuple = None
     last_round: int = None
     last_reached: bool = False
     queue: list = field(default_factory=list)
@@ -279,6 +293,35 @@ class CommandChecker:
         for state in self.tiles:
             if state.last_round is not None and round_reached(state.last_round, current):
                 state.last_reached = True
+
+    def open_merge(self, tile, round_number):
+        """The tile's open merge as a command at a round sees it: one whose E is before the
+        round has ended, SPLIT or not."""
+        merge = self.tiles[tile].merge
+        if merge is not None and round_after(round_number, merge.end):
+            return None
+        return merge
+
+    def last_closed(self, tile, round_number):
+        """(partner, E) of the tile's last closed merge as a command at a round sees it."""
+        merge = self.tiles[tile].merge
+        if merge is not None and round_after(round_number, merge.end):
+            return merge.partner, merge.end
+        return self.tiles[tile].closed
+
+    def close_ended(self, tile, round_number):
+        """Close the tile's merge on both tiles if it ended before the round. Both tiles take
+        E as their last command round, as the SPLIT would have given them, so that the
+        partner takes no command at a round of the merge."""
+        merge = self.tiles[tile].merge
+        if merge is None or not round_after(round_number, merge.end):
+            return
+        for one, other in ((tile, merge.partner), (merge.partner, tile)):
+            state = self.tiles[one]
+            state.merge = None
+            state.closed = (other, merge.end)
+            state.last_round = merge.end
+            state.last_reached = False
 
     def check(self, command, current, started=None):
         """Error code of a command taken at round current, ERR_NONE when accepted.
@@ -336,9 +379,16 @@ class CommandChecker:
             return ERR_NOT_ALLOCATED
         if op == OP_ALLOC and a.live:
             return ERR_TILE_BUSY
-        if op == OP_MERGE and (a.merge is not None or b.merge is not None):
+        # A MERGE or MEASURE after E of an open merge closes it first
+        if op == OP_MERGE and (self.open_merge(command.tile_a, command.round) is not None
+                               or self.open_merge(command.tile_b, command.round) is not None):
             return ERR_TILE_BUSY
-        if op == OP_MEASURE and a.merge is not None:
+        if op == OP_MEASURE and self.open_merge(command.tile_a, command.round) is not None:
+            return ERR_TILE_BUSY
+        before = (command.round - 1) & ROUND_MASK
+        if op == OP_MERGE and (
+                self.last_closed(command.tile_a, command.round) == (command.tile_b, before)
+                or self.last_closed(command.tile_b, command.round) == (command.tile_a, before)):
             return ERR_TILE_BUSY
         if op == OP_SPLIT:
             if (a.merge is None or b.merge is None or a.merge.partner != command.tile_b
@@ -370,6 +420,9 @@ class CommandChecker:
         if op not in TIMED_OPCODES:
             return
         a = self.tiles[command.tile_a]
+        if op in (OP_MERGE, OP_MEASURE):
+            for tile in command.tiles():
+                self.close_ended(tile, command.round)
         if op == OP_ALLOC:
             a.live = True
             a.distance = command.distance
@@ -380,6 +433,8 @@ class CommandChecker:
         elif op == OP_SPLIT:
             a.merge = None
             self.tiles[command.tile_b].merge = None
+            a.closed = (command.tile_b, command.round)
+            self.tiles[command.tile_b].closed = (command.tile_a, command.round)
         elif op == OP_MEASURE:
             a.live = False
         for tile in command.tiles():
@@ -430,15 +485,16 @@ class PatchResult:
 
     With abort_all every window misses its hard deadline: nothing commits, each window's
     rounds still count as committed, and the frame turns untrusted with its bits at 0.
+    erasure is the probability of a heralded erasure of each data qubit in each round.
     """
 
-    def __init__(self, patch, abort_all=False):
+    def __init__(self, patch, abort_all=False, erasure=0.0):
         self.patch = patch
         self.abort_all = abort_all
         lattice = Lattice(patch.distance)
         rounds = patch.measure_round - patch.alloc_round
         rng = np.random.default_rng(patch.seed)
-        self.noise = sample(lattice, rng, patch.p, rounds, q=patch.p,
+        self.noise = sample(lattice, rng, patch.p, rounds, q=patch.p, erasure=erasure,
                             alloc_basis=patch.alloc_basis, readout=True,
                             first_round=patch.alloc_round, measure_basis=patch.measure_basis)
         self.rows = build(self.noise)
@@ -560,6 +616,13 @@ class TopModel:
     aborted when the current round reaches L + 1. Other values depend on the decode timing
     and are not modelled, except in deadline_pulses: spans (X, Y) of rounds in which the
     scenario holds HARD_DEADLINE at 1 and outside which it is 0 (see SurgeryRun).
+
+    dropped lists tile-rounds whose packet is never sent or replayed; erased lists tile-rounds
+    whose packets are sent but that end erased all the same, because every transmission is
+    corrupted or the raw row is lost to an uncorrectable word. noise entries may carry a third
+    value, the heralded erasure probability of the patch, which only runs of static patches
+    without erased rounds, planted errors or deadline pulses model. seam_aborts lists seam
+    windows (owner, S, first round) aborted for an uncorrectable seam store word.
     """
 
     # Spread of the block's round against the sender's, and of the builder behind it
@@ -567,10 +630,12 @@ class TopModel:
     BUILDER_LAG = (0, 3)
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
-                 planted=(), dropped=(), deadline_pulses=()):
+                 planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=()):
         self.seed = seed
+        self.seam_aborts = tuple(seam_aborts)
         self.planted = tuple(planted)
         self.dropped = tuple(dropped)
+        self.erased = tuple(erased)
         self.deadline_pulses = tuple(deadline_pulses)
         self.merges = []
         self._open_merges = {}
@@ -648,7 +713,7 @@ class TopModel:
         key = (command.tile_a, first)
         if key not in self.noise:
             raise ValueError(f"no noise parameters for the patch of tile {key[0]} at {key[1]}")
-        p, seed = self.noise[key]
+        p, seed = self.noise[key][:2]
         self.patches.append(Patch(command.tile_a, first, alloc.command.distance,
                                   BASIS_NAMES[alloc.command.basis], command.round,
                                   BASIS_NAMES[command.basis], p, seed))
@@ -677,16 +742,22 @@ class TopModel:
             if not alloc.beyond_run:
                 raise ValueError(f"tile {tile}: patch at {alloc.command.round} is not measured")
         self.surgery = None
-        if self.merges or self.dropped or self.planted or self.deadline_pulses:
+        erasure = {key: value[2] for key, value in self.noise.items() if len(value) > 2}
+        if self.merges or self.dropped or self.erased or self.planted or self.deadline_pulses:
             if self.hard_deadline == 1:
                 raise NotImplementedError("merges with every window aborted are not modelled")
+            if any(erasure.values()):
+                raise NotImplementedError("heralded erasures are modelled in static runs only")
             self.surgery = SurgeryRun(
-                self.patches, self.merges, self.seed, self.planted, self.dropped, self.deadline_pulses)
+                self.patches, self.merges, self.seed, self.planted,
+                self.dropped + self.erased, self.deadline_pulses, self.seam_aborts)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:
-            self.patch_results = [PatchResult(patch, abort_all=self.hard_deadline == 1)
-                                  for patch in self.patches]
+            self.patch_results = [
+                PatchResult(patch, abort_all=self.hard_deadline == 1,
+                            erasure=erasure.get((patch.tile, patch.alloc_round), 0.0))
+                for patch in self.patches]
         self.by_measure = {(r.patch.tile, r.patch.measure_round): r for r in self.patch_results}
         self.by_merge = {}
         if self.surgery is not None:
@@ -746,7 +817,8 @@ class TopModel:
     def packets(self):
         """Every packet that the front end sends, as (tile, round, packet), by round and tile.
 
-        A dropped packet is neither sent nor replayed and is not listed.
+        A dropped packet is neither sent nor replayed and is not listed; a packet of an erased
+        round is.
         """
         packets = [(result.patch.tile, round_number, packet)
                    for result in self.patch_results for round_number, packet in result.packets
@@ -781,3 +853,30 @@ class TopModel:
             return sum(record.aborted for records in self.surgery.commits.values()
                        for record in records)
         return sum(len(result.windows) for result in self.patch_results if result.abort_all)
+
+
+    def aborted_seam_windows(self):
+        if self.surgery is None:
+            return 0
+        return sum(record.aborted for merge in self.merges
+                   for record in self.surgery.merge_results[merge.key].seam_records)
+
+    def faults(self):
+        """Fault records (kind, tile, round) that the run logs, in no particular order."""
+        records = []
+        if self.surgery is None:
+            return records
+        for (tile, _), commits in self.surgery.commits.items():
+            records += [(FAULT_WINDOW_ABORT, tile, record.first_round)
+                        for record in commits if record.aborted]
+        for result in self.patch_results:
+            if not self.surgery.readouts[(result.patch.tile, result.patch.alloc_round)].erased:
+                continue
+            records.append((FAULT_READOUT_ERASED, result.patch.tile, result.patch.measure_round))
+        for merge in self.merges:
+            result = self.surgery.merge_results[merge.key]
+            if result.seam_aborted:
+                records.append((FAULT_SEAM_ABORT, merge.owner, merge.start))
+            if result.split_erased:
+                records.append((FAULT_SPLIT_ERASED, merge.owner, merge.end))
+        return records

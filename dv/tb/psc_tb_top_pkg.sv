@@ -109,6 +109,109 @@ package psc_tb_top_pkg;
     bit x;
   } frame_state_t;
 
+  // RAM kinds of the upset injector; the index names the tile or seam engine, times two plus
+  // the graph for the decoders' RAMs
+  typedef enum int unsigned {
+    UPSET_BANK,
+    UPSET_SEAM_STORE,
+    UPSET_NODE,
+    UPSET_PEEL,
+    UPSET_QUEUE,
+    UPSET_PARKED,
+    UPSET_SEAM_NODE,
+    UPSET_SEAM_PEEL,
+    UPSET_SEAM_QUEUE,
+    UPSET_SEAM_PARKED
+  } upset_kind_e;
+  localparam int unsigned NUM_UPSET_KINDS = 10;
+  localparam string UpsetKindNames[NUM_UPSET_KINDS] = '{
+      "bank", "seam_store", "node", "peel", "queue", "parked", "seam_node", "seam_peel",
+      "seam_queue", "seam_parked"};
+
+  // Flip at the cycle, after the next write of the word from the cycle on, after every such
+  // write until a read has seen the word, or as sticky on the first word written from the cycle
+  // on, whatever the address field says
+  typedef enum int unsigned {
+    UPSET_NOW,
+    UPSET_WRITE,
+    UPSET_STICKY,
+    UPSET_FIRST
+  } upset_mode_e;
+  localparam string UpsetModeNames[4] = '{"now", "write", "sticky", "first"};
+
+  // One upset: bits is the mask of flipped bits, cycle counts from the START write
+  typedef struct {
+    upset_kind_e kind;
+    int unsigned index;
+    int unsigned address;
+    logic [63:0] bits;
+    longint cycle;
+    upset_mode_e mode;
+    bit random;
+    int unsigned placed;
+    int unsigned reads;
+    longint first_read;
+  } upset_t;
+
+  function automatic bit upset_kind_seam(upset_kind_e kind);
+    return kind inside {UPSET_SEAM_STORE, UPSET_SEAM_NODE, UPSET_SEAM_PEEL, UPSET_SEAM_QUEUE,
+                        UPSET_SEAM_PARKED};
+  endfunction
+
+  function automatic string upset_text(upset_t item);
+    return $sformatf("%s:%0d:%0d:%0h:%0d:%s", UpsetKindNames[item.kind], item.index,
+                     item.address, item.bits, item.cycle, UpsetModeNames[item.mode]);
+  endfunction
+
+  // Read kind:index:address:bits:cycle[:mode], decimal but bits, which is a hex mask
+  function automatic bit parse_upset(input string text, output upset_t item);
+    string fields[$];
+    int start;
+    int count;
+    int unsigned value;
+    bit found;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ":") begin
+        fields.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    if (!(fields.size() inside {5, 6})) begin
+      return 1'b0;
+    end
+    found = 1'b0;
+    for (int k = 0; k < NUM_UPSET_KINDS; k++) begin
+      if (fields[0] == UpsetKindNames[k]) begin
+        item.kind = upset_kind_e'(k);
+        found = 1'b1;
+      end
+    end
+    item.mode = UPSET_NOW;
+    if (fields.size() == 6) begin
+      found &= fields[5] inside {"now", "write", "sticky", "first"};
+      item.mode = fields[5] == "write" ? UPSET_WRITE : fields[5] == "sticky" ? UPSET_STICKY :
+          fields[5] == "first" ? UPSET_FIRST : UPSET_NOW;
+    end
+    count = $sscanf(fields[1], "%d", item.index);
+    count += $sscanf(fields[2], "%d", item.address);
+    count += $sscanf(fields[3], "%h", item.bits);
+    count += $sscanf(fields[4], "%d", item.cycle);
+    item.random = 1'b0;
+    item.placed = 0;
+    item.reads = 0;
+    item.first_read = -1;
+    return found && count == 4;
+  endfunction
+
+  // Expected fault record; round_any accepts the first round of any window of the tile
+  typedef struct {
+    int unsigned kind;
+    int unsigned tile;
+    round_t round;
+    bit round_any;
+  } fault_expect_t;
+
   // Split a line at single spaces
   function automatic void split_fields(input string line, output string fields[$]);
     int start;
@@ -185,6 +288,13 @@ package psc_tb_top_pkg;
     byproduct_rec_t byproducts[NUM_TILES][$];
     bit corrupt_keys[longint];
     bit drop_keys[longint];
+    bit corrupt_all_keys[longint];
+    bit erase_keys[longint];
+    string upsets[$];
+    bit check_faults;
+    fault_expect_t faults[$];
+    longint counters[int];
+    longint counters_min[int];
     window_rec_t window_plan[NUM_TILES][$];
     int unsigned windows;
     csr_rec_t csrs[$];
@@ -199,6 +309,7 @@ package psc_tb_top_pkg;
       expect_hold = 1'b0;
       windows = 0;
       expect_aborts = -1;
+      check_faults = 1'b0;
     endfunction
 
     function void bad_line(int number, string line, string why);
@@ -544,6 +655,65 @@ package psc_tb_top_pkg;
             corrupt_keys[tile_round_key(value[0], round_t'(value[1]))] = 1'b1;
           end else begin
             drop_keys[tile_round_key(value[0], round_t'(value[1]))] = 1'b1;
+          end
+        end
+        "corrupt_all", "erase": begin
+          if (fields.size() != 3 || !read_decimals(fields, 1, 2, value) ||
+              value[0] >= NUM_TILES) begin
+            bad_line(number, line, $sformatf("expected '%s tile round'", name));
+            return;
+          end
+          if (name == "corrupt_all") begin
+            corrupt_all_keys[tile_round_key(value[0], round_t'(value[1]))] = 1'b1;
+          end
+          erase_keys[tile_round_key(value[0], round_t'(value[1]))] = 1'b1;
+        end
+        "upset": begin
+          upset_t item;
+          if (fields.size() != 2 || !parse_upset(fields[1], item)) begin
+            bad_line(number, line, "expected 'upset kind:index:address:bits:cycle[:mode]'");
+            return;
+          end
+          upsets.push_back(fields[1]);
+        end
+        "check_faults": begin
+          if (fields.size() != 1) begin
+            bad_line(number, line, "expected 'check_faults'");
+            return;
+          end
+          check_faults = 1'b1;
+        end
+        "fault": begin
+          fault_expect_t record;
+          if (fields.size() != 4 || !read_decimals(fields, 1, 2, value) || value[0] > 7 ||
+              value[1] >= NUM_TILES) begin
+            bad_line(number, line, "expected 'fault kind tile round|any'");
+            return;
+          end
+          record.kind = value[0];
+          record.tile = value[1];
+          record.round_any = fields[3] == "any";
+          record.round = '0;
+          if (!record.round_any) begin
+            if (!read_decimals(fields, 3, 1, value)) begin
+              bad_line(number, line, "round is neither a number nor 'any'");
+              return;
+            end
+            record.round = round_t'(value[0]);
+          end
+          faults.push_back(record);
+          check_faults = 1'b1;
+        end
+        "counter", "counter_min": begin
+          if (fields.size() != 3 || !read_decimals(fields, 1, 2, value) ||
+              value[0] >= NUM_COUNTERS) begin
+            bad_line(number, line, $sformatf("expected '%s index value'", name));
+            return;
+          end
+          if (name == "counter") begin
+            counters[value[0]] = value[1];
+          end else begin
+            counters_min[value[0]] = value[1];
           end
         end
         "window": begin

@@ -64,6 +64,9 @@ module psc_top_frontend
   // Cycle of the last beat of each tile-round's first undamaged transmission
   longint delivered_cycle[longint];
 
+  // Tile-rounds whose first transmission was damaged
+  bit damaged_keys[longint];
+
   // Statistics
   int unsigned packets_sent;
   int unsigned first_sent;
@@ -80,6 +83,7 @@ module psc_top_frontend
     history.delete();
     in_scenario.delete();
     delivered_cycle.delete();
+    damaged_keys.delete();
     for (int t = 0; t < NUM_TILES; t++) begin
       history_rounds[t].delete();
     end
@@ -181,12 +185,23 @@ module psc_top_frontend
       history.delete(tile_round_key(item.tile, history_rounds[item.tile].pop_front()));
     end
     first_sent++;
-    if (sc.corrupt_keys.exists(entry) || $urandom_range(999) < corrupt_permille) begin
+    if (sc.corrupt_keys.exists(entry) || sc.corrupt_all_keys.exists(entry) ||
+        $urandom_range(999) < corrupt_permille) begin
       position = $urandom_range(PKT_BITS - 1);
       item.bits[position] = ~item.bits[position];
       item.damaged = 1'b1;
+      damaged_keys[entry] = 1'b1;
       corrupted++;
     end
+  endfunction
+
+  // Flip one bit of a transmission after its CRC has been formed
+  function automatic void damage(ref transmission_t item);
+    int unsigned position;
+    position = $urandom_range(PKT_BITS - 1);
+    item.bits[position] = ~item.bits[position];
+    item.damaged = 1'b1;
+    corrupted++;
   endfunction
 
   // Answer one replay request
@@ -223,6 +238,9 @@ module psc_top_frontend
     item.damaged = 1'b0;
     item.tile = word.tile;
     item.round = word.round;
+    if (sc.corrupt_all_keys.exists(entry)) begin
+      damage(item);
+    end
     replays_sent++;
     enqueue(item);
   endfunction

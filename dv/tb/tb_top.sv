@@ -140,6 +140,14 @@ module tb_top;
       .replay_tdata_i (replay_tdata)
   );
 
+  psc_tb_upset #(
+      .SURGERY_EN(SURGERY_EN)
+  ) u_upset (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .cycle_i(cycle)
+  );
+
   psc_top_cpu u_cpu (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -247,6 +255,123 @@ module tb_top;
     end
   end
 
+  // Hold timing while SOFT_DEADLINE is one round. The block's round begins with the first
+  // packet of the round before, up to BoundarySpread cycles after the bench's round, and the
+  // scheduler may take a commit up to CommitSpread cycles from the decoder's commit output.
+  localparam longint HoldDelay = 4;
+  localparam longint BoundarySpread = 64;
+  localparam longint CommitSpread = 4;
+
+  // Cycles from a RAM read to its ECC event in the counter, and from a read handshake to the
+  // sample of the register
+  localparam longint EccEventLatency = 64;
+  localparam longint CounterSampleDelay = 4;
+
+  longint soft_first_round;
+  longint soft_stop_round;
+  longint hold_late_checked;
+  longint hold_idle_checked;
+  longint hold_timing_errors;
+  longint hold_rise_delay_max;
+  longint hold_fall_delay_max;
+  longint last_commit_cycle;
+  logic hold_timing_last;
+
+  // Find a span of bench rounds with SOFT_DEADLINE at one round and the default hard
+  // deadline, set back later, from its second round on
+  function automatic void plan_hold_timing(scenario_c sc);
+    soft_first_round = -1;
+    soft_stop_round = -1;
+    hold_late_checked = 0;
+    hold_idle_checked = 0;
+    hold_timing_errors = 0;
+    hold_rise_delay_max = -1;
+    hold_fall_delay_max = -1;
+    last_commit_cycle = -1;
+    hold_timing_last = 1'b0;
+    foreach (sc.csrs[i]) begin
+      if (sc.csrs[i].addr != CSR_DEADLINES) begin
+        continue;
+      end
+      if (soft_first_round < 0 && sc.csrs[i].data[15:0] == 16'h0001) begin
+        soft_first_round = sc.csrs[i].send_round + 2;
+      end else if (soft_first_round >= 0 && soft_stop_round < 0) begin
+        soft_stop_round = sc.csrs[i].send_round;
+      end
+    end
+    if (soft_stop_round < 0) begin
+      soft_first_round = -1;
+    end
+  endfunction
+
+  // Cycle at which tile t committed the window that starts at a round; -1 if not yet
+  function automatic longint window_commit_cycle(int t, round_t first);
+    for (int k = 0; k < sb.commit_cycles[t].size(); k++) begin
+      if (sb.sc.commits[t][k].first_round == first) begin
+        return sb.commit_cycles[t][k];
+      end
+    end
+    return -1;
+  endfunction
+
+  // Hold must be high once a window is surely late and low once none can be
+  always @(posedge clk) begin
+    longint boundary;
+    longint committed;
+    bit sure_late;
+    bit maybe_late;
+    if (rst_n && started && sb != null && soft_first_round >= 0 &&
+        round_at(cycle) >= soft_first_round && round_at(cycle) < soft_stop_round) begin
+      sure_late = 1'b0;
+      maybe_late = 1'b0;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        for (int j = 0; j < sb.sc.window_plan[t].size(); j++) begin
+          boundary = start_cycle + (longint'(sb.sc.window_plan[t][j].first_round) +
+                                    longint'(sb.sc.window_plan[t][j].layers)) *
+              longint'(RoundCycles);
+          committed = window_commit_cycle(t, sb.sc.window_plan[t][j].first_round);
+          if (cycle >= boundary + BoundarySpread + HoldDelay &&
+              (committed < 0 || committed > cycle + CommitSpread)) begin
+            sure_late = 1'b1;
+          end
+          if (cycle >= boundary &&
+              (committed < 0 || committed + CommitSpread + HoldDelay > cycle)) begin
+            maybe_late = 1'b1;
+          end
+        end
+      end
+      if (sure_late) begin
+        hold_late_checked++;
+        if (hold !== 1'b1) begin
+          hold_timing_errors++;
+          if (hold_timing_errors <= 5) begin
+            report_c::fail("hold_logical_clock_o is low while a window is late");
+          end
+        end
+      end else if (!maybe_late) begin
+        hold_idle_checked++;
+        if (hold !== 1'b0) begin
+          hold_timing_errors++;
+          if (hold_timing_errors <= 5) begin
+            report_c::fail("hold_logical_clock_o is high while no window can be late");
+          end
+        end
+      end
+
+      // Measure each edge against the bench round and the last commit
+      boundary = start_cycle + round_at(cycle) * longint'(RoundCycles);
+      if (hold === 1'b1 && hold_timing_last !== 1'b1 && cycle - boundary > hold_rise_delay_max)
+      begin
+        hold_rise_delay_max = cycle - boundary;
+      end
+      if (hold === 1'b0 && hold_timing_last === 1'b1 && last_commit_cycle >= 0 &&
+          cycle - last_commit_cycle > hold_fall_delay_max) begin
+        hold_fall_delay_max = cycle - last_commit_cycle;
+      end
+      hold_timing_last = hold;
+    end
+  end
+
   // Commit records of every tile decoder
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
     always @(posedge clk) begin
@@ -256,6 +381,7 @@ module tb_top;
           report_c::fail($sformatf("tile %0d: commit record before the scenario started", t));
         end else begin
           sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle);
+          last_commit_cycle = cycle;
         end
       end
     end
@@ -646,12 +772,26 @@ module tb_top;
   endtask
 
   // Counters against the traffic that the models sent
+  // Check an ECC counter read at a handshake against the injector's reads before it
+  function automatic void check_ecc_count(string what, int unsigned bits,
+                                           logic [CSR_DATA_W-1:0] seen, longint handshake);
+    int unsigned least;
+    int unsigned most;
+    least = u_upset.reads_until(bits, handshake - EccEventLatency);
+    most = u_upset.reads_until(bits, handshake + CounterSampleDelay);
+    report_c::check(longint'(seen) >= least && longint'(seen) <= most, $sformatf(
+                    "%s: saw %0d, expected %0d to %0d (%0d reads in the whole run)", what, seen,
+                    least, most, u_upset.reads_until(bits, cycle)));
+  endfunction
+
   task automatic check_counters();
     logic [CSR_DATA_W-1:0] count[NUM_COUNTERS];
     longint handshake;
+    longint read_at[NUM_COUNTERS];
     longint packets;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       read_register(CSR_COUNTER_BASE + CSR_ADDR_W'(4 * i), count[i], handshake);
+      read_at[i] = handshake;
     end
     packets = longint'(count[CNT_PKT_GOOD]) + longint'(count[CNT_PKT_CRC]) +
         longint'(count[CNT_PKT_STRAY]) + longint'(count[CNT_PKT_DUPLICATE]) +
@@ -673,13 +813,106 @@ module tb_top;
     report_c::check_equal("CMD_REJECT against expected ERROR words", count[CNT_CMD_REJECT],
                           sb.error_words);
 
-    // Every dropped packet erases its tile-round at the replay deadline
+    // Every dropped packet erases its tile-round at the replay deadline, and so does every
+    // round whose transmissions are all corrupted or whose raw row the scenario upsets
     if (sb.sc.drop_keys.num() != 0) begin
       $display("dropped packets: %0d, replay requests for them %0d", sb.sc.drop_keys.num(),
                u_frontend.drop_requests);
-      report_c::check_equal("ROUND_ERASED against dropped packets", count[CNT_ROUND_ERASED],
-                            sb.sc.drop_keys.num());
     end
+    report_c::check_equal("ROUND_ERASED against dropped and erased tile-rounds",
+                          count[CNT_ROUND_ERASED],
+                          sb.sc.drop_keys.num() + sb.sc.erase_keys.num());
+
+    // Check that every damaged first transmission was followed by a good replay or an erasure
+    foreach (u_frontend.damaged_keys[key]) begin
+      report_c::check(u_frontend.delivered_cycle.exists(key) || sb.sc.erase_keys.exists(key),
+                      $sformatf("tile %0d round %0d: corrupted, and neither replayed whole nor erased",
+                                key >> ROUND_W, round_t'(key)));
+    end
+    $display("corrupted first transmissions: %0d, %0d of them erased", u_frontend.damaged_keys.num(),
+             sb.sc.corrupt_all_keys.num());
+
+    // ECC events against the reads of upset words that the injector saw before the counter
+    // read; the scrubber still runs, so a read within EccEventLatency cycles of it may or may
+    // not be counted yet
+    $display("counters: ECC corrected %0d uncorrectable %0d", count[CNT_ECC_CORRECTED],
+             count[CNT_ECC_UNCORRECTABLE]);
+    check_ecc_count("ECC_CORRECTED against reads of words with one bit upset", 1,
+                    count[CNT_ECC_CORRECTED], read_at[CNT_ECC_CORRECTED]);
+    check_ecc_count("ECC_UNCORRECTABLE against reads of words with two bits upset", 2,
+                    count[CNT_ECC_UNCORRECTABLE], read_at[CNT_ECC_UNCORRECTABLE]);
+
+    // Counters that the scenario names
+    foreach (sb.sc.counters[i]) begin
+      report_c::check_equal($sformatf("counter %0d", i), count[i], sb.sc.counters[i]);
+    end
+    foreach (sb.sc.counters_min[i]) begin
+      report_c::check(longint'(count[i]) >= sb.sc.counters_min[i], $sformatf(
+                      "counter %0d is %0d, expected at least %0d", i, count[i],
+                      sb.sc.counters_min[i]));
+    end
+    if (sb.sc.counters_min.exists(CNT_WINDOW_LATE)) begin
+      report_c::check(hold_rises != 0, "no window became late, hold_logical_clock_o never rose");
+      report_c::check(hold === 1'b0, "hold_logical_clock_o is still high at the end");
+    end
+    if (soft_first_round >= 0) begin
+      $display("hold timing, rounds %0d to %0d: %0d cycles checked high, %0d low, %0d wrong; edges at most %0d cycles into a round (rise) and %0d after a commit (fall)",
+               soft_first_round, soft_stop_round - 1, hold_late_checked, hold_idle_checked,
+               hold_timing_errors, hold_rise_delay_max, hold_fall_delay_max);
+      report_c::check(hold_late_checked != 0 && hold_idle_checked != 0,
+                      "hold timing: no cycle had a surely late window, or none had no late one");
+    end
+  endtask
+
+  // Fault log against the records that the scenario expects, in any order between tiles and
+  // kinds
+  task automatic check_fault_log(scenario_c sc);
+    logic [CSR_DATA_W-1:0] data;
+    longint handshake;
+    fault_record_t record;
+    int unsigned level;
+    bit matched[$];
+    bit found;
+    bit window_first;
+
+    read_register(CSR_FAULT_STATUS, data, handshake);
+    level = data[4:0];
+    report_c::check(!data[8], "fault log overflowed");
+    $display("fault log: %0d records, %0d expected", level, sc.faults.size());
+    report_c::check_equal("fault log level", level, sc.faults.size());
+    foreach (sc.faults[i]) begin
+      matched.push_back(1'b0);
+    end
+    for (int n = 0; n < level; n++) begin
+      read_register(CSR_FAULT_DATA, data, handshake);
+      record = fault_record_t'(data);
+      $display("fault record %0d: kind %0d tile %0d round %0d", n, record.kind, record.tile,
+               record.round);
+      found = 1'b0;
+      foreach (sc.faults[i]) begin
+        if (found || matched[i] || sc.faults[i].kind != record.kind ||
+            sc.faults[i].tile != record.tile) begin
+          continue;
+        end
+        window_first = 1'b0;
+        for (int j = 0; j < sc.window_plan[record.tile].size(); j++) begin
+          window_first |= sc.window_plan[record.tile][j].first_round == record.round;
+        end
+        if (sc.faults[i].round_any ? window_first : sc.faults[i].round == record.round) begin
+          matched[i] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      report_c::check(found, $sformatf("fault record %08h (kind %0d tile %0d round %0d) is not expected",
+                                       data, record.kind, record.tile, record.round));
+    end
+    foreach (sc.faults[i]) begin
+      report_c::check(matched[i], $sformatf("expected fault record kind %0d tile %0d round %s not logged",
+                                            sc.faults[i].kind, sc.faults[i].tile,
+                                            sc.faults[i].round_any ? "of a window" :
+                                            $sformatf("%0d", sc.faults[i].round)));
+    end
+    check_register(CSR_FAULT_DATA, 32'h0, "FAULT_DATA of the emptied log");
   endtask
 
   // Every window aborted at its hard deadline: counters, untrusted flags and the fault log
@@ -808,6 +1041,7 @@ module tb_top;
     hold_rises = 0;
     hold_cycles = 0;
     hold_last = 1'b0;
+    plan_hold_timing(sc);
     merge_outcome_cycle.delete();
     foreach (sc.merges[i]) begin
       merge_outcome_cycle.push_back(-1);
@@ -823,6 +1057,10 @@ module tb_top;
     round_reads = 0;
     u_frontend.start(sc, start_cycle, corrupt_permille);
     u_cpu.start(sc, sb, start_cycle);
+    u_upset.start(start_cycle);
+    foreach (sc.upsets[i]) begin
+      void'(u_upset.add_text(sc.upsets[i]));
+    end
     $display("START at cycle %0d", start_cycle);
 
     // Check RUNNING and the first round as soon as START has been written
@@ -880,7 +1118,10 @@ module tb_top;
     report_c::check_equal("scenario register writes made", u_cpu.csr_writes, sc.csrs.size());
     if (sc.expect_aborts >= 0) begin
       check_aborts(sc);
+    end else if (sc.check_faults) begin
+      check_fault_log(sc);
     end
+    u_upset.report();
     check_slots_and_frames(sc);
     $display("hold_logical_clock_o: %0d rising edges, %0d cycles high, expect_hold %0d",
              hold_rises, hold_cycles, expect_hold);
@@ -919,6 +1160,7 @@ module tb_top;
     engine_cycles_max = 0;
     u_frontend.flush();
     u_cpu.flush();
+    u_upset.flush();
     repeat (MidResetCycles) begin
       @(posedge clk);
     end

@@ -1,15 +1,21 @@
 # Top-level tests
 
 TOP_TB_FILES := rtl/psc_top.f dv/tb/psc_frontend_model.sv dv/tb/psc_tb_top_pkg.sv \
-  dv/tb/psc_top_frontend.sv dv/tb/psc_top_cpu.sv dv/tb/tb_top.sv
+  dv/tb/psc_top_frontend.sv dv/tb/psc_top_cpu.sv dv/tb/psc_tb_upset.sv dv/tb/tb_top.sv
 TOP_GENERATOR := dv/model/gen_top_vectors.py
 TOP_VECTOR_DIR := $(BUILD)/vectors/top
 TOP_MERGE_SCENARIOS := merge_noiseless merge_edges_d3 merge_edges_d5 merge_edges_d13 merge_replay \
   merge_erased_first split_at_d merge_back_to_back chain_commit_seam review_r2 review_r3 \
   review_r4 review_r5 review_r7 review_r10 review_r11 merge_east_edge split_chain \
-  seam_abort_pending tile_abort_in_merge erased_alloc_merge backlog_short
+  seam_abort_pending tile_abort_in_merge erased_alloc_merge backlog_short merge_no_split \
+  seam_late_owner
+TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v) herald_$(v) \
+  readout_erased_$(v) soft_late_$(v) hard_abort_$(v) upset_base_$(v) raw_double_$(v) \
+  detector_double_$(v) node_double_$(v) recovery_short_$(v)) upset_merge seam_double split_erased \
+  restart_split restart_peel
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
-  realloc slots frame_exact aborts $(TOP_MERGE_SCENARIOS) backlog
+  realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
+  recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -72,6 +78,20 @@ $(eval $(call top_test,top_frame_exact,1,$(call top_vec,frame_exact),,1))
 # Tiles allocated again in the round after their readout, at changing distances
 $(eval $(call top_test,top_realloc,1,$(call top_vec,realloc),+corrupt_permille=10,1))
 
+# Tile 0 runs a whole second patch while its first patch's final window still decodes, so its
+# next ALLOC makes the raw-event port wait; tile 5's first windows commit while its ALLOC waits
+# behind it, and the late ALLOC must not clear them
+$(eval $(call top_test,top_alloc_behind_wait,1,$(call top_vec,alloc_behind_wait),,1))
+
+# Merges whose SPLIT is never sent, closed by the next MERGE or MEASURE after E, and the same
+# pair at E + 1 rejected with and without a SPLIT before it
+$(eval $(call top_test,top_merge_no_split,1,$(call top_vec,merge_no_split),,1))
+
+# Four ZZ merges split in one round with a long seam backlog, and XX merges at E + 1 whose first
+# tile window commits before the seam windows end: the merge unit adds the late byproducts and
+# closure parities to both sides of the XX merges' frame samples
+$(eval $(call top_test,top_seam_late_owner,1,$(call top_vec,seam_late_owner),,1))
+
 # Hard deadline of one round from round 1: every window aborted, untrusted outcomes, fault log
 $(eval $(call top_test,top_aborts,1,$(call top_vec,aborts),,1))
 
@@ -121,24 +141,118 @@ $(eval $(call top_test,top_backlog,1,$(call top_vec,backlog),$(TOP_REACTION),1))
 top_backlog_VL_BUILD := top_static_a
 endif
 
+# Recovery paths, in variant A (1) and B (0); $(1): a or b, $(2): SURGERY_EN
+define top_recovery_tests
+# A packet replayed after a corrupted first transmission, and two whose replays are all
+# corrupted too, erased at the deadline
+$$(eval $$(call top_test,top_replay_erased_$(1),$(2),$$(call top_vec,replay_erased_$(1)),,1))
+
+# Four packets never sent nor replayed, two of them in consecutive rounds: erased rounds with
+# zero-weight timelike edges
+$$(eval $$(call top_test,top_missing_erased_$(1),$(2),$$(call top_vec,missing_erased_$(1)),,1))
+
+# Heralded erasures of data qubits (1 % per qubit and round) and of readouts
+$$(eval $$(call top_test,top_herald_$(1),$(2),$$(call top_vec,herald_$(1)),,1))
+
+# Readout round M erased: untrusted outcome of 0 and FAULT_READOUT_ERASED
+$$(eval $$(call top_test,top_readout_erased_$(1),$(2),$$(call top_vec,readout_erased_$(1)),,1))
+
+# SOFT_DEADLINE of one round from round 20 to 40: WINDOW_LATE counted, and from round 22 to
+# 39 hold is high whenever a window is surely late and low whenever none can be
+$$(eval $$(call top_test,top_soft_late_$(1),$(2),$$(call top_vec,soft_late_$(1)),,1))
+
+# One window past a hard deadline of one round: aborted, untrusted, fault log entry, and the
+# later windows, outcomes, FRAME and FENCE replies in order
+$$(eval $$(call top_test,top_hard_abort_$(1),$(2),$$(call top_vec,hard_abort_$(1)),,1))
+
+# Single-bit upsets. Raw ring: tile 0 round 32 payload word 2, {0, 32, 2} = 514 of the bank
+# map, flipped after the link receiver writes it, so the builder's read of the payload is
+# next. Detector ring: the header of tile 1 round 32, {1, 32, 0} = 1536, flipped after the
+# builder writes it; every window that holds round 32 reads it first. Decoder RAMs: the first
+# word written from round 30 on, flipped again after each write until a read sees it.
+$$(eval $$(call top_test,top_upset_raw_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=bank:0:514:4:15360:write,1))
+$$(eval $$(call top_test,top_upset_det_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=bank:1:1536:8:15360:write,1))
+$$(eval $$(call top_test,top_upset_node_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=node:2:0:1:14400:first +upset1=node:5:0:10:19200:first,1))
+$$(eval $$(call top_test,top_upset_peel_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=peel:2:0:1:14400:first +upset1=peel:5:0:10:19200:first,1))
+$$(eval $$(call top_test,top_upset_queue_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=queue:2:0:1:14400:first +upset1=parked:5:0:2:19200:first,1))
+
+# Double-bit upsets: raw ring word (round erased, FAULT_LOG_UNCORRECTABLE), detector ring
+# header (window restarted after a rebuild, FAULT_RING_UNCORRECTABLE), node table word
+# (window decoded again, FAULT_ENGINE_UNCORRECTABLE)
+$$(eval $$(call top_test,top_raw_double_$(1),$(2),$$(call top_vec,raw_double_$(1)),,1))
+$$(eval $$(call top_test,top_detector_double_$(1),$(2),$$(call top_vec,detector_double_$(1)),,1))
+$$(eval $$(call top_test,top_node_double_$(1),$(2),$$(call top_vec,node_double_$(1)),,1))
+
+# Short recovery target: eight d = 13 tiles for 200 rounds, 1 % of packets corrupted and
+# single-bit upsets in every RAM kind
+$$(eval $$(call top_test,top_recovery_short_$(1),$(2),$$(call top_vec,recovery_short_$(1)),+corrupt_permille=10 +upset_rate=200,1))
+endef
+$(eval $(call top_recovery_tests,a,1))
+$(eval $(call top_recovery_tests,b,0))
+
+# Variant A only, with X errors at the seam and a seam measurement error planted so that
+# crossings reach the seam store and the seam decoder has defects. Single-bit upsets in the
+# first seam store word that a crossing writes from round S = 30 on, and in the first words
+# that seam decoder 0, which takes the merge's one seam window, writes from round 32 on
+$(eval $(call top_test,top_upset_seam,1,$(call top_vec,upset_merge),+upset=seam_store:0:0:1:14400:first +upset1=seam_node:0:0:1:15360:first +upset2=seam_peel:0:0:1:15360:first +upset3=seam_queue:0:0:1:15360:first,1))
+
+# Double-bit upset in that seam store word: the seam window is aborted, the merge outcome
+# untrusted, FAULT_SEAM_ABORT logged
+$(eval $(call top_test,top_seam_double,1,$(call top_vec,seam_double),,1))
+
+# The seam owner's split round E erased
+$(eval $(call top_test,top_split_erased,1,$(call top_vec,split_erased),,1))
+
+# Restarts inside the merge of tiles 0 and 1 (S = 20, E = 25) of merge_edges_d5: double-bit
+# upsets in the detector row headers of tile 1 round 22, {1, 22, 0} = 1376, and of the seam
+# owner tile 0 round E, {1, 25, 0} = 1424, bits 3 and 17, placed after the builder writes
+# them; the first tile window that reads each, which holds S and E, restarts after a rebuild.
+# Results and commit records as without the upsets
+$(eval $(call top_test,top_restart_split,1,$(call top_vec,restart_split),,1))
+
+# A double-bit upset in entry 1 of tile 1's Z-graph peeling queue after its first write from
+# round 25 on, with an X error planted on tile 1 in round 22 so that the window that holds S and
+# E peels a tree there: that window decodes again
+$(eval $(call top_test,top_restart_peel,1,$(call top_vec,restart_peel),,1))
+
+# Recovery target of the requirements, 2,000 rounds, only when a goal names it
+ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
+$(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
+$(eval $(call top_test,top_recovery_b,0,$(call top_vec,recovery_b),+corrupt_permille=10 +upset_rate=200,1))
+endif
+.PHONY: test-top_recovery
+test-top_recovery: test-sim-top_recovery_a test-sim-top_recovery_b
+
+TOP_RECOVERY_TESTS := $(foreach v,a b,top_replay_erased_$(v) top_missing_erased_$(v) \
+  top_herald_$(v) top_readout_erased_$(v) top_soft_late_$(v) top_hard_abort_$(v) \
+  top_upset_raw_$(v) top_upset_det_$(v) top_upset_node_$(v) top_upset_peel_$(v) \
+  top_upset_queue_$(v) top_raw_double_$(v) top_detector_double_$(v) top_node_double_$(v) \
+  top_recovery_short_$(v)) top_upset_seam top_seam_double top_split_erased top_restart_split \
+  top_restart_peel
+$(foreach t,$(filter %_a top_upset_seam top_seam_double top_split_erased top_restart_split \
+  top_restart_peel,$(TOP_RECOVERY_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
+$(foreach t,$(filter %_b,$(TOP_RECOVERY_TESTS)),$(eval $(t)_VL_BUILD := top_static_b))
+
 TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top_merge_edges_d13 \
   top_merge_replay top_merge_erased_first top_split_at_d top_merge_back_to_back \
   top_chain_commit_seam top_review_r2 top_review_r3 top_review_r4 top_review_r5 top_review_r7 \
   top_review_r10 top_review_r11 top_merge_east_edge top_split_chain top_seam_abort_pending \
-  top_tile_abort_in_merge top_erased_alloc_merge top_backlog_short
+  top_tile_abort_in_merge top_erased_alloc_merge top_backlog_short top_merge_no_split \
+  top_seam_late_owner
 
 # Tests of variant A run the Verilator build of top_static_a
 TOP_VL_SHARED := top_smoke top_eight_d13 top_reset top_random_init top_mutant top_slots \
-  top_frame_exact top_realloc top_aborts $(TOP_MERGE_TESTS)
+  top_frame_exact top_realloc top_alloc_behind_wait top_aborts $(TOP_MERGE_TESTS)
 $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
-  top_mutant top_slots top_frame_exact top_realloc top_aborts $(TOP_MERGE_TESTS)
+  top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
+  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS)
 
-# Tests that fail because the design is not finished; they stay out of the test gate
-# top_backlog_short: reaction time of merge 4-5 at S 142 is 4,115 cycles, above 3,840
-TOP_KNOWN_FAILING := top_backlog_short
+# Tests that fail because the design is not finished; they stay out of the test gate. None
+# fails at present.
+TOP_KNOWN_FAILING :=
 
 .PHONY: vectors-top test-top
-vectors-top: $(call top_vec,$(filter-out backlog,$(TOP_SCENARIOS)))
+vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
 test-top: $(foreach t,$(TOP_TESTS),test-$(t))
