@@ -182,6 +182,10 @@ pulse:
      - frame unit
      - ``window_end_t``
      - a window that ended without a commit record (aborted)
+   * - scheduler
+     - builder
+     - ``rebuild_req_t``, answered by a rebuilt pulse with a failed flag
+     - rebuild the detector rows of a window's rounds from the raw ring
    * - builder, scheduler
      - link receiver
      - release points
@@ -198,8 +202,9 @@ not ended, because a rebuild reads the raw row before a window's first round.
 The link receiver takes the older of the two.
 
 Counter events of several sources, such as the ECC events of the eight banks,
-pass through ``psc_event_merge``, which counts them and hands the health unit
-one event per cycle, so none is lost. Fault records come from four sources
+the seam store and every RAM of the tile and seam decoders, pass through
+``psc_event_merge``, which counts them and hands the health unit one event per
+cycle, so none is lost. Fault records come from four sources
 (scheduler, builder, frame unit and, later, the seam decoders), late flags from
 the scheduler, and engine times from every tile decoder's done handshake. The
 decoders' correction traces are taken and dropped at the top level. They exist
@@ -412,6 +417,29 @@ passed it. Rounds compare modulo 2^24, so a stale round of a tile left idle for
 more than 2^23 rounds (about 8.4 s) would otherwise look like a future round
 and cause valid commands to be rejected.
 
+The projected state of a tile is held in registers: live and distance, the
+open merge (partner, E), the last closed merge (partner, E) and the last
+command round with a flag that says whether it still takes part in the
+check. The check reads the state of both named tiles in its first stage and
+compares the command's round with E of each open merge in its second. A
+MERGE or MEASURE whose round is after that E closes the merge, and an
+accepted one writes the close into both tiles of the merge, which leaves it
+as their last closed merge and E as the last command round of the partner
+that the command does not name. A SPLIT closes the merge in the same way.
+A MERGE of the same pair at E + 1 is rejected with ``TILE_BUSY``, found
+from the merge that it closes or from the last closed merge. A sweep that
+visits one tile per cycle retires the last command round once the current
+round has reached it, and forgets an open or closed merge whose E lies 2^21
+to 5 x 2^21 rounds behind the current round, clearing both tiles of an
+open merge together. Only commands that are rejected anyway see the
+difference: a merge that ended so long ago is closed by any MERGE or MEASURE
+that can still be accepted, and a round E + 1 that far back is past.
+
+The layout table sets the seam readout basis of a merge's record when the
+MERGE is promoted, from the tiles' geometry (Z for vertical neighbours, X
+for horizontal ones), because that is the only basis a SPLIT may name and a
+merge may end without one.
+
 Builder and layout timing
 -------------------------
 
@@ -453,6 +481,50 @@ word 0 of the raw row. A rebuild after an uncorrectable word reads the tag back
 and does not need the layout table, which may already hold later records. A
 rebuild reads the raw row before the window's first round to restore the last
 good row.
+
+Each lane has a rebuild unit of its own, which takes one request of the
+scheduler at a time, {first round, layers, distance, first window of a patch},
+and answers it with one pulse, marked failed or not. It reads payload words 1
+to 12 of the raw row before the first round and takes them as the last good
+row and the last good seam field. The first window of a patch has no such row
+and compares its first round with the basis value, as the first build did.
+For each round of the window it then reads the raw header and the 12 payload
+words and writes the detector words 1 to 15 and the detector header, with the
+rules of the first build, taken from the tag instead of the layout records:
+
+* the erased flag zeroes every detector, erasure and seam bit, and the last
+  good row stays;
+* an absent flag zeroes that graph's detectors, and the READOUT flag closes
+  the stabilizers with the data readouts;
+* the seam fields give word 15: in the seam owner's rows the seam detectors
+  against the last good seam field, which restarts at S, or the seam readouts
+  at E, and the seam erasure flags; in both tiles' rows the erasure flag of
+  the qubit on the seam's boundary edge;
+* the window's distance gives the masks.
+
+A rebuild gives no built pulse, so the seam store claims no word again,
+sends no raw event to the frame unit, never reads the layout table and
+changes no record. It writes the raw row only for a round that it erases.
+
+A payload word that reads uncorrectable during a rebuild erases the round as
+the first build would: the rebuild writes the last good row into the raw slot
+and the tag with the erased flag into word 0, logs ``FAULT_LOG_UNCORRECTABLE``
+and builds the rest of the window from the last good row. The raw events that
+the first build sent for that round stand. A round that was already erased
+gets its fill words again without a second record. An uncorrectable raw
+header, or an uncorrectable payload word of the row before the window, leaves
+the rebuild without the layout or the reference of its rows, so it stops and
+answers failed.
+
+The rebuild unit sits between the lane and the bank. The lane's requests go
+first, so a normal build keeps its rate: the only delay is one access when a
+rebuild request that a link write held back is still waiting. The rebuild
+takes the cycles that the lane leaves free, and read responses return to
+their requester in request order. At the bank a rebuild has the builder's
+priority, so seam reads of that bank wait behind it; the tile's own decoder
+runs its clear pass meanwhile. A rebuild of a 32-layer window makes
+33 x 13 reads and 32 x 16 writes, about 1,000 cycles with the port free, and
+it may run over several rounds while the lane is busy.
 
 The builder also sends raw parities to the frame unit as events
 {tile, round, kind, parity}:
@@ -543,10 +615,12 @@ one of its patch stays in the plan until its readout round is known.
 
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard
-deadline is aborted in the decoder, which then sweeps its node tables for
-4,096 cycles. A window whose hard deadline passes before it is dispatched, or
-that the link receiver aborts before then, is ended by the scheduler alone, so
-one slow window does not make every later window pay for a sweep. The decoder
+deadline is aborted in the decoder, which then runs its clear pass (section
+Engine; a whole-table sweep of 4,096 cycles only when the touched list or the
+upset notes overflowed). A window whose hard deadline passes before it is
+dispatched, or that the link receiver aborts before then, is ended by the
+scheduler alone, so one slow window does not make every later window pay for
+a clear pass. The decoder
 must still start the next window from a zero carry row, so the next job of the
 tile carries the ``clear_carry`` flag of ``dec_job_t``.
 
@@ -554,6 +628,19 @@ The release point that the scheduler reports is A - 1 while the first window
 of a patch is pending, two rounds before the first round of the oldest pending
 window after that, and the builder's point when the tile has no pending
 window. It never moves back.
+
+A tile window whose decoder reports ``DEC_ROW_UNCORRECTABLE`` stays at the
+head of the tile's queue. The scheduler logs ``FAULT_RING_UNCORRECTABLE`` with
+the window's first round, counts a ``WINDOW_RESTART`` and, in the next cycle,
+asks the tile's builder lane to rebuild the rows of every round of the window
+from the raw ring. Until the rebuild answers, the tile gets no job and its
+release point holds. The same job is then dispatched again without
+``clear_carry``, because the decoder released nothing. The window keeps its
+soft and hard deadlines. One that passes its hard deadline during the rebuild
+is ended by the scheduler alone, as a window that was never dispatched, and
+the tile's next job still waits for the rebuild to end. A rebuild that
+answers failed ends the window in the same way, with ``FAULT_WINDOW_ABORT``,
+if it is still the oldest window of the tile.
 
 Merges and seam windows
 -----------------------
@@ -572,6 +659,24 @@ takes the seam-region bits from the two tiles' detector rows and the
 artificial defects from the seam store. Its deadlines count from the last
 layer of the later tile window that commits its last round.
 
+The seam decoder's row reader builds one virtual row per layer. For each layer
+it reads both tiles' row headers and the seam store word, and then only those
+of the two seam words and two facing words that the headers' summary bits mark
+as nonzero, so a layer usually costs three reads instead of seven. It keeps
+what the header reads found for up to eight layers, so they run ahead of the
+row being built, and a layer's word reads follow as soon as its headers are in. A word that its header marks as
+zero reads as zero, and an uncorrectable header or store word marks the
+virtual row uncorrectable as before. The reader keeps the kind and layer of
+each of its eight reads in flight, because the responses of the two kinds
+interleave.
+
+A seam decoder takes its next job once its decoder has released the last
+window's commit record, without waiting for the clear pass of the node tables
+to end. It holds the job until the decoder is idle and meanwhile fetches the
+job's rows, which the decoder no longer reads for the window that it clears.
+After an abort or a restart, which release no commit record, it waits for the
+decoder to be idle as before.
+
 The rows of a seam window stay intact until the rows of its first round + 64
 replace them, because both the tile rings and the seam store are indexed by
 round[5:0]. A seam window that has not finished before then is aborted with
@@ -588,6 +693,32 @@ frame unit. The window that ends at E also commits the timelike edges between
 its first buffer layer E + 1 and the seam region. Each such edge raises both
 a seam artificial defect and a carry defect, because no later tile window may
 still change a seam row.
+
+A seam decoder releases a commit record of the tile decoder's format, and the
+seam scheduler reads three results from it by the merge's measured graph:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - commit record field
+   * - outcome-cut parity
+     - ``offset_parity`` of the measured graph
+   * - byproduct parity
+     - ``cut_parity`` of the other graph
+   * - closure flip parity of the chain nodes with even k'
+     - ``cut_high`` of the other graph
+   * - closure flip parity of the chain nodes with odd k'
+     - ``cut_high_late`` of the other graph
+
+A seam window has no tile cut, so its peeling units count in the two high cut
+fields every committed spacelike flip (UL, UR, DL or DR) on the side of each
+chain node that it touches: a seam-qubit edge between two chain nodes on both
+sides, a boundary edge only on its own node's. The measured graph's high cut
+fields hold the same count over seam nodes and are not read. The scheduler
+passes the results on to the frame unit in ``seam_result_t`` as
+``outcome_cut``, ``byproduct`` and ``closure`` (even k' in bit 0, odd k' in bit
+1), all 0 for an aborted window.
 
 Decode core
 -----------
@@ -606,7 +737,7 @@ Tile decoder ports
        ``sched_dec_job_i``
      - in, out, in
      - ``dec_job_t``
-     - window to decode, ready only when idle and no table sweep is running
+     - window to decode, ready only when idle and no clear pass is running
    * - ``sched_dec_abort_i``
      - in
      -
@@ -637,6 +768,12 @@ Tile decoder ports
      - out
      - ``carry_row_t``
      - carry row that the next job will apply
+   * - ``dec_ecc_corrected_o``, ``dec_ecc_uncorrectable_o``
+     - out, out
+     - ``logic [DEC_ECC_SOURCES-1:0]``
+     - one pulse per read that needed a correction or found an uncorrectable
+       word, one bit per source (below), so that events of one cycle are all
+       seen
 
 Engine
 ~~~~~~
@@ -689,15 +826,154 @@ unit.
      - 1
      - the node is in a peeling tree
 
+Union by size bounds every parent chain at 12 links (``MAX_CHAIN``), since a
+chain of k links needs a cluster of 2^k nodes and a table holds 4,096; the
+engine checker asserts the bound on every find. A find follows parent links
+from its start node to the root. Each node that it visits, but for the root,
+is held with its word in one of four side-write entries (``SIDE_DEPTH``) and,
+once the find reaches the root, written back with its link pointing at the
+root; a node that points at the root already is not written. If a union then
+links that root under another before the entry is written, the entry points
+at the new root. Side writes take only the table cycles that no stage-3 write,
+direct access or issued read uses, so compression costs the engine no cycle.
+A find that meets full entries leaves the rest of its path as it is, which is
+lost work only: any ancestor is a valid link.
+
+The union unit keeps two unions in flight. It issues the finds of the next
+fused edge while the union before still waits for its roots or for the
+issue of its link operations, decides the unions in edge order and issues
+their link operations in the same order. The finds of a union may read roots
+before the writes of the union just before it, never before those of an older
+one, because a union's finds wait until the slot of the union two before has
+issued its links. Before it decides, the unit corrects both roots with the
+decision before: a root that became the child is replaced by the parent with
+its new size, parity and boundary, a parent that still shows its old size
+takes the new values, and a root that the decision before attached to a
+boundary gets the boundary flag. Both tests fail on a word read after those
+writes, so the correction never applies twice. Decisions, odd-cluster counts
+and list pushes are the same as with one union at a time. Later edges of a
+record start their find at the root of the record's last decided union.
+
 The tables carry no epoch tags and nothing depends on their reset contents.
 During a decode the engine appends the address of every word that it writes
-for the first time to a touched list. After peeling, a clear pass rewrites
-exactly those words to the all-zero word, which stands for an untouched
-node. Peeling cannot do this on its own, because half-grown edges at the rim
+for the first time to a touched list, but for words of the layers that the
+clear pass sweeps whole. After peeling, a clear pass rewrites exactly those
+words to the all-zero word, which stands for an untouched node, and then
+every word of each swept layer that took a word without an entry, 128 a
+layer. Peeling cannot do this on its own, because half-grown edges at the rim
 of a cluster and defect-free clusters of erased edges lie outside the trees
-that it walks. After reset, and after an aborted
-or restarted decode, the engine sweeps the whole table instead, one word per
-cycle, and accepts no job until the sweep is done.
+that it walks. Last, the pass rewrites
+the words that the upset notes name (below). After reset and after a window
+whose list overflowed, the engine sweeps the whole table instead, one word per
+cycle. The engine accepts no job until the clear pass or the sweep is done.
+
+Every read of a node table word that needed a correction or found an
+uncorrectable word, by the engine or for the peeling unit, also notes the
+word's address, once, in one of four upset notes per graph; a fifth distinct
+word marks the notes overflowed. The notes and the touched list empty when a
+job starts.
+
+Clear rule after a stop: a decode that ends with ``DEC_TABLE_UNCORRECTABLE``
+or ``DEC_ROW_UNCORRECTABLE`` or is aborted stops both graphs wherever they
+are, flushes the pipeline, the union unit, the work queues and the side-write
+entries, and then runs the same clear pass as a decode that ends normally:
+touched list, swept layers, upset notes. It sweeps the whole table only when
+the touched list or the upset notes overflowed. This leaves no stale or
+upset word, because:
+
+- every word that the decode changed is on the touched list or in a swept
+  layer. A stage-3 write in the cycle of the stop still reaches the table and
+  its entry still reaches the list; the writes behind it are flushed before
+  they reach the table. A union stopped between its two link writes, or with
+  one root written and the other not, leaves only listed words. A side write
+  (compression or write-back) writes only a word that the decode had already
+  changed or its unchanged value, and none is issued in or after the cycle
+  of the stop. Peeling writes only words that growth wrote, and a peel
+  request taken in the cycle of the stop is such a write;
+- an uncorrectable word stays uncorrectable until it is written, and the
+  operation that read it writes nothing, so it is off the list when it was
+  clean before. Its note rewrites it. A read in flight at the stop is noted
+  although the flush drops its operation;
+- the flush drops the write-back of a corrected word. A listed word is
+  rewritten anyway; an unlisted one holds the clean word under its upset,
+  and its note rewrites it;
+- no read follows the cycle of the stop, and a note is taken two cycles after
+  its read, so the notes are complete before the clear pass reaches them.
+  The engine checker asserts that no table is read outside growth and
+  peeling;
+- a graph that was already in its clear pass when the other graph stopped
+  starts the pass again from its first entry.
+
+A layer is swept only when it took a write without an entry, so a decode
+stopped before growth, such as one that found an uncorrectable row word,
+clears nothing but its notes. Upset words beyond the fourth at the end of a
+normal decode need no sweep: each corrected word there has taken its
+write-back or stays correctable, as below, and an uncorrectable one has
+stopped the decode.
+
+The clear pass writes one word a cycle. In the decoder testbench at p = 1 %
+the time from the done record of a stopped decode to the next job ready fell
+from 4,094 to 4,103 cycles (the sweep) to 1 to 15 cycles at d = 3, 3 to 40 at
+d = 5 and 7 to 155 at d = 9; at d = 13 and p = 0.5 % an abort of a window with
+an erased round took 470 cycles, 384 of them for its three swept layers. An
+abort after more upset words than notes still sweeps, 4,099 cycles.
+
+Size rule of the touched list: an erased round gives every timelike edge of
+its layer zero weight, so its layer and the two layers next to it fill
+completely (3 x 84 nodes per graph at d = 13). The clear pass sweeps these
+layers whole and the list takes none of their words. The list's 336 entries
+(``TOUCHED_DEPTH``) hold the words that growth from defects and heralded
+erasures writes elsewhere: at d = 13 and p = 0.1 % a graph listed at most 105
+words over 1,000 windows without erased rounds and 84 in the windows with one
+erased round; at p = 0.5 % with 1 % heralded erasures 295. A window of more,
+seen at p = 1 %, sweeps the whole table.
+
+Every read of a node table word, by the engine or for the peeling unit, goes
+through one SECDED decoder per table. An operation that writes the word
+anyway stores the corrected value with its own change. Any other corrected
+word takes a side-write entry and is written back, unchanged, like a
+compression write. While such a word waits, the engine issues no new union or
+phase operation and the peeling unit's requests wait, so only link hops and
+the clear pass can delay it, and a growth step does not end while it waits. A
+node of a find whose read was corrected is written even when it points at the
+root already.
+
+Hazard rule of side writes: an entry holds the newest value of its word at the
+time of its read, and any write that reaches the same word later drops the
+entry, because that write already stored a fresh code word and may have
+changed the word. Stage-3 writes in the two cycles after the read show as a
+forwarding match, peel and clear writes are compared with the address, and a
+held entry is dropped on the next write of its address. A flush empties the
+entries; the clear pass that follows rewrites each word whose write-back
+this drops through its upset note, or sweeps the table. A read that finds
+an entry of the same address waiting takes no second entry; with every entry
+full, a corrected word is not written back, stays correctable and is reported
+again at its next read.
+
+The decoder reports ECC events on ``dec_ecc_corrected_o`` and
+``dec_ecc_uncorrectable_o``, one bit per source, registered: a read that needed
+a correction or found an uncorrectable word raises one pulse, also when a
+flush discards the operation. A word read twice before its write-back counts
+twice. The work queues, which are read once per word, report corrected words
+but do not write them back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source bits (``psc_uf_pkg``)
+     - RAM
+   * - ``ECC_SOURCE_TABLE`` + graph
+     - node table
+   * - ``ECC_SOURCE_LIST`` + graph
+     - list queue of the work lists
+   * - ``ECC_SOURCE_PARKED`` + graph
+     - parked queue
+   * - ``ECC_SOURCE_PEEL`` + graph
+     - peeling unit's own RAMs
+
+Graph 0 is Z and graph 1 is X. ``psc_top`` merges the sources of every tile
+decoder into the health unit's ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``
+counters together with the window store banks.
 
 Peeling
 ~~~~~~~
@@ -707,8 +983,64 @@ graph ends. It builds and walks the canonical trees of "Lattice and decoding
 rules", section Peeling, using the ``visited``, ``parent_edge`` and ``defect``
 fields, and keeps the edges that the section Commit rules commits. It reports
 the carry bits, the cut parity and, once merges exist, the seam crossings and
-the facing-edge parity at layer S. Seam decoders add the outcome-cut parity
-and the byproduct parity.
+the facing-edge parity at layer S. Seam decoders add the outcome-cut parity,
+the byproduct parity and the closure flip parities.
+
+The unit has three stages: the search (defect stream, node-table reads and
+marks, the pop pipeline and the first grown boundary edge), the reverse walk
+(queue reads from the tail, toggles of parent entries, the flipped edges and
+the staged results) and the queue. The search and the walk share one
+adjacency generator.
+
+The breadth-first queue holds one entry per node of the tree being built, in
+a RAM of 4,096 words of 39 bits, two 2,048-word macros per graph. An entry is
+32 bits and is stored as a SECDED (39,32) code word like every other state
+RAM:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - parity
+     - 1
+     - the node's defect XOR the toggles it received from its children
+   * - layer
+     - 5
+     - node layer
+   * - place
+     - 9
+     - row, half-column and parent edge as one mixed-radix number,
+       (row x 6 + h) x 6 + edge, below 14 x 6 x 6 = 504
+   * - growth
+     - 5
+     - growth-full bits of the node's edges other than the parent edge, whose
+       edge is full by construction and is never read
+   * - parent index
+     - 12
+     - queue index of the parent entry
+
+The root is always entry 0. Its parent edge (none, or the boundary edge of a
+rebuilt tree) and its six growth bits stay in registers, and a read of entry
+0 takes them from there.
+
+The queue cannot use one macro: a search pass queues every node of its
+cluster once, and a cluster can span the whole graph of a window. At d = 13 a
+window of a static patch has 26 layers of 84 nodes per graph, 2,184 entries,
+more than 2,048; the 32 layers that a window may have give 2,688.
+
+Every word read from the queue is checked. A single-bit error is corrected in
+the read data and reported as one pulse on ``peel_ecc_corrected_o``; an
+uncorrectable word ends the peel with an uncorrectable status, as a node-table
+word does, and the window decodes again (``DEC_TABLE_UNCORRECTABLE``); it is
+reported on ``peel_ecc_uncorrectable_o``. A corrected word is not written
+back: each entry is written once per search pass, read once by the pop and
+once by the walk, and is dead once the walk has passed it, because the next
+pass writes the queue again from entry 0. A toggle of a parent entry writes
+back the word it read with a fixed mask applied, the code bits that the parity
+bit covers, so a corrected error stays in the word until the walk reads it.
+Two upsets of one entry within one pass are needed to restart a window.
 
 Release of results
 ~~~~~~~~~~~~~~~~~~
@@ -733,15 +1065,14 @@ a crossing or a cut parity twice.
      - commit record and carry row released
    * - ``DEC_TABLE_UNCORRECTABLE``
      - uncorrectable node table word
-     - table sweep, carry row kept, same job dispatched again
+     - clear pass, carry row kept, same job dispatched again
    * - ``DEC_ROW_UNCORRECTABLE``
      - uncorrectable detector row word
-     - table sweep; the builder is to rebuild the window's rows and the same
-       job is to run again, but until the rebuild is built the window ends as
-       an aborted window
+     - clear pass, carry row kept; the builder rebuilds the window's rows and
+       the same job is dispatched again
    * - ``DEC_ABORTED``
      - hard deadline
-     - table sweep, carry row cleared
+     - clear pass, carry row cleared
 
 Frames and outcomes
 -------------------
@@ -770,7 +1101,14 @@ The results are formed as follows:
   updates (with the offset bit where the tile merges on its east or south
   edge), sampled before layer S.
 * A split byproduct is the seam readout parity XOR the seam window's byproduct
-  parity. It is folded into the seam owner's frame as of round E.
+  parity. It is folded into the seam owner's frame as of round E: its Z and
+  south Z frame bits after a ZZ merge, its X and east X frame bits after an XX
+  merge.
+* A split's closure parity of each tile is the XOR of the seam readouts of
+  round E at the tile's chain nodes and the closure flip parity of those nodes
+  from the seam windows. It is added to the tile's offset bit of the merge's
+  other graph, the X graph after a ZZ merge and the Z graph after an XX merge,
+  together with the byproduct.
 * A readout outcome is the readout parity XOR the tile's frame after its final
   window.
 
@@ -780,6 +1118,38 @@ for the pending splits of that tile with E before S or M. Later splits do not
 hold it back, so back-to-back merges never wait on each other's byproducts. A
 seam window that is aborted still returns its result, marked untrusted, so its
 pending entry always resolves.
+
+A merge ends at E = S + L whether or not its SPLIT is accepted, and the
+merge's direction fixes the seam readout basis that the SPLIT would name, so
+the merge unit folds a byproduct once the seam readouts of round E, the
+merge's last seam window and the owner's frame sample are in, without waiting
+for the command. A split counts as pending on both tiles from the moment the
+merge is closed until it folds: the SPLIT closes it, or, without one, the
+first accepted MERGE or MEASURE that names one of its tiles, which the command
+controller accepts only with a round after E. That command, and every FENCE
+of the merge's tiles checked after it, wait for the fold as they would after a
+SPLIT, so its frame sample or readout outcome includes the byproduct and
+closure parities. A merge that folds before it is closed is pending for
+nothing, and a FENCE checked before the closing command waits for the merge's
+OUTCOME but not for the fold. A SPLIT is always accepted before the builder
+starts round E (section Command lead of the interface specification), so with
+a SPLIT the fold, the waits and the outcome are as they would be if the fold
+waited for it. The merge record, and with it the result slot of the merge's
+OUTCOME, is freed once the outcome has been formed and the byproduct folded,
+SPLIT or not.
+
+The builder's split event carries the seam readout parities of the chain nodes
+in the ``closure`` field of ``raw_event_t``: readouts 0 to d - 2 in bit 0 and 1
+to d - 1 in bit 1, masked to d, and 0 for an erased round E. The merge unit
+keeps for each merge the XOR of these and the ``closure`` fields of its seam
+windows, by side of the chain, and clears both when a seam window is aborted.
+When the split folds, it sends the owner's closure parity (bit 0 after a ZZ
+merge, where the owner is the west tile, bit 1 after an XX merge, where it is
+the north tile) and the partner's. Both take effect in the cycle of the fold. A
+merge that waited for the split and has already sampled a tile that the fold
+changes gets the change added to its value: the byproduct where its partner is
+the seam owner, and, where its owner is a tile of the split, the byproduct and
+the closure parity that the owner's east X or south Z frame bit and offset take.
 
 An outcome that depends on lost data is reported as untrusted rather than as a
 value marked good. If the readout round M is erased, the readout outcome
@@ -797,10 +1167,33 @@ A tile can be allocated again in the round after its readout, while the final
 window of the old patch still decodes. The frame unit therefore takes every raw
 event from the shared event port at once and keeps one pending ALLOC and one
 pending readout per tile. It applies a pending ALLOC only after the readout
-outcome of the previous patch has been formed, and until then it holds back the
-commit records of the tile's new patch. A FRAME reply in that gap still
-describes the old patch. Only a tile that runs a whole second patch ahead of
-its outcome makes the event port wait.
+outcome of the previous patch has been formed. A FRAME reply in that gap still
+describes the old patch.
+
+No record of a patch is applied before the patch's ALLOC, which would clear
+it. A tile takes commit records only while its ALLOC has been applied and its
+final window has not ended, so the commit records of a new patch wait in the
+tile decoder while the old patch waits for its readout outcome and while the
+new ALLOC still waits behind the event port. A window end that comes in either
+gap belongs to the new patch. It is not held in the shared end register, where
+it would stop the ends of other tiles, but parked in the tile's end record,
+which keeps the last round of the newest parked end and whether any parked
+end was the final window. The record is applied once the patch has started,
+after the commit records of earlier windows and before those of later ones,
+which the rounds tell apart, and it marks the frame untrusted then. The merge
+unit sees a parked end when it arrives; an aborted window's frame sample is
+lost and its merge outcome untrusted in any case.
+
+The event port waits only while a tile runs a whole second patch ahead of its
+outcome, that is, for a third ALLOC or readout of a tile that already has one
+of each pending. The wait delays the events of other tiles but, by the rule
+above, applies none of their records out of order, and it ends because the
+waiting tile's outcome needs only its own commit records and window ends,
+which never wait behind another tile's. The storage per tile is therefore one
+pending ALLOC, one pending readout and one parked end record, which takes any
+number of ends. Queues that never wait would have to hold every patch that fits
+in the ring while a final window decodes: 62 rounds at two rounds a patch give
+31 patches, about 54 bits each, some 13,000 flops for eight tiles.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits
@@ -808,7 +1201,12 @@ for. A registered pick moves one ready word a cycle into an order FIFO of slot
 indices, which also takes the word of the command being checked in the same
 cycle, and the result port reads the word of the FIFO's head through a
 register stage. A slot returns to the free pool one cycle after its word has
-been transferred.
+been transferred. Whether a FENCE waits is decided from two lists of tiles kept
+apart from the slots: a register of the tiles with an outstanding outcome,
+written in the cycle before, and the merge unit's tiles with an unfolded split,
+gathered from its records alone. The checked command's tiles meet them in one
+compare of eight bits, so no slot or record compare lies between the command
+and the order FIFO.
 
 Errors and recovery
 -------------------
@@ -838,10 +1236,18 @@ Errors and recovery
    * - uncorrectable raw ring word
      - the round is erased
      - ``FAULT_LOG_UNCORRECTABLE``
-   * - uncorrectable detector ring word
-     - rows rebuilt from the raw ring, window decoded again (not built yet:
-       the window is aborted)
-     - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``
+   * - uncorrectable detector ring word read by a tile decoder
+     - rows of the window rebuilt from the raw ring, window decoded again
+       under its own deadlines; if the raw header of one of its rounds or the
+       row before it is also uncorrectable, the window is aborted
+     - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
+       also ``FAULT_WINDOW_ABORT``, ``CNT_WINDOW_ABORT``
+   * - uncorrectable raw ring word read by a rebuild
+     - the round is erased in the rebuilt rows and in the raw ring
+     - ``FAULT_LOG_UNCORRECTABLE``
+   * - uncorrectable tile-bank detector word read by a seam decoder
+     - seam window aborted, both frames untrusted (not rebuilt)
+     - ``FAULT_SEAM_ABORT``
    * - uncorrectable node table word
      - table swept, window decoded again
      - ``FAULT_ENGINE_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``
@@ -890,8 +1296,9 @@ A round lasts 480 cycles, and a bank serves one access per cycle.
      - 32 at most, about 5 on average
      - every round is read by two windows, 16 words each at most
    * - seam traffic
-     - 9 at most per merged round
-     - header, one facing word, six erasure words, seam field
+     - 9 at most per merged round, about 3 on average
+     - headers, then only the seam, facing and erasure words that a header
+       marks nonzero
    * - scrubber
      - 7.5
      - one read every 64 cycles
@@ -901,8 +1308,8 @@ A round lasts 480 cycles, and a bank serves one access per cycle.
 
 A restart is a burst rather than a steady load. Rebuilding a 32-layer window
 reads 33 raw rows of 13 words and writes 32 detector rows, 941 accesses. The
-engine's table sweep takes 4,096 cycles, after which the engine reads the
-window again.
+engine's clear pass runs meanwhile, after which the engine reads the window
+again.
 
 The syndrome link carries eight tiles of four beats each, 32 beats per round
 out of 480, and a replay adds four beats.
@@ -942,7 +1349,7 @@ was ready at least d rounds, 6,240 cycles, earlier.
      - 5 (estimate)
    * - the two tiles' windows that end at E, in parallel
      - 3,000 (engine target)
-   * - seam window, about 240 row reads included
+   * - seam window, about 80 row reads included
      - 600 (estimate)
    * - frame unit and result FIFO
      - 20 (estimate)

@@ -459,3 +459,21 @@ that graph's offset bit, which makes the offset the corrected product of the
 graph's stabilizers in round A. When round A is erased, the builder sends the
 allocation event with the stabilizer products of round A + 1, where the other
 type's bottom boundary then lies.
+
+A split changes the product of the other graph's stabilizers of both tiles,
+because the seam readouts close the tiles' facing stabilizers in round E. The seam
+windows of a merge therefore also report two closure flip parities: the committed
+flips of the other graph's spacelike edges that touch a chain node with even k',
+and those that touch one with odd k', over every seam window of the merge. A
+seam-qubit edge between two chain nodes touches one node of each parity and counts
+in both. A boundary edge, over a seam qubit or a tile qubit, counts for its one
+chain node.
+
+The closure parity of a tile is the closure flip parity of its chain nodes XOR the
+seam readouts of round E that its chain nodes touch: readouts 0 to d - 2 for the
+tile with even k' (the west tile of a ZZ merge, the south tile of an XX merge) and
+readouts 1 to d - 1 for the other tile. When the split completes, the frame unit
+adds each tile's closure parity to that tile's offset bit of the merge's other
+graph, so the offset stays the corrected product of the graph's stabilizers after
+the split. An aborted seam window or a split round E erased in the seam owner's
+stream gives closure parities of 0, and both frames are untrusted then.

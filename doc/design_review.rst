@@ -99,8 +99,9 @@ run with ``make test`` and the Murphi models with ``make model``.
      - data corruption
      - The builder writes each round's layer tag into the raw row, and a
        rebuild uses that tag.
-     - not built yet; planned test: ``restart_across_split``, an
-       uncorrectable detector word in a window that contains E
+     - ``top_restart_split`` (detector row headers of both tiles of a d = 5
+       merge upset in the windows that hold S and E), ``top_restart_peel``,
+       ``top_detector_double_a``
    * - R10
      - A split off the 13-round grid shortened the window ending at E to seven
        rounds. The engine was still busy at E + d and the outcome took about
@@ -291,10 +292,9 @@ cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
        same job again, which read the same word, swept the table and failed
        again until the hard deadline.
      - target miss
-     - Until the rows can be rebuilt, such a window ends as an aborted window
-       after its ``FAULT_RING_UNCORRECTABLE`` record.
-     - not covered at the top level yet; planned with the recovery work:
-       ``ring_uncorrectable``
+     - The builder rebuilds the window's rows from the raw ring, and the
+       window is decoded again once.
+     - ``top_detector_double_a``
    * - P5
      - MEASURE at M and ALLOC at M + 1. Packet M has a bad CRC. The link
        receiver counts packet M + 1 as stray because the live range stays on
@@ -433,8 +433,10 @@ simulation after the fixes.
      - The same pair merged again at E + 1 leaves the timelike edge of the
        facing nodes between E and E + 1 in neither window.
      - minor
-     - none yet
-     - not covered; listed as a known issue
+     - A MERGE at S that names the same two tiles as a merge that closed
+       with E = S - 1 is rejected with ``TILE_BUSY``. The projected state
+       keeps each tile's last closed merge (partner and E).
+     - ``cmd_ctrl_a``, ``cmd_merge_no_split_a``, ``top_merge_no_split``
    * - M12
      - Precedence of the seam edge against the layer-0 and open-top rules
        was not stated.
@@ -450,15 +452,19 @@ simulation after the fixes.
    * - M14
      - A merge whose SPLIT is never accepted had no defined end.
      - specification gap
-     - Decoding ends at E = S + L. The projected state keeps the merge open
-       until its SPLIT, so the tiles stay busy.
-     - not covered
+     - Decoding ends at E = S + L. A MERGE or MEASURE after E of an open
+       merge of a tile that it names closes that merge on both tiles before
+       its own checks, as the SPLIT would have, so the tiles are free again.
+     - ``cmd_merge_no_split_a``, ``cmd_merge_no_split_b``,
+       ``top_merge_no_split``
    * - M15
      - A tile merged on its south edge after a ZZ split (or on its east edge
        after an XX split): the split changes the product of its facing
        stabilizers, which neither the offset nor the south frame bit takes.
      - wrong outcome
-     - Proposed: add each tile's closure parity at the split to its offset.
-       Not built.
-     - the model's expected failure in ``test_surgery``; listed as a known
-       issue
+     - Each split adds each tile's closure parity (the seam readout parity
+       of its side XOR the seam windows' closure flip parity) to its offset
+       of the other graph, and the byproduct also goes into the owner's south
+       Z or east X frame bit.
+     - ``SplitOfOtherTypeTest`` of the model against its tableau,
+       ``top_review_r7``, ``top_merge_edges_d5``, ``top_review_r11``

@@ -270,7 +270,7 @@ writes made then take effect as usual.
    * - current-round timer
      - round 0, stopped until ``CTRL.START`` is set
    * - layout table and projected state
-     - every tile free, no open merge, no last command round
+     - every tile free, no open or last closed merge, no last command round
    * - timed command queues
      - empty
    * - result FIFO
@@ -571,31 +571,60 @@ Every comparison below is made modulo 2^16 within the acceptance window.
 
 Once software starts the timer, a phase counter counts cycles and ``cur``
 advances by one when the counter reaches ``ROUND_PERIOD``. The timer is also
-anchored to the stream. A packet anchors the timer when it has a good CRC,
-belongs to a live tile, lies in the acceptance window, does not carry the
-replay flag, and its round r satisfies r + 1 newer than or equal to
-``cur``. The anchor sets ``cur`` to r + 1 and restarts the phase counter at
-zero. Only the first such packet for each value of ``cur`` anchors. If the
-anchor sets ``cur`` to a new value, that value counts as anchored.
+anchored to the stream. A first transmission is a packet that has a good
+CRC, belongs to a live tile and does not carry the replay flag. A first
+transmission anchors the timer when it lies in the acceptance window, is
+after the tile's release point, and its round r satisfies r + 1 newer than
+or equal to ``cur``. The anchor sets ``cur`` to r + 1 and restarts the
+phase counter at zero. Only the first such packet for each value of ``cur``
+anchors. If the anchor sets ``cur`` to a new value, that value counts as
+anchored.
 
 A packet anchors even if it is then dropped as a duplicate, because its
-replay arrived first. A packet of a tile that is not live never anchors.
+replay arrived first. A packet of a tile that is not live, and a packet
+with the replay flag, never anchor and never hold the timer.
 
 With the anchor, a chip clock that runs fast is held back every round, and
 one that runs slow is pulled forward, so the timer stays within one round of
 the stream whatever the frequency offset. While no anchoring packet arrives
-the timer runs freely. The timer can only move forward. If a gap in the
-stream lets it run two or more rounds ahead of the packets (r + 1 older
-than ``cur``), no packet can anchor it again. At 20 ppm this needs a gap of
-about 50,000 rounds without any anchoring packet. The start bit cannot be
-cleared by software, so after such a gap you must reset the block and
-allocate the patches again.
+the timer runs freely.
+
+After two ticks in a row without an anchor the timer coasts: it no longer
+trusts its own phase, and every first transmission realigns it, whatever
+its round (the 16-bit round is extended to the round nearest to ``cur``):
+
+* If r + 1 is newer than ``cur``, the packet anchors as above even when it
+  lies ahead of the acceptance window or at or before the release point.
+  ``cur`` moves forward to r + 1 at once. The packet itself is still judged
+  against the window of its header and dropped if it lies outside, so its
+  round is requested and erased like any other missing round.
+* If r + 1 equals ``cur``, it anchors as above.
+* If r + 1 is older than ``cur``, the packet holds the timer: the phase
+  counter restarts at zero and the next ``cur`` − (r + 1) period ends do
+  not advance ``cur``, which is the time the stream needs to reach
+  ``cur``. A later hold replaces the count with its own, and an anchor ends
+  it. A hold does not change ``cur`` and does not end coasting.
+
+So after a gap in the stream long enough for a drifting clock to run two or
+more rounds ahead (at 20 ppm about 50,000 rounds without an anchoring
+packet), the first packet after the gap makes ``cur`` wait while the
+resumed stream catches up, even if the packets after it are lost, and the
+first packet with r + 1 equal to ``cur`` anchors it again. A timer that
+fell behind by more than ``AHEAD_ROUNDS`` + 1 jumps
+forward with the first packet after the gap. ``cur`` never moves back: the
+rounds that the timer erased while it ran ahead stay erased, and a packet
+of such a round is dropped as a late copy. While the timer is anchored, an
+older first transmission (a stale copy of a round) does not affect it, and
+a packet beyond the acceptance window is dropped without moving it. A
+coasting timer can be held by a stale copy, which delays its next tick by
+``cur`` − (r + 1) round periods at most, and only until the next packet of
+the stream.
 
 When ``cur`` changes, by a tick or by an anchor, the receiver applies the
 request and erasure rules below to the new value. An anchor can move ``cur``
-forward by up to ``AHEAD_ROUNDS`` + 1 at once. A request due at a value of
-``cur`` that was skipped is not sent, but erasure uses "reached or passed"
-and is never skipped.
+forward by up to ``AHEAD_ROUNDS`` + 1 at once, and further only while the
+timer coasts. A request due at a value of ``cur`` that was skipped is not
+sent, but erasure uses "reached or passed" and is never skipped.
 
 Acceptance
 ~~~~~~~~~~
@@ -711,8 +740,13 @@ Model-checking results
 The protocol was model-checked with the Murphi model checker rumur before
 the receiver's replay logic was written. ``make model`` runs the models and
 fails if any model finds a violation, runs past five minutes or cannot run.
-The figures below come from two runs of its script on 8 threads. Most of
-the messages model's time goes to its liveness check.
+The figures below come from two runs of its script on 8 threads, except
+those of the messages and drift models, which come from runs after the
+coasting rule of the timer was added, on a machine shared with other jobs.
+There the messages model took 140 s in a run in which the pipeline model
+took 78 s. Under a heavier load it ran past the limit: 304 s when run
+alone, and cut off at 300 s in a run in which the pipeline model took
+178 s. Most of the messages model's time goes to its liveness check.
 
 .. list-table::
    :header-rows: 1
@@ -725,10 +759,11 @@ the messages model's time goes to its liveness check.
    * - Messages
      - Packets with corruption, loss, duplication and delay, in any order,
        replay requests with loss and a full queue, retries, the deadline,
-       the timer with the anchor and clock drift, ring slots and reuse
+       the timer with the anchor, coasting, holds and clock drift, ring
+       slots and reuse
      - 2 tiles, 5 rounds, ring of 4, at most 2 faults
-     - 5,216,408
-     - 100 to 127 s
+     - 5,661,066
+     - 140 s
    * - Pipeline
      - Cycle by cycle: header and payload stages, valid bitmap, raw log,
        detector ring, builder with substitution, windows, engine reads,
@@ -740,6 +775,12 @@ the messages model's time goes to its liveness check.
      - The timer against an unbounded stream with a drifting clock
      - 1 tile, unbounded rounds
      - 10
+     - under 1 s
+   * - Drift with gaps
+     - The same with gaps of up to 9 lost rounds, each long enough for up
+       to three slips, and the realignment after each gap
+     - 1 tile, unbounded rounds
+     - 285
      - under 1 s
 
 The messages model proves that every live tile-round ends received exactly
@@ -755,7 +796,11 @@ still holds it, that the builder consumes rounds in order and only once
 they are resolved, that each built round's raw row holds its own data or
 its substitute, that the engine reads the expected detector rows, and that
 every window ends. Cover points check that duplicates, late copies, full-queue drops, slot
-reuse, drift slips and anchors all occur.
+reuse, drift slips and anchors all occur, and that a coasting timer is held by
+an older first transmission and jumps to a packet beyond the window. The
+drift model with gaps proves that the timer never drifts by more than the
+slips of one gap plus one round, so it realigns after every gap, and that
+no good first transmission after a gap is erased or dropped by the window.
 
 The models are scaled down. In the messages model ``REPLAY_DEADLINE`` and
 ``LATE_ROUNDS`` are 3, ``RETRY_ROUNDS`` is 1 (requests at r + 1 and r + 2,
@@ -773,7 +818,11 @@ What the models leave out:
   round is released at any time, in order), the data, the 16-bit wrap,
   allocation and freeing in mid-stream (tile 1 is allocated from round 1
   only), and a drift of more than one round. The phase counter is abstract:
-  a tick happens at most one round ahead of the front end plus the drift.
+  a tick happens at most one round ahead of the front end plus the drift,
+  and after the front end's last round the timer runs freely, so that a hold
+  by an old copy never waits past the model's horizon. A hold sets the
+  drift as an anchor does and keeps ``cur``; the count of skipped period
+  ends is not modelled.
 * Pipeline model: more than one tile, drift and the anchor (the stream stays
   aligned with the timer), replay requests (the link is an adversary that
   may send any round already sent, good or bad, at most twice and at most
@@ -781,7 +830,13 @@ What the models leave out:
   seam windows and the decode time of the engine beyond its two reads.
 * Drift model: replays and tiles other than one. A slip of one round is
   allowed only after three free ticks without an anchor, which stands for
-  the 50,000 rounds that 20 ppm needs.
+  the 50,000 rounds that 20 ppm needs. With gaps, a gap longer than 9 lost
+  rounds (more than three slips). One of 12 on a fast clock puts the timer
+  so far ahead that the first packet after the gap is erased before it
+  arrives, which is kept as an expected failure. On a slow clock the same
+  gap leaves the first packet after it beyond the window: it is dropped and
+  moves the timer forward, and its round is then requested, which the
+  model cannot show because it has no replays.
 
 Decisions taken while modelling:
 
@@ -802,6 +857,11 @@ Decisions taken while modelling:
   ``AHEAD_ROUNDS`` + 1 rounds (see Slot reuse). In the pipeline model a
   ring of 4 passed and a ring of 3 failed.
 * Packets of a tile that is not live never anchor the timer.
+* After two ticks without an anchor the timer coasts and realigns to any
+  first transmission, forward at once or by waiting, and never moves back
+  (see Current-round timer). Holding for one period per packet was tried
+  first: the drift model with gaps then failed, because a single packet
+  between two long gaps took only one round of the lead away.
 
 Counterexamples found:
 
@@ -815,9 +875,20 @@ Counterexamples found:
      - Drift, kept as an expected failure
      - After repeated slips, a good first transmission is erased
    * - The anchored timer after a gap long enough to slip twice
-     - Drift, kept as an expected failure
-     - The timer runs two rounds ahead, never re-anchors, and erases good
-       rounds. This is the restart rule in Current-round timer.
+     - Drift with gaps, before the coasting rule
+     - The timer ran two rounds ahead, never re-anchored, and erased good
+       rounds. Fixed by the coasting rule in Current-round timer; now a
+       passing check
+   * - A hold that cancels one period end, with single packets between
+       long gaps
+     - Drift with gaps, during development
+     - The lead grew by a slip per gap and shrank by one round per packet,
+       until a good first transmission was erased; fixed by waiting
+       cur − (r + 1) periods
+   * - A gap of four slips of a fast clock
+     - Drift with gaps of 12 rounds, kept as an expected failure
+     - The timer is five rounds ahead when the stream resumes, and the
+       first packet after the gap is erased before it arrives
    * - A replay overtakes the first transmission, which becomes a duplicate
      - Messages, during development
      - The timer stopped anchoring; fixed by the first decision above
@@ -846,7 +917,14 @@ initialization sweep has finished. From then on a phase counter counts
 cycles, and the current round advances by one at the end of every
 ``ROUND_PERIOD`` cycles. The phase counter compares with the register value
 in force in each cycle, and a ``ROUND_PERIOD`` of 0 or 1 acts as 2. The timer
-is anchored to the syndrome stream as section Link protocol states.
+is anchored to the syndrome stream as section Link protocol states: an
+anchor restarts the phase counter and may move the current round forward.
+After two ticks in a row without an anchor the timer coasts. Then any first
+transmission of a live tile realigns it, one of a newer round r by moving
+the current round forward to r + 1 at once, and one of an older round by
+restarting the phase counter and skipping the next current − (r + 1) ticks,
+so that the current round waits for the stream. The current round never decreases. Replayed packets never
+affect the timer.
 
 Each rule below that depends on the current round is evaluated at each round
 boundary with the new current round and with the register values in force in
@@ -1011,9 +1089,10 @@ Projected state
 
 For each tile the command controller keeps the projected state that the
 checks use: live or free, the distance d, the open merge (partner tile, S and
-L of an accepted MERGE whose SPLIT has not been accepted yet) and the last
-command round, which is the round of the last accepted timed command that
-names the tile. An accepted command updates it as follows.
+L of an accepted MERGE whose SPLIT has not been accepted yet), the last
+closed merge (partner tile and E) and the last command round, which is the
+round of the last accepted timed command that names the tile. An accepted
+command updates it as follows.
 
 * ALLOC at A makes the tile live with distance d.
 * MERGE at S opens a merge on both tiles.
@@ -1021,6 +1100,22 @@ names the tile. An accepted command updates it as follows.
 * MEASURE at M makes the tile free.
 * Each timed command sets the last command round of every tile that it names
   to its round.
+
+A merge ends at E = S + L whether or not its SPLIT is accepted. A MERGE or
+MEASURE whose round is after E of an open merge of a tile that it names
+therefore closes that merge on both tiles before its own checks, as its SPLIT
+would have done: both tiles' last command round becomes E, and the merge
+becomes their last closed merge. A rejected command closes nothing. A SPLIT
+that arrives after such a close is rejected with ``NOT_MERGED``, or with
+``NOT_ALLOCATED`` when a MEASURE closed the merge and freed the tile, because
+the rounds of a tile's commands must increase.
+
+The same-pair check of ``TILE_BUSY`` matches when either tile's last closed
+merge names the other tile with E = S - 1. An ALLOC does not clear the last
+closed merge. The controller forgets an open or closed merge once its E lies
+between 2^21 and 5 x 2^21 rounds behind the current round, so that the 24-bit
+round comparisons never wrap. Commands about such old rounds are rejected
+anyway, and only their error code can differ.
 
 FRAME and FENCE change no projected state. A command that names a tile with
 queued commands is checked against the state that those commands will leave,
@@ -1074,8 +1169,10 @@ gives the error code. The ERROR word carries that code.
        state.
    * - 6
      - TILE_BUSY
-     - An ALLOC names a live tile, a MERGE names a tile with an open merge,
-       or a MEASURE names a tile with an open merge.
+     - An ALLOC names a live tile; a MERGE or MEASURE names a tile with an
+       open merge whose E is not before the command's round; or a MERGE at S
+       names the same two tiles as a merge that closed with E = S - 1, whose
+       timelike seam edges between E and S would belong to neither merge.
    * - 8
      - NOT_MERGED
      - A SPLIT names two tiles whose open merges are not with each other, or
@@ -1247,8 +1344,10 @@ result stream keeps these orders:
   outcome belongs to both of its tiles.
 * A FENCE token leaves after every OUTCOME word of its tiles whose command
   was accepted before the FENCE, and after the byproduct of every SPLIT of
-  its tiles accepted before it has been folded into the frames. A FENCE
-  whose tiles have nothing outstanding is ready at once.
+  its tiles accepted before it has been folded into the frames. The same
+  holds for the byproduct of a merge of its tiles that a MERGE or MEASURE
+  accepted before the FENCE closed without a SPLIT. A FENCE whose tiles have
+  nothing outstanding is ready at once.
 * Words that become ready in the same cycle leave in this order: the words of
   the command being checked, then FENCE tokens whose wait ended, in command
   order, then OUTCOME words in ascending order of tile, where a merge outcome
@@ -1316,7 +1415,10 @@ frame bit when the merge is on its north edge, and its south Z frame bit XOR
 its X-graph offset when the merge is on its south edge. The east X frame bit
 and the south Z frame bit are kept like the frame bits from the high cut
 parities of the commit records (chapter "Lattice and decoding rules", section
-Tile windows during a merge), cleared at ALLOC. The tile's measured logical
+Tile windows during a merge), cleared at ALLOC, and they take the byproducts of
+the tile's splits as the X and Z frame bits do. The offset in the frame term
+includes the closure parities of the same splits whose byproducts the sample
+includes, those of the tile with E before S. The tile's measured logical
 on its east column or south row differs from the one on its west column or
 north row by the product of that graph's stabilizers, which the offset holds,
 and by the corrections that cross one column and not the other, which the two
@@ -1331,12 +1433,23 @@ parity is the readout of seam qubit 0 in round E, where the seam crosses the
 logical that the split basis reads. The byproduct parity and the outcome-cut
 parity are defined in the chapter "Lattice and decoding rules", section Seam
 windows. The byproduct goes into the frame of the seam owner: its Z frame bit
-after a ZZ merge and its X frame bit after an XX merge. Until then the split
-is pending on both tiles. A frame sample for a merge that starts at S waits
+and south Z frame bit after a ZZ merge, its X frame bit and east X frame bit
+after an XX merge.
+
+The seam readouts also close the facing stabilizers of the merge's other graph
+in both tiles, which changes the product of that graph's stabilizers. The
+frame unit adds each tile's closure parity to its offset of that graph. The
+closure parity is the XOR of the seam readouts of round E at the tile's chain
+nodes, readouts 0 to d - 2 for the west tile of a ZZ merge and the south tile
+of an XX merge and readouts 1 to d - 1 for the other tile, and the tile's
+closure flip parity from the seam windows (chapter "Lattice and decoding
+rules", section Offsets). The byproduct and the closure parities take effect
+together. Until then the split is pending on both tiles. A frame sample for a merge that starts at S waits
 only for the pending splits of the tile with E before S and includes only
 their byproducts. A readout outcome at M waits only for the pending splits
 with E before M. A seam window that is aborted completes its pending split
-with a byproduct of 0 and marks both tiles' frames untrusted.
+with a byproduct and closure parities of 0 and marks both tiles' frames
+untrusted.
 
 Readout outcomes
 ~~~~~~~~~~~~~~~~
@@ -1742,7 +1855,10 @@ Counters
 Counter i is a read-only register at 0x040 + 4 i. Each counter is 32 bits
 wide, 0 after reset, and saturates at 0xFFFFFFFF. Writing 1 to
 ``COUNTER_CLEAR`` clears every counter and ``ENGINE_CYCLES_MAX`` at the edge of
-the write, and an event at that edge is not counted.
+the write, and an event at that edge is not counted. Events reach the counters
+one cycle after the unit that raises them, so this edge is the one after the
+event in that unit. Events of several units, or of several RAMs, in one cycle
+are all counted, although some reach their counter a few cycles later.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1825,15 +1941,18 @@ or kinds is free.
      - an empty log
    * - 1
      - WINDOW_ABORT
-     - tile window aborted at its hard deadline or to free a ring slot; the
-       tile and the window's first round
+     - tile window aborted at its hard deadline, to free a ring slot, or
+       because its rows could not be rebuilt; the tile and the window's first
+       round
    * - 2
      - LOG_UNCORRECTABLE
-     - uncorrectable raw log word, the round is erased; the tile and round
+     - uncorrectable raw log word, the round is erased, also when a rebuild
+       reads the word; the tile and round
    * - 3
      - RING_UNCORRECTABLE
-     - uncorrectable detector ring word, the window restarts; the tile and
-       the window's first round
+     - uncorrectable detector ring word, the window's rows are rebuilt from
+       the raw ring and the window restarts; the tile and the window's first
+       round
    * - 4
      - ENGINE_UNCORRECTABLE
      - uncorrectable node table word, the window restarts; the tile, or the

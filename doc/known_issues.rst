@@ -13,81 +13,30 @@ Features not built yet
 
    * - item
      - reason
-   * - merge on a south or east edge after a split of the other type
-     - A split closes the tile's facing stabilizers with the seam readouts and
-       so changes the product of that graph's stabilizers, which the offset
-       bit does not follow. A tile that is XX-merged on its south edge after
-       a ZZ merge, or ZZ-merged on its east edge after an XX merge, gets a
-       wrong outcome about half the time, also without noise (review M15).
-       Byproducts are also not folded into the east X and south Z frame bits.
-       The reference model has the same rule, so the top-level tests agree
-       with the design. The model's tableau check keeps the case as an
-       expected failure.
-   * - the same pair merged again at E + 1
-     - The timelike edge of the facing nodes between E and E + 1 belongs to
-       neither merge's seam window (review M11).
-   * - a MERGE without its SPLIT
-     - Decoding ends at E, but the projected state keeps the merge open, so
-       the tiles stay busy until a SPLIT is accepted (review M14).
-   * - reaction time with four merges splitting in one round
-     - ``top_backlog_short`` measured 4,115 cycles from the packet of round
-       E + d to the OUTCOME, above the 3,840 of the requirements. The tile
-       windows that end at E committed within 1,123 cycles; the rest went to
-       the seam windows of four merges that split in the same round, queued
-       on two seam decoders with seam engine times up to 1,557 cycles per
-       graph. No attempt to shorten it has been made. The test runs in the
-       ``known`` target and stays out of the CI gate.
+   * - rebuild for a seam window
+     - A seam window that reads an uncorrectable detector-ring word of a tile
+       bank is aborted (``FAULT_SEAM_ABORT``, untrusted outcome) instead of
+       having the rows of both tiles rebuilt and being decoded again, as a
+       tile window is.
+   * - rebuild limits
+     - A rebuild that newly erases a round (its raw row now reads
+       uncorrectable) does not send that round's raw event again and does not
+       derive the layer tags of later rounds again. A rebuild fails, and the
+       window is aborted with ``FAULT_WINDOW_ABORT``, when the raw header of
+       one of its rounds or a payload word of the row before the window reads
+       uncorrectable. No test reaches these cases, and the reference model
+       cannot predict them.
    * - seam window deadline reference
      - The scheduler counts a seam window's deadlines from the newest queued
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - single faults near a seam
-     - The reference model's sweep of every single fault at d = 3 and 5
-       (``make model-full``) gives the right outcome for all of them, but 5
-       to 18 faults per sweep leave a frame or byproduct that differs from the
-       tableau simulation: a tile defect equally far from a seam edge and a
-       boundary goes to the boundary by the canonical order, and the seam
-       window then matches the rest to the opposite boundary.
-   * - model against its own simulated truth
-     - In ``split_chain`` (generator seed 59) and ``merge_east_edge`` (seed
-       43) every merge outcome of tile 1 differs from the tableau's value,
-       while other seeds and the noiseless runs agree. The design agrees with
-       the model there. The cause has not been found.
    * - erased rounds A and A + 1 together
      - The builder then sends the allocation event erased with parity 0, the
        frame unit sets the committed-through round to A - 2, and the offset
        of the other graph is not known.
-   * - rebuild of merged rounds
-     - No window is rebuilt yet (see below), and the seam store claims a word
-       on every build pulse of a round, so a future rebuild must not pulse
-       again.
-   * - seam store ECC events
-     - The seam store reports its corrected and uncorrectable events through
-       bank 0's event outputs, in cycles where bank 0 has none, behind a
-       4-bit pending counter that nothing checks for overflow.
-   * - top-level merge tests
-     - Each merge scenario runs on one seed, in variant A only. The 2,000-round
-       backlog run (``make test-top_backlog``) is outside CI and its figures
-       are not in the README unless it names them.
-   * - rebuild of a window after an uncorrectable detector-ring word
-     - The builder has no rebuild path. Until it has, such a window ends as
-       an aborted window, its frame is untrusted, and
-       ``FAULT_RING_UNCORRECTABLE`` and ``FAULT_WINDOW_ABORT`` are logged.
-   * - recovery tests at the top level
-     - No top-level test erases a round, injects an SRAM upset or heralds an
-       erasure. ``top_aborts`` drives every window past a hard deadline of one
-       round, but no test aborts a window in the decoder or checks the timing
-       of the hold output. The recovery target of the requirements has not
-       been measured.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
-   * - full register set at the top level
-     - Only the reset values, ``CTRL.START``, ``STATUS``, ``CURRENT_ROUND``,
-       ``ENGINE_CYCLES_MAX``, the packet, window and command counters, and in
-       ``top_aborts`` ``DEADLINES``, ``UNTRUSTED`` and the fault log are
-       checked at the top level. Register changes while traffic runs are not
-       tested.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -99,91 +48,118 @@ Weaknesses found by tests and reasoning
    * - item
      - reason
    * - Engine time with erased rounds
-     - Each erased round adds about 2,500 cycles per graph, because every node
-       of the erased layer joins its neighbours through zero-weight edges and
-       the union unit performs one union at a time (about 8 cycles each). At
-       d = 13, p = 0.1 % with 5 % of rounds erased the decoder testbench saw a
-       p99 of 14,123 cycles, more than twice the 6,240-cycle window period.
-       Two unions in flight would roughly halve it.
-   * - Touched-list overflow
-     - The touched list holds 336 words. A window with an erased round often
-       overflows it, and the clear pass then sweeps all 4,096 words, adding
-       4,096 cycles before the next job.
-   * - Node tables and peeling queue
-     - A corrected single-bit error in a node table word is neither counted nor
-       written back. The peeling queue uses 35-bit entries in 39-bit words and
-       carries four interleaved parity bits instead of SECDED; a parity error
-       restarts the window. The queue takes two 2,048 x 39 macros per graph.
+     - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
+       graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
+       without erased rounds. Two unions are in flight, but the node-table
+       port is busy in 87 % of the growth cycles of such a window, so only
+       fewer table accesses per union would shorten it further.
+   * - Touched list
+     - The touched list holds 336 words. Erased layers and their neighbours
+       are swept whole and take no entries, so a window with one erased round
+       at p = 0.1 % lists at most 84 words, but a window above about 300
+       listed words (seen at p = 1 %) still overflows it and costs the
+       4,096-cycle sweep. The touched-list RAM has no ECC, so an upset entry
+       would leave a stale node word for the next window.
+   * - Peeling queue macros
+     - The peeling queue stores 32-bit entries with SECDED, but still takes
+       two 2,048 x 39 macros per graph, because one search can queue every
+       node of a window's graph (2,184 at d = 13). Corrected queue words are
+       counted but not written back, since every entry is read once.
+   * - ECC events counted per read
+     - A corrected word is counted on every read until it is written back, so
+       one upset can count two or three times (peeling pop, walk and toggle,
+       or two reads of a node word before its write-back).
    * - Timer after a long gap
-     - The timer anchor only moves the current round forward. If the stream
-       stops long enough for the free-running timer to get two rounds ahead
-       (about 50,000 rounds at 20 ppm), no packet anchors it again and you
-       must reset the block. The protocol model keeps this case as an expected
-       violation.
+     - After a gap long enough for the timer to drift ``REPLAY_DEADLINE`` - 1
+       or more rounds ahead (about 250,000 rounds at 20 ppm), the first rounds
+       after the gap are erased before they arrive and dropped as late copies;
+       the timer then realigns. A coasting timer can be held by a stale copy
+       of a round until the next packet of the stream. A jump of the coasting
+       timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
+       handling of queued commands passed by such a jump was not checked.
+   * - Protocol model run time
+     - ``make model`` takes 140 s for the messages model on an idle machine,
+       but up to 304 s under load, past the 300 s limit of one model.
    * - Timing at 480 MHz
-     - ``make synth`` (slow corner, ideal clock, before placement) misses the
-       clock in variant A by 371 ps. The worst paths per unit are in the link
-       receiver (-371 ps, release base to scan round, after two attempts),
-       the tile decoders (-262 ps, node-table write data into the macro), the
-       scheduler (-110 ps, planned first round to the span's
-       last round, after two attempts) and the frame unit (-93 ps, merge
-       record to the result order, not attempted). The synthesis tool's own
-       layout estimate meets the clock with 39 ps to spare, which is not a
-       sign-off figure. Variant B misses by 244 ps (tile decoders -244 ps,
-       link receiver -156 ps, scheduler -94 ps). These figures were measured
-       before one attempt on the decoders' path, which now encodes the
-       stage-3 node word a cycle early: a synthesis of the tile decoder alone
-       moved that path from -20 ps to +579 ps, and its worst path is now the
-       defect word read (-63 ps). The whole top has not been synthesized
-       again since. No placement has been run.
+     - TIMING
    * - Area of the defect words
      - About a third of the registers are the decoders' 128 x 32 defect word
        arrays, kept in flops. A register file or macro would be smaller.
-   * - Node-table ECC events
-     - The ECC counters count the window store banks only. The node tables and
-       peeling queues of the decoders report no corrected or uncorrectable
-       event to the health unit.
    * - Link receiver live range across a patch change
      - With MEASURE at M and ALLOC at M + 1, the link receiver treats the tile
        as live only for the old patch until round M is built. If packet M is
        lost or corrupted, the packets of the new patch that arrive before M is
        built are dropped as stray and may be erased at their deadline. Found
-       by review (P5 of the review table), not by a test.
+       by review (P5 of the review table), not by a test. A fix needs the
+       queued ALLOC round of each tile from the layout table.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of
        different distances do not fall due in queue order. A design that
        compares only the oldest window of each patch would be several times
        smaller.
-   * - Reset-value hard deadline at small distances
-     - A window aborted in the decoder costs a 4,096-cycle table sweep, more
-       than the d-round window period at d up to 7, so the window after it
-       has little time left before its own hard deadline.
+   * - Restarted windows and hold
+     - A window restarted after an uncorrectable word waits for its rebuild
+       (390 to 720 cycles) and a clear pass of the decoder, so at small
+       distances it can pass its soft deadline and raise
+       ``hold_logical_clock_o``. The recovery tests allow hold in that case.
+       Only an overflowed touched list or more than four upset words in one
+       window cost the 4,096-cycle sweep.
    * - Raw-event port stalled by a tile two patches ahead
-     - The frame unit keeps one pending ALLOC and readout per tile. A tile
-       that completes a whole second patch while its first patch's final
-       window still decodes makes the shared event port wait. While it waits,
-       another tile whose new ALLOC is stuck behind it can have its first
-       commit of that patch applied and then cleared by the late ALLOC. This
-       needs two patches of at least two rounds inside one final window's
-       decode time and has not been seen in a test.
+     - A tile that completes a whole second patch while its first patch's
+       final window still decodes makes the frame unit's event port wait and
+       delays other tiles' raw events; their records wait and none is lost
+       (``top_alloc_behind_wait``). A long wait can push their windows past
+       the hard deadline. The parked window end of that rule is covered by
+       assertions only.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once
        round A is built, about two rounds later, so hold rises late in that
        case.
+   * - Single faults near a seam
+     - The reference model's sweep of every single fault at d = 3 and 5
+       (``make model-full``) gives the right outcome for all of them, but 5
+       to 18 faults per sweep leave a frame or byproduct that differs from the
+       tableau simulation: a tile defect equally far from a seam edge and a
+       boundary goes to the boundary by the canonical order, and the seam
+       window then matches the rest to the opposite boundary.
+   * - Outcomes against the simulated truth
+     - Not a model fault. The tableau value of an outcome that is random in
+       the logical state depends on the simulated error frame, which no
+       syndrome reveals, and the decoder's frame can differ from it by a
+       stabilizer of the logical state. Every later outcome that
+       anticommutes with that stabilizer then differs from the tableau value
+       too. Cases in the scenarios: an X error in the allocation round on
+       a tile prepared in X (``merge_east_edge``), a defect tied between the
+       west and the bottom time boundary (``split_chain``), a d = 3 failure
+       (``merge_edges_d3``), a seam low-boundary flip counted into the owner's
+       byproduct (``recovery_short_a``). Removing the one or two errors named
+       makes every outcome agree. A logical replay that takes random outcomes
+       from the model and checks the determined ones was run once by hand and
+       is not a test of the repository.
+   * - One seed per scenario
+     - Each top-level scenario runs on one seed, and the merge scenarios in
+       variant A only. Random upsets in the recovery runs are not read in
+       every RAM kind: in variant A none of the parked lists and seam-decoder
+       peeling RAMs were read.
    * - Counter saturation
      - The 32-bit saturation of the counters cannot be reached from the unit's
        ports in a test of normal length, so only the bound checker's
        assertion covers it.
+   * - Register tests not done
+     - ``ROUND_PERIOD`` is changed only with no live tile, ``AHEAD_ROUNDS``
+       only through the lead rule, and ``SCRUB_EN`` and ``SCRUB_INTERVAL``
+       only for access. A POP or an overflow clear at the same edge as a new
+       fault cannot be aimed from the ports, and hold rising within four
+       cycles of a round boundary is checked with a margin of 64 cycles,
+       because the boundary is not visible at the ports.
    * - Logical failure rate check
      - The windowed and whole-history decoders fail on almost the same shots
        (8 of 286 shots differ at d = 5), so the factor-of-1.5 check can only
        find a gross windowing fault.
    * - CI time
-     - ``bash .ci/run`` took 16 min 20 s on an 8-core machine, above the aim of
-       ten minutes. The Verilator build of the top-level testbench with ten
-       decoders and the merge tests in both simulators take most of it.
+     - CITIME
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a
