@@ -1,4 +1,4 @@
-// Touched list, upset words, clear pass and sweep
+// Touched list, upset words, clear pass, sweep and scrubber
 
 module psc_uf_clear
   import psc_pkg::*;
@@ -26,11 +26,13 @@ module psc_uf_clear
     input logic   clear_start_i,
     input logic   restart_start_i,
 
-    // Clean-word writes into the node table
+    // Clean-word writes into the node table, and scrub reads of the same address
     output logic       write_valid_o,
+    output logic       read_valid_o,
     output node_addr_t write_addr_o,
     output logic       done_o,
-    output logic       overflow_o
+    output logic       overflow_o,
+    output logic       scrub_busy_o
 );
 
   localparam int unsigned LayerWordW = ROW_W + HCOL_W;
@@ -54,7 +56,8 @@ module psc_uf_clear
   logic sweep_mode;
   logic list_write;
   logic list_read;
-  node_addr_t list_rdata;
+  logic [NODE_ADDR_W:0] list_rdata;
+  logic list_bad;
   logic sweep_next;
 
   node_addr_t [UpsetDepth-1:0] upset_q;
@@ -65,6 +68,12 @@ module psc_uf_clear
   logic upset_add;
   logic upset_lost;
   logic upset_write;
+
+  logic [TABLE_SCRUB_W-1:0] scrub_timer_q;
+  logic [2:0] scrub_step_q;
+  node_addr_t scrub_addr_q;
+  logic scrub_start;
+  logic scrub_fix;
 
   // Append until the list is full; past that the clear pass sweeps the whole table. A word of a
   // layer that the pass sweeps whole needs no entry.
@@ -147,15 +156,18 @@ module psc_uf_clear
 
   psc_ram_sp #(
       .DEPTH(TOUCHED_DEPTH),
-      .WIDTH(NODE_ADDR_W)
+      .WIDTH(NODE_ADDR_W + 1)
   ) u_touched (
       .clk_i  (clk_i),
       .req_i  (list_write || list_read),
       .we_i   (list_write),
       .addr_i (list_write ? count_q[TOUCHED_ADDR_W-1:0] : index_q[TOUCHED_ADDR_W-1:0]),
-      .wdata_i(touch_addr_i),
+      .wdata_i({^touch_addr_i, touch_addr_i}),
       .rdata_o(list_rdata)
   );
+
+  // An entry with a parity error could name any word, so the pass falls back to the sweep
+  assign list_bad = (phase_i == PH_CLEAR) && !sweep_q && read_q && (^list_rdata);
 
   // Sweep the whole table when the list overflowed, and after a stop also when an upset word went
   // unnoted. A corrected word beyond the notes at the end of a decode is still written back.
@@ -192,8 +204,11 @@ module psc_uf_clear
       write_valid_o = 1'b1;
       write_addr_o  = upset_q[upset_index_q[UpsetCountW-2:0]];
     end else if (phase_i == PH_CLEAR) begin
-      write_valid_o = read_q;
-      write_addr_o  = list_rdata;
+      write_valid_o = read_q && !list_bad;
+      write_addr_o  = list_rdata[NODE_ADDR_W-1:0];
+    end else if (phase_i == PH_IDLE) begin
+      write_valid_o = scrub_fix;
+      write_addr_o  = scrub_addr_q;
     end
   end
 
@@ -227,6 +242,10 @@ module psc_uf_clear
       index_q <= '0;
       read_q  <= 1'b0;
       sweep_q <= sweep_next;
+    end else if (list_bad) begin
+      index_q <= '0;
+      read_q  <= 1'b0;
+      sweep_q <= 1'b1;
     end else begin
       read_q <= list_read;
       if (sweep_mode ? write_valid_o : list_read) begin
@@ -236,5 +255,34 @@ module psc_uf_clear
   end
 
   assign overflow_o = overflow_q;
+
+  // Scrubber: between decodes read one word every TABLE_SCRUB_INTERVAL idle cycles; a job taken
+  // at the timer's wrap skips that turn. The read's ECC event arrives two cycles later. An idle
+  // table holds only clean words, so an upset word, corrected or not, is rewritten as the clean
+  // word in that cycle, which also cancels the pipe's own write-back. The graph is not ready from
+  // the read to the rewrite, so a job waits at most three cycles. A stop in between leaves the word
+  // to its upset note.
+  assign scrub_start = (phase_i == PH_IDLE) && !job_clear_i && (scrub_step_q == '0)
+      && (scrub_timer_q == '1);
+  assign read_valid_o = scrub_step_q[0] && (phase_i == PH_IDLE);
+  assign scrub_fix = scrub_step_q[2] && upset_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_timer_q <= '0;
+      scrub_step_q  <= '0;
+      scrub_addr_q  <= '0;
+    end else begin
+      scrub_step_q <= {scrub_step_q[1], read_valid_o, scrub_start};
+      if (phase_i == PH_IDLE) begin
+        scrub_timer_q <= scrub_timer_q + 1'b1;
+      end
+      if (scrub_step_q[2]) begin
+        scrub_addr_q <= scrub_addr_q + 1'b1;
+      end
+    end
+  end
+
+  assign scrub_busy_o = scrub_step_q != '0;
 
 endmodule

@@ -334,7 +334,7 @@ module psc_uf_engine_checker
           touched[g][touch_addr[g]] <= 1'b1;
         end
 
-        // Between decodes only write-backs of corrected words reach the table
+        // Between decodes only write-backs of corrected words and scrub rewrites reach the table
         if ((phase[g] == PH_IDLE) && table_req[g] && table_we[g]) begin
           assert (node_word_t'(table_wdata[g][WORD_W-1:0]) == shadow[g][table_addr[g]])
           else $error("graph %0d: word %03h changed between decodes", g, table_addr[g]);
@@ -392,12 +392,18 @@ module psc_uf_engine_checker
       (list_words[g] <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS))
         && (parked_words[g] <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS)));
 
-    // Tables are read only by growth and peeling, so every upset note of a decode is taken before
-    // the clear pass reaches the notes
+    // Tables are read only by growth, peeling and the scrubber between decodes, so every upset note
+    // of a decode is taken before the clear pass reaches the notes
     assert_read_phase :
     assert property (@(posedge clk_i) disable iff (!checks_on)
       table_req[g] && !table_we[g] |-> (phase[g] inside {PH_DEFECTS, PH_SCAN, PH_SETTLE, PH_PASS_A,
-        PH_PASS_B, PH_PEEL}));
+        PH_PASS_B, PH_PEEL, PH_IDLE}));
+
+    // No job starts while a scrub read is in flight
+    assert_scrub_no_start :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      table_req[g] && !table_we[g] && (phase[g] == PH_IDLE) |=> (phase[g] inside {PH_IDLE,
+        PH_STOPPED}) ##1 (phase[g] inside {PH_IDLE, PH_STOPPED}));
 
     // A table read is issued only when no write holds the port
     assert_port_free :

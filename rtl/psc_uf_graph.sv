@@ -450,13 +450,15 @@ module psc_uf_graph
     full_layers = (erased_layers | (erased_layers << 1) | (erased_layers >> 1)) & window_layers;
   end
 
-  // Touched list, upset words, clear pass and sweep
+  // Touched list, upset words, clear pass, sweep and scrubber
   logic clear_write;
+  logic clear_read;
   node_addr_t clear_addr;
   logic clear_done;
   logic clear_start;
   logic restart_start;
   logic touched_overflow;
+  logic scrub_busy;
   logic table_upset;
 
   assign table_upset = table_corrected || table_uncorrectable;
@@ -474,12 +476,14 @@ module psc_uf_graph
       .clear_start_i  (clear_start),
       .restart_start_i(restart_start),
       .write_valid_o  (clear_write),
+      .read_valid_o   (clear_read),
       .write_addr_o   (clear_addr),
       .done_o         (clear_done),
-      .overflow_o     (touched_overflow)
+      .overflow_o     (touched_overflow),
+      .scrub_busy_o   (scrub_busy)
   );
 
-  // Direct table access: peel, clear and sweep
+  // Direct table access: peel, clear, sweep and scrub
   always_comb begin
     direct_valid = 1'b0;
     direct_we = 1'b1;
@@ -490,8 +494,9 @@ module psc_uf_graph
       direct_we = peel_req_we_i;
       direct_addr = peel_req_addr_i;
       direct_wdata = peel_req_wdata_i;
-    end else if (clear_write) begin
+    end else if (clear_write || clear_read) begin
       direct_valid = 1'b1;
+      direct_we = clear_write;
     end
   end
 
@@ -649,7 +654,7 @@ module psc_uf_graph
   assign peel_abort_o = stop_now;
   assign clear_start = (phase_q == PH_PEEL) && peel_done_i && !peel_uncorrectable_i && !stop_now;
   assign restart_start = (phase_q == PH_STOPPED) && restart_i && !stop_now;
-  assign clean_o = (phase_q == PH_IDLE);
+  assign clean_o = (phase_q == PH_IDLE) && !scrub_busy;
   assign peel_ok_o = peel_ok_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -40,6 +40,11 @@ package psc_uf_pkg;
   // Words written in free table cycles: corrected words and path compression
   localparam int unsigned SIDE_DEPTH = 4;
 
+  // Idle cycles between scrub reads of a node table: a table of 4,096 words is walked in 262,144
+  // idle cycles
+  localparam int unsigned TABLE_SCRUB_INTERVAL = 64;
+  localparam int unsigned TABLE_SCRUB_W = $clog2(TABLE_SCRUB_INTERVAL);
+
   // ECC event sources of a tile decoder, one bit per graph each: node table, list queue, parked
   // queue and peeling unit
   localparam int unsigned ECC_SOURCE_TABLE = 0;

@@ -23,7 +23,8 @@ module tb_tile_decoder;
     PLAN_QUEUE_SINGLE,
     PLAN_QUEUE_DOUBLE,
     PLAN_TABLE_CLEAN,
-    PLAN_ABORT_UPSET
+    PLAN_ABORT_UPSET,
+    PLAN_TOUCHED
   } plan_e;
 
   logic clk;
@@ -66,6 +67,8 @@ module tb_tile_decoder;
   int unsigned reset_mid_windows;
   int unsigned abort_mid_windows;
   int unsigned abort_upset_windows;
+  int unsigned inject_touched_windows;
+  int unsigned scrub_upset_words;
   bit perf_mode;
   bit scan_every;
   int unsigned perf_min_windows;
@@ -167,6 +170,12 @@ module tb_tile_decoder;
   int unsigned abort_upset_taken;
   bit attempt_upset_words[NUM_GRAPHS][node_addr_t];
 
+  // Touched-list entries and idle node table words upset
+  logic [NUM_GRAPHS-1:0] touched_armed;
+  int unsigned touched_landed;
+  int unsigned scrub_single_ok;
+  int unsigned scrub_double_ok;
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -238,6 +247,8 @@ module tb_tile_decoder;
       logic [CODE_W-1:0] stored;
       node_word_t stored_word;
       node_addr_t address;
+      int unsigned touched_entry;
+      int unsigned touched_bit;
       #(ClockPeriod / 8);
       if (rst_ni) begin
         // Flip one bit of each listed word before the engine reads it
@@ -261,6 +272,19 @@ module tb_tile_decoder;
             single_late_flips++;
             repair_due.delete(late_address);
           end
+        end
+
+        // Flip one bit of one touched-list entry once peeling has started, when the list is complete
+        if (touched_armed[g] && dut.u_engine.g_graph[g].u_graph.phase_q == PH_PEEL &&
+            dut.u_engine.g_graph[g].u_graph.u_clear.count_q != '0) begin
+          touched_entry = $urandom_range(int'(dut.u_engine.g_graph[g].u_graph.u_clear.count_q) - 1);
+          touched_bit = $urandom_range(NODE_ADDR_W);
+          dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.g_model.flip_bit(TOUCHED_ADDR_W'(touched_entry),
+                                                                            4'(touched_bit));
+          touched_armed[g] = 1'b0;
+          touched_landed++;
+          $display("%0t: flipped bit %0d of touched-list entry %0d of %0d in graph %0d", $time, touched_bit,
+                   touched_entry, dut.u_engine.g_graph[g].u_graph.u_clear.count_q, g);
         end
 
         // Count the reads of upset words and expect a corrected word to be repaired. Note each word
@@ -327,6 +351,82 @@ module tb_tile_decoder;
       dut.u_engine.g_graph[1].u_table.g_model.flip_bit(address, 6'(bit_second));
     end
   endfunction
+
+  // Node table access of one graph for the scrub checks
+  function automatic node_addr_t scrub_next(input int unsigned g);
+    return (g == 0) ? dut.u_engine.g_graph[0].u_graph.u_clear.scrub_addr_q
+        : dut.u_engine.g_graph[1].u_graph.u_clear.scrub_addr_q;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] table_peek(input int unsigned g, input node_addr_t address);
+    return (g == 0) ? dut.u_engine.g_graph[0].u_table.g_model.peek(address)
+        : dut.u_engine.g_graph[1].u_table.g_model.peek(address);
+  endfunction
+
+  // Upset one or two bits of an idle node table word a few words ahead of the scrubber, wait for
+  // its scrub read and check the event and the rewritten clean word
+  task automatic scrub_upset(input int unsigned g, input bit double_flip);
+    node_addr_t address;
+    int unsigned bit_first;
+    int unsigned bit_second;
+    int unsigned corrected_start;
+    int unsigned uncorrectable_start;
+    int unsigned waited;
+    logic [CODE_W-1:0] stored;
+
+    // Wait for the end of a sweep after a reset
+    waited = 0;
+    while (dec_sched_job_ready !== 1'b1 && waited < ReadyWatchdogCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(dec_sched_job_ready === 1'b1, $sformatf("idle graph %0d: decoder not ready within %0d cycles", g,
+                                                  ReadyWatchdogCycles));
+    @(negedge clk);
+    #(ClockPeriod / 8);
+    address = scrub_next(g) + NODE_ADDR_W'(2);
+    bit_first = $urandom_range(CODE_W - 1);
+    bit_second = (bit_first + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+    corrected_start = ecc_event_corrected[ECC_SOURCE_TABLE+g];
+    uncorrectable_start = ecc_event_uncorrectable[ECC_SOURCE_TABLE+g];
+    if (double_flip) begin
+      flip_two(g, address, bit_first, bit_second);
+    end else if (g == 0) begin
+      dut.u_engine.g_graph[0].u_table.g_model.flip_bit(address, 6'(bit_first));
+    end else begin
+      dut.u_engine.g_graph[1].u_table.g_model.flip_bit(address, 6'(bit_first));
+    end
+    $display("%0t: idle graph %0d: flipped bit %0d%s of word %03h", $time, g, bit_first,
+             double_flip ? $sformatf(" and %0d", bit_second) : "", address);
+    waited = 0;
+    while (ecc_event_corrected[ECC_SOURCE_TABLE+g] == corrected_start
+           && ecc_event_uncorrectable[ECC_SOURCE_TABLE+g] == uncorrectable_start
+           && waited < 8 * (TABLE_SCRUB_INTERVAL + 4)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    stored = table_peek(g, address);
+    $display("%0t: idle graph %0d: word %03h scrubbed after %0d cycles, events %0d corrected %0d uncorrectable, code %h",
+             $time, g, address, waited, ecc_event_corrected[ECC_SOURCE_TABLE+g] - corrected_start,
+             ecc_event_uncorrectable[ECC_SOURCE_TABLE+g] - uncorrectable_start, stored);
+    check(ecc_event_corrected[ECC_SOURCE_TABLE+g] - corrected_start == (double_flip ? 0 : 1)
+          && ecc_event_uncorrectable[ECC_SOURCE_TABLE+g] - uncorrectable_start == (double_flip ? 1 : 0),
+          $sformatf("idle graph %0d: %s upset of word %03h gave %0d corrected and %0d uncorrectable events", g,
+                    double_flip ? "double" : "single", address,
+                    ecc_event_corrected[ECC_SOURCE_TABLE+g] - corrected_start,
+                    ecc_event_uncorrectable[ECC_SOURCE_TABLE+g] - uncorrectable_start));
+    check(clean_code(stored) && node_word_t'(stored[WORD_W-1:0]) == CLEAN_WORD,
+          $sformatf("idle graph %0d: word %03h holds code %h after its scrub", g, address, stored));
+    if (clean_code(stored) && node_word_t'(stored[WORD_W-1:0]) == CLEAN_WORD) begin
+      if (double_flip) begin
+        scrub_double_ok++;
+      end else begin
+        scrub_single_ok++;
+      end
+    end
+  endtask
 
   // Defect words of a window past layer 0, where no carry bit can cancel the defect, as graph and
   // address pairs
@@ -717,7 +817,7 @@ module tb_tile_decoder;
         continue;
       end
       if (plan == PLAN_TABLE || plan == PLAN_SINGLE || plan == PLAN_QUEUE_SINGLE
-          || plan == PLAN_QUEUE_DOUBLE) begin
+          || plan == PLAN_QUEUE_DOUBLE || plan == PLAN_TOUCHED) begin
         windows[k].defects(0, list);
         windows[k].defects(1, other);
         if (list.size() + other.size() == 0) begin
@@ -930,6 +1030,9 @@ module tb_tile_decoder;
         flip_request = '1;
         late_armed[late_graph] = 1'b1;
       end
+      if (plan == PLAN_TOUCHED) begin
+        touched_armed = '1;
+      end
       if (plan == PLAN_ABORT_UPSET) begin
         flip_request = '1;
         upset_events_start = ecc_event_corrected[ECC_SOURCE_TABLE] + ecc_event_corrected[ECC_SOURCE_TABLE+1];
@@ -1003,6 +1106,7 @@ module tb_tile_decoder;
       psc_tb_decode_pkg::queue_armed = 1'b0;
       flip_request = '0;
       late_armed = '0;
+      touched_armed = '0;
       if (!attempt_done) begin
         fail($sformatf("%s: no done record within %0d cycles of dispatch", w.name(), watchdog_cycles));
         resync = 1'b1;
@@ -1202,6 +1306,10 @@ module tb_tile_decoder;
     psc_tb_decode_pkg::inject_done = 1'b0;
     flip_request = '0;
     late_armed = '0;
+    touched_armed = '0;
+    touched_landed = 0;
+    scrub_single_ok = 0;
+    scrub_double_ok = 0;
     late_address = '0;
     late_bit = 0;
     restart_timing = 1'b0;
@@ -1250,6 +1358,13 @@ module tb_tile_decoder;
     if (!$value$plusargs("abort_mid=%d", abort_mid_windows)) begin
       abort_mid_windows = 0;
     end
+    if (!$value$plusargs("inject_touched=%d", inject_touched_windows)) begin
+      inject_touched_windows = 0;
+    end
+    if (!$value$plusargs("scrub_upsets=%d", scrub_upset_words)) begin
+      scrub_upset_words = 0;
+    end
+    $display("options: inject_touched %0d, scrub_upsets %0d", inject_touched_windows, scrub_upset_words);
     perf_mode = $test$plusargs("perf");
     scan_every = !$test$plusargs("no_table_scan");
     if (!$value$plusargs("perf_min_windows=%d", perf_min_windows)) begin
@@ -1319,6 +1434,7 @@ module tb_tile_decoder;
     plan_windows(PLAN_QUEUE_DOUBLE, inject_queue_double_windows);
     plan_windows(PLAN_TABLE_CLEAN, inject_clean_windows);
     plan_windows(PLAN_ABORT_UPSET, abort_upset_windows);
+    plan_windows(PLAN_TOUCHED, inject_touched_windows);
     offset_windows = 0;
     high_windows = 0;
     merge_windows = 0;
@@ -1345,6 +1461,11 @@ module tb_tile_decoder;
     while (k < windows.size() && read_errors == 0) begin
       run_window(k, next);
       k = next;
+    end
+
+    // Upset idle words ahead of the scrubber, single and double in turn, each graph in turn
+    for (int unsigned n = 0; n < scrub_upset_words; n++) begin
+      scrub_upset(n % NUM_GRAPHS, 1'((n / NUM_GRAPHS) % 2));
     end
     // Close the run
     repeat (10) @(posedge clk);
@@ -1457,6 +1578,18 @@ module tb_tile_decoder;
     if (abort_mid_windows > 0) begin
       $display("aborts: %0d issued, %0d ended DEC_ABORTED", aborts_issued, aborts_taken);
       check(aborts_issued > 0, "no abort issued");
+    end
+    if (inject_touched_windows > 0) begin
+      $display("touched-list entry upsets: %0d windows planned, %0d entries upset", inject_touched_windows,
+               touched_landed);
+      check(touched_landed > 0, "no touched-list entry upset landed");
+    end
+    if (scrub_upset_words > 0) begin
+      $display("idle word upsets: %0d, scrubbed clean: %0d single, %0d double", scrub_upset_words,
+               scrub_single_ok, scrub_double_ok);
+      check(scrub_single_ok + scrub_double_ok == scrub_upset_words,
+            $sformatf("%0d of %0d idle word upsets scrubbed clean", scrub_single_ok + scrub_double_ok,
+                      scrub_upset_words));
     end
     if (abort_upset_windows > 0) begin
       $display("aborts after more upset words than notes: %0d planned, %0d ended DEC_ABORTED",
