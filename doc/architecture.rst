@@ -858,7 +858,8 @@ The tables carry no epoch tags and nothing depends on their reset contents.
 During a decode the engine appends the address of every word that it writes
 for the first time to a touched list, but for words of the layers that the
 clear pass sweeps whole. After peeling, a clear pass rewrites exactly those
-words to the all-zero word, which stands for an untouched node, and then
+words to the clean word, which stands for an untouched node (a root of size
+one with no parent edge, not visited, no defect), and then
 every word of each swept layer that took a word without an entry, 128 a
 layer. Peeling cannot do this on its own, because half-grown edges at the rim
 of a cluster and defect-free clusters of erased edges lie outside the trees
@@ -866,6 +867,13 @@ that it walks. Last, the pass rewrites
 the words that the upset notes name (below). After reset and after a window
 whose list overflowed, the engine sweeps the whole table instead, one word per
 cycle. The engine accepts no job until the clear pass or the sweep is done.
+
+Each touched-list entry carries an even-parity bit over its 12 address bits,
+13 bits an entry. An entry that the clear pass reads with a parity error
+could name any word, so the pass writes nothing for it and turns into the
+whole-table sweep from its first word, which is always safe. A double upset
+of one entry passes the check and leaves a stale word; this is accepted for
+a list of 336 entries of 13 bits that each window writes anew.
 
 Every read of a node table word that needed a correction or found an
 uncorrectable word, by the engine or for the peeling unit, also notes the
@@ -899,8 +907,10 @@ upset word, because:
   and its note rewrites it;
 - no read follows the cycle of the stop, and a note is taken two cycles after
   its read, so the notes are complete before the clear pass reaches them.
-  The engine checker asserts that no table is read outside growth and
-  peeling;
+  The engine checker asserts that no table is read outside growth, peeling
+  and the scrubber between decodes. A scrub read in flight at a stop of a
+  graph that had already finished its clear pass is noted like any other
+  read, and its note rewrites the word;
 - a graph that was already in its clear pass when the other graph stopped
   starts the pass again from its first entry.
 
@@ -950,10 +960,29 @@ an entry of the same address waiting takes no second entry; with every entry
 full, a corrected word is not written back, stays correctable and is reported
 again at its next read.
 
+Words that no window touches are read only by the scrubber. While a graph is
+idle (no job, no clear pass or sweep), its scrubber reads one word of its
+table every ``TABLE_SCRUB_INTERVAL`` idle cycles (64, a constant of
+``psc_uf_pkg``) through the direct access port of the pipeline, in ascending
+address order, so it walks a table of 4,096 words in 262,144 idle cycles,
+about 0.55 ms at 480 MHz when the tile decoder is idle. The walk is slower
+in proportion to the time the decoder is busy, and stands still while jobs
+run back to back. The read's ECC event arrives two cycles after the read.
+An idle table holds only clean words, so a word read with a correction or
+found uncorrectable is rewritten in that cycle with the clean word; this
+direct write also cancels the pipeline's own write-back of the corrected
+word under the hazard rule above. The graph reports itself not ready from
+the read to the rewrite, three cycles, so a job that arrives waits at most
+for the scrub access in flight and a job never starts under it. The
+scrubber takes no table cycle of a decode and changes no decoded result.
+The engine checker asserts that no job starts within two cycles of a scrub
+read, and that every write between decodes stores the word the table held.
+
 The decoder reports ECC events on ``dec_ecc_corrected_o`` and
 ``dec_ecc_uncorrectable_o``, one bit per source, registered: a read that needed
 a correction or found an uncorrectable word raises one pulse, also when a
-flush discards the operation. A word read twice before its write-back counts
+flush discards the operation. Scrub reads report on the node table's
+sources like any other read. A word read twice before its write-back counts
 twice. The work queues, which are read once per word, report corrected words
 but do not write them back.
 

@@ -58,8 +58,15 @@ Weaknesses found by tests and reasoning
        are swept whole and take no entries, so a window with one erased round
        at p = 0.1 % lists at most 84 words, but a window above about 300
        listed words (seen at p = 1 %) still overflows it and costs the
-       4,096-cycle sweep. The touched-list RAM has no ECC, so an upset entry
-       would leave a stale node word for the next window.
+       4,096-cycle sweep. Touched-list entries carry one parity bit, whose
+       failure forces that sweep; a double upset in one entry passes the
+       check and leaves a stale node word for the next window.
+   * - Node-table scrubber
+     - The scrubber reads one node-table word every 64 idle cycles of its
+       graph, so a table is walked in 262,144 idle cycles (0.55 ms at 480 MHz)
+       and more slowly under load, and it does not advance while jobs run
+       back to back. The peeling queues have no scrubber: every entry is
+       written before it is read in a window.
    * - Peeling queue macros
      - The peeling queue stores 32-bit entries with SECDED, but still takes
        two 2,048 x 39 macros per graph, because one search can queue every

@@ -11,9 +11,12 @@ This release decodes static patches and, in variant A, merges and splits end
 to end through the top level `psc_top`: allocation, syndrome rounds with
 replays of corrupted packets, windowed decoding of tiles and seams, frames,
 merge and readout outcomes, split byproducts, FRAME and FENCE replies and
-every command check. The recovery paths that rebuild a window are not built
-yet, and some merge sequences still give wrong outcomes;
-`doc/known_issues.rst` lists them.
+every command check, with the recovery paths of the requirements: replayed
+and erased rounds, SECDED and scrubbing on every window and state RAM, windows
+rebuilt from the raw ring and decoded again after an uncorrectable word, and
+deadlines that raise hold or abort a window. A seam window is not rebuilt yet,
+and some parts are weak or miss their figures; `doc/known_issues.rst` lists
+them.
 
 ## Block diagram
 
@@ -38,8 +41,8 @@ adjacency generator behind one job interface.
 |---|---|---|
 | package, RAM, reset and SECDED wrappers | built | `secded` |
 | adjacency generator `psc_adj_gen` | built, with merged rounds | `adj_gen` (every node at every odd d against edges derived from stabilizer supports, and directed merge cases) |
-| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds | `decoder_windows`, `decoder_faults`, `decoder_mutant`, `decoder_merge` (bit for bit against the reference model) |
-| command and layout controller `psc_cmd_ctrl` | built | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b` |
+| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds | `decoder_windows`, `decoder_faults` (node-table, row and queue upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model) |
+| command and layout controller `psc_cmd_ctrl` | built | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b`, `cmd_merge_no_split_a`, `cmd_merge_no_split_b` |
 | link receiver `psc_link_rx` | built | `link_directed` (each counterexample of the protocol model as a case), `link_random` |
 | window store `psc_win_store` with the seam store | built | `store_directed`, `store_random`, `store_seam` |
 | health and CSR unit `psc_health_csr` | built | `health_csr_a`, `health_csr_b`, `health_csr_soak` |
@@ -47,7 +50,7 @@ adjacency generator behind one job interface.
 | window scheduler `psc_win_sched` | built, tile and seam windows | top-level tests |
 | frame and outcome unit `psc_frame_out` | built, readout and merge outcomes | top-level tests |
 | seam decoders `psc_seam_decoder` | built (variant A) | top-level merge tests (seam commit records against the model) |
-| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, and 20 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_backlog_short`) |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, 24 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`) and 10 register tests (`top_regs_*`) |
 
 The top-level tests drive the ports with models of the readout front end
 (packets from the NumPy noise generator, backpressure, corrupted first
@@ -56,12 +59,12 @@ every result word and every tile and seam window's commit record with the
 Python reference model. They run in the team simulator and in Verilator. The
 merge tests cover the five corner cases of the requirements, merges on every
 edge at d = 3, 5 and 13, noiseless merges, and the review cases of
-`doc/design_review.rst`. The reference model checks its packets and the
-outcomes of noiseless merges against a stabilizer tableau simulation of its
-own.
-
-`top_backlog_short` fails its reaction-time check and runs only in
-`make known`; `doc/known_issues.rst` gives the figure.
+`doc/design_review.rst`. The recovery tests inject single- and double-bit
+upsets into the simulation models of every RAM kind, corrupt, drop and erase
+packets, and check the ECC counters and fault records as well. The register
+tests (`tb_top_regs`) drive the AXI4-Lite port of the top level with its own
+testbench. The reference model checks its packets and the outcomes of
+noiseless merges against a stabilizer tableau simulation of its own.
 
 The register header `sw/psc_regs.h` is checked against the register map of
 the interface specification and the package by `regs`. The lattice
@@ -75,15 +78,21 @@ reference model has tests of its own (`model`).
   canonical peeling, commit filtering, carry rows and cut parities, heralded
   erasures and erased rounds at zero weight, time boundaries at allocation and
   readout.
-- SECDED on the node tables. An uncorrectable word stops the window, which
-  releases nothing and can be dispatched again. A clear pass over the touched
-  words between windows and a full sweep after reset, abort or restart.
+- SECDED on the node tables and peeling queues; corrected node words are
+  written back, and every corrected and uncorrectable event of every RAM is
+  counted. An uncorrectable word stops the window, which releases nothing and
+  is dispatched again. A clear pass over the touched words and noted upset
+  words between windows, also after an error or abort; a full sweep only
+  after reset or an overflowed list.
+- Windows restarted after an uncorrectable detector-ring word: the builder
+  rebuilds their rows from the raw ring with the layer tags of the raw rows,
+  also across a merge and a split.
 - Command checks against the projected tile state in both variants, per-tile
   timed queues and the layout table with its shadow record.
 - Syndrome intake at line rate with a 128-bit-per-cycle CRC-32, the
-  current-round timer anchored to the stream, replay requests, retries and
-  erasure at the deadline, following the replay protocol that was
-  model-checked in Murphi.
+  current-round timer anchored to the stream and realigned after a gap,
+  replay requests, retries and erasure at the deadline, following the replay
+  protocol that was model-checked in Murphi.
 - Window store banks with SECDED on every word, a fixed-priority arbiter and a
   scrubber whose write-back a functional write cancels.
 - The AXI4-Lite register file with counters, the fault log and the hold
@@ -102,8 +111,9 @@ reference model has tests of its own (`model`).
   tile windows with crossings into a seam store with SECDED, windows planned
   so that a commit region ends at every split, seam windows on two seam
   decoders with their own deadlines and aborts, merge outcomes with offsets
-  and east and south frame bits, and split byproducts kept pending with their
-  rounds.
+  and east and south frame bits that follow every split's closure parities,
+  split byproducts kept pending with their rounds, and merges that end at E
+  without their SPLIT.
 
 ## Build and test
 
@@ -122,7 +132,9 @@ make perf-decoder  # engine time at d = 13, p = 0.1 % (outside CI)
 make ler           # logical failure rates of the reference decoders (outside CI)
 make model         # Murphi models of the replay protocol (outside CI, needs rumur)
 make model-full    # single-fault sweeps of merges in the reference model (outside CI)
-make known         # known failing tests, reported without failing
+make known         # known failing tests, reported without failing (none at present)
+make test-top_backlog   # 2,000 rounds, eight tiles, four merges at a time (outside CI)
+make test-top_recovery  # 2,000 rounds with corrupted packets and RAM upsets, both variants (outside CI)
 make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 ```
 
