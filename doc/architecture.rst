@@ -873,7 +873,7 @@ Each touched-list entry carries an even-parity bit over its 12 address bits,
 could name any word, so the pass writes nothing for it and turns into the
 whole-table sweep from its first word, which is always safe. A double upset
 of one entry passes the check and leaves a stale word; this is accepted for
-a list of 336 entries of 13 bits that each window writes anew.
+a list of 315 entries of 13 bits that each window writes anew.
 
 Every read of a node table word that needed a correction or found an
 uncorrectable word, by the engine or for the peeling unit, also notes the
@@ -931,8 +931,9 @@ abort after more upset words than notes still sweeps, 4,099 cycles.
 Size rule of the touched list: an erased round gives every timelike edge of
 its layer zero weight, so its layer and the two layers next to it fill
 completely (3 x 84 nodes per graph at d = 13). The clear pass sweeps these
-layers whole and the list takes none of their words. The list's 336 entries
-(``TOUCHED_DEPTH``) hold the words that growth from defects and heralded
+layers whole and the list takes none of their words. The list's 315 entries
+(``TOUCHED_DEPTH``, 4,095 bits with the parity bit, under the synthesis limit
+of 4,096 bits for one flop array) hold the words that growth from defects and heralded
 erasures writes elsewhere: at d = 13 and p = 0.1 % a graph listed at most 105
 words over 1,000 windows without erased rounds and 84 in the windows with one
 erased round; at p = 0.5 % with 1 % heralded erasures 295. A window of more,

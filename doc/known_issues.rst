@@ -54,7 +54,7 @@ Weaknesses found by tests and reasoning
        port is busy in 87 % of the growth cycles of such a window, so only
        fewer table accesses per union would shorten it further.
    * - Touched list
-     - The touched list holds 336 words. Erased layers and their neighbours
+     - The touched list holds 315 words. Erased layers and their neighbours
        are swept whole and take no entries, so a window with one erased round
        at p = 0.1 % lists at most 84 words, but a window above about 300
        listed words (seen at p = 1 %) still overflows it and costs the

@@ -24,7 +24,7 @@ package psc_uf_pkg;
   localparam int unsigned QUEUE_SPACE_W = 4;
 
   // Touched list and fused-edge buffer
-  localparam int unsigned TOUCHED_DEPTH = 336;
+  localparam int unsigned TOUCHED_DEPTH = 315;
   localparam int unsigned TOUCHED_ADDR_W = 9;
   localparam int unsigned FUSED_DEPTH = 8;
   localparam int unsigned FUSED_SPACE_W = 4;
