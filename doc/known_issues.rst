@@ -88,7 +88,21 @@ Weaknesses found by tests and reasoning
      - ``make model`` takes 140 s for the messages model on an idle machine,
        but up to 304 s under load, past the 300 s limit of one model.
    * - Timing at 480 MHz
-     - TIMING
+     - ``make synth`` (slow corner, ideal clock, before placement) of the
+       commit before this release's changes missed the clock by 273 ps in
+       variant A (scheduler span rule -273, decoders -109, seam store -99,
+       link receiver -62, frame unit -3) and by 166 ps in variant B (decoders
+       -166, scheduler -145, link receiver -111). Each of these paths has had
+       its attempts since, measured by synthesis of the unit alone: the frame
+       unit now meets with +122 ps (A) and +59 ps (B), the tile decoder with
+       +51 ps, the seam store's grant path was moved off its worst path (not
+       measured alone), and the span rule gained about 45 ps (A) and 95 ps
+       (B) at the top, which still leaves it at -121 ps and -49 ps; a second
+       attempt on it was worse at the top and was not kept. The link
+       receiver's path had two attempts before. A synthesis of the whole top
+       at the span attempt gave -124 ps (A, link receiver) and -106 ps (B).
+       The final tree was not synthesized as a whole: its run was stopped
+       after 33 minutes on a loaded machine. No placement has been run.
    * - Area of the defect words
      - About a third of the registers are the decoders' 128 x 32 defect word
        arrays, kept in flops. A register file or macro would be smaller.
@@ -166,7 +180,11 @@ Weaknesses found by tests and reasoning
        (8 of 286 shots differ at d = 5), so the factor-of-1.5 check can only
        find a gross windowing fault.
    * - CI time
-     - CITIME
+     - ``bash .ci/run`` took 31 min 23 s on an 8-core machine that also ran
+       other jobs, far above the aim of ten minutes. Every top-level test
+       runs in both simulators, the register testbench and the top-level
+       testbench each need a Verilator build per variant of the ten-decoder
+       design, and the mutants run at the same time as the tests.
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a

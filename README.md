@@ -144,18 +144,20 @@ make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| engine time per graph per window, d = 13, p = 0.1 %, 1,000 windows | p99 below 3,000 cycles | p99 1,137, mean 605, max 1,564 (simulator); p99 1,115 (Verilator) | `make perf-decoder` |
+| engine time per graph per window, d = 13, p = 0.1 %, 1,000 windows | p99 below 3,000 cycles | p99 1,125, mean 610, max 1,506 (simulator); p99 1,104 (Verilator) | `make perf-decoder` |
+| engine time per graph per window, same with 1 % of rounds erased | none stated | p99 4,561, mean 1,102, max 6,113 (simulator); p99 4,543 (Verilator) | `make perf-decoder` |
 | logical failure rate, whole-history over windowed, p = 0.5 % | within a factor of 1.5 | d = 5: 0.972 (60,000 shots); d = 7: 1.009 (120,000 shots) | `make ler` |
-| replay protocol model checks | no violation | messages model 5,216,408 states, pipeline model 4,909,294 states, both pass | `make model` |
-| engine time per graph at the top level, eight tiles at d = 13, p = 0.1 %, 240 graphs | p99 below 3,000 cycles | p99 1,085, mean 575, max 1,214 (both simulators) | `make test-top_eight_d13` |
+| replay protocol model checks | no violation | messages model 5,661,066 states (140 s), pipeline model 4,909,294 states, drift models with gaps, all pass | `make model` |
+| engine time per graph at the top level, eight tiles at d = 13, p = 0.1 %, 240 graphs | p99 below 3,000 cycles | p99 1,072, mean 578, max 1,161 (both simulators) | `make test-top_eight_d13` |
 | syndrome port stalls, eight tiles at d = 13, one round per 480 cycles | none | 0 stall cycles | `make test-top_eight_d13` |
 | hold output, eight tiles at d = 13, p = 0.1 %, four overlapping merges, 300 rounds | never asserted | never asserted (0 rising edges) | `make test-top_backlog_short` |
-| reaction time from the packet of round E + d to the OUTCOME, same run, 32 merges | at most 3,840 cycles | mean 2,018, max 4,115 cycles: missed, see `doc/known_issues.rst` | `make test-top_backlog_short` |
-| seam engine time per graph, same run, 128 graphs | none stated | p99 1,109, mean 317, max 1,557 cycles | `make test-top_backlog_short` |
-| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit) | all killed, at most two waived | 30 of 32 killed; M024 and M025 survive and are waived with their reasons in `dv/mutants/waivers.tsv` | `make mutants` |
-
-The recovery target of the requirements needs the recovery paths and has not
-been measured.
+| reaction time from the packet of round E + d to the OUTCOME, same run, 32 merges | at most 3,840 cycles | mean 1,732, max 3,470 cycles (simulator); mean 1,738, max 3,477 (Verilator) | `make test-top_backlog_short` |
+| seam engine time per graph, same run, 128 graphs | none stated | p99 939, mean 228, max 1,289 cycles | `make test-top_backlog_short` |
+| hold output, the same over 1,995 rounds, 276 merges | never asserted | never asserted (0 rising edges), in Verilator at the commit before this release's changes; not run again since | `make test-top_backlog` |
+| reaction time, same run | at most 3,840 cycles | mean 1,791, max 3,425 cycles over 276 merges, same run | `make test-top_backlog` |
+| recovery: 1,995 rounds, eight tiles, 1 % of packets corrupted, random single-bit upsets in every RAM kind, variant A with four merges at a time and B without | no frame update lost, every affected round replayed or erased | both variants pass in the simulator: in each, 146 corrupted packets, every one replayed, none erased; single-bit upset reads 117 (A) and 112 (B), each counted; every frame and outcome equal to the model's; hold never asserted; engine time p99 1,145 (A) and 1,115 (B); reaction time max 2,851 cycles over 276 merges (A). Measured before the last changes of the frame unit, the scrubber and the touched list, not run again since | `make test-top_recovery` |
+| restart cost in the decoder, done record to job ready, d = 3 to 13 (seed 1) | none stated | after a node-table error mean 30, max 156 cycles; after a row error mean 6, max 8; after an abort mean 995, max 4,100 where the test's planted upsets overflow the upset notes and force the sweep | `make test-decoder_faults` |
+| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit; 2 in the union-find engine since M004's line is gone) | all killed, at most two waived | 30 of 31 killed; M024 survives and is waived with its reason in `dv/mutants/waivers.tsv` | `make mutants` |
 
 ## Synthesis
 
@@ -168,14 +170,16 @@ clock and before buffering; no placement has been run.
 
 | variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack |
 |---|---|---|---|---|---|
-| A | 1,376,123 (317,404) | 635,357 um2, 432,648 um2 | 129 | -371 ps | -53,590 ps |
-| B | 1,073,271 (252,389) | 507,735 um2, 348,801 um2 | 104 | -244 ps | -20,785 ps |
+| A | 1,379,173 (317,977) | 635,870 um2, 432,648 um2 | 129 | -273 ps | -62,696 ps |
+| B | 1,075,522 (252,925) | 508,117 um2, 348,801 um2 | 104 | -166 ps | -70,714 ps |
 
-Both variants miss 480 MHz before placement; `doc/known_issues.rst` lists the
-failing paths. The table predates the last change to the decoders' node-table
-write path, which `doc/known_issues.rst` describes. The tool's own layout estimate meets the clock in both (39 ps
-and 33 ps to spare), which is not a sign-off figure. `tools/README.rst` names
-the tool and its options.
+These figures are from the commit before this release's changes; the final
+tree has not been synthesized as a whole. Both variants miss 480 MHz before
+placement. The failing paths have had their attempts since, measured by
+synthesis of the units alone, and `doc/known_issues.rst` gives each figure.
+The tool's own layout estimate met the clock in both (42 ps and 10 ps to
+spare), which is not a sign-off figure. `tools/README.rst` names the tool and
+its options.
 
 ## Documents
 
