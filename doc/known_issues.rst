@@ -181,7 +181,8 @@ Weaknesses found by tests and reasoning
        find a gross windowing fault.
    * - CI time
      - ``bash .ci/run`` took 31 min 23 s on an 8-core machine that also ran
-       other jobs, far above the aim of ten minutes. Every top-level test
+       other jobs, and 47 min 30 s for the final RTL while a synthesis ran
+       beside it for its first 33 minutes, far above the aim of ten minutes. Every top-level test
        runs in both simulators, the register testbench and the top-level
        testbench each need a Verilator build per variant of the ten-decoder
        design, and the mutants run at the same time as the tests.

@@ -151,7 +151,7 @@ make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 | engine time per graph at the top level, eight tiles at d = 13, p = 0.1 %, 240 graphs | p99 below 3,000 cycles | p99 1,072, mean 578, max 1,161 (both simulators) | `make test-top_eight_d13` |
 | syndrome port stalls, eight tiles at d = 13, one round per 480 cycles | none | 0 stall cycles | `make test-top_eight_d13` |
 | hold output, eight tiles at d = 13, p = 0.1 %, four overlapping merges, 300 rounds | never asserted | never asserted (0 rising edges) | `make test-top_backlog_short` |
-| reaction time from the packet of round E + d to the OUTCOME, same run, 32 merges | at most 3,840 cycles | mean 1,732, max 3,470 cycles (simulator); mean 1,738, max 3,477 (Verilator) | `make test-top_backlog_short` |
+| reaction time from the packet of round E + d to the OUTCOME, same run, 32 merges | at most 3,840 cycles | mean 1,733, max 3,470 cycles (simulator); mean 1,738, max 3,477 (Verilator) | `make test-top_backlog_short` |
 | seam engine time per graph, same run, 128 graphs | none stated | p99 939, mean 228, max 1,289 cycles | `make test-top_backlog_short` |
 | hold output, the same over 1,995 rounds, 276 merges | never asserted | never asserted (0 rising edges), in Verilator at the commit before this release's changes; not run again since | `make test-top_backlog` |
 | reaction time, same run | at most 3,840 cycles | mean 1,791, max 3,425 cycles over 276 merges, same run | `make test-top_backlog` |
