@@ -166,8 +166,11 @@ the matching node. A carry bit of a graph that is absent in layer 0 is
 ignored.
 
 When the allocation round A itself is erased, the substitute row holds the
-basis value for the deterministic type. The other type has no reference at A,
-so it has no detector at A + 1 either, and its bottom boundary moves to A + 2.
+basis value for the deterministic type. The other type has no reference until
+the first round of the patch that is not erased. If rounds A to F - 1 are
+erased and round F is not, the other type has no detector in rounds A + 1 to
+F, and its bottom boundary lies at F + 1. With round A alone erased, F is
+A + 1 and the bottom boundary moves to A + 2.
 
 Growth
 ------
@@ -456,9 +459,16 @@ A window also reports, for each graph, the parity of its committed flips of
 TD edges that end on a time boundary in a layer whose BOTTOM flag is set. The
 frame unit adds the parity of the graph other than the allocation basis to
 that graph's offset bit, which makes the offset the corrected product of the
-graph's stabilizers in round A. When round A is erased, the builder sends the
-allocation event with the stabilizer products of round A + 1, where the other
-type's bottom boundary then lies.
+graph's stabilizers in round A. When rounds A to F - 1 are erased, the
+builder sends the allocation event when it builds round F, with the
+stabilizer products of round F, whose detectors the bottom boundary at F + 1
+then corrects. The event always names round A.
+
+When every round of the patch up to its first merge start S or its readout
+round M is erased, no product of the other type is known. The builder then
+sends the allocation event with its erased flag when it builds round S or M,
+whichever comes first, and the frame unit marks the tile's frame untrusted and
+logs ``FAULT_ALLOC_ERASED`` with the tile and round A.
 
 A split changes the product of the other graph's stabilizers of both tiles,
 because the seam readouts close the tiles' facing stabilizers in round E. The seam

@@ -1382,9 +1382,13 @@ operators on the opposite edges: the product of all Z stabilizers equals Z_L
 on the west column times Z_L on the east column, and the product of all X
 stabilizers equals X_L on the north row times X_L on the south row.
 
-An ALLOC takes effect in the frame unit when the builder starts to build round
-A, or, if the readout outcome of the tile's previous patch has not been formed
-by then, as soon as it has. It then clears the tile's frame bits, offsets and
+An ALLOC takes effect in the frame unit when the builder sends its allocation
+event: when it starts to build round A, or, when round A is erased, when it
+builds the first later round of the patch that is not erased, or its first
+merge start or readout round if that comes first (chapter "Lattice and
+decoding rules", section Offsets). If the readout outcome of the tile's
+previous patch has not been formed by then, the ALLOC takes effect as soon as
+it has. It then clears the tile's frame bits, offsets and
 untrusted flag and sets the committed-through round to A - 1. A FRAME reply
 gives the frame bits through the committed-through round c in its ROUND field,
 which is the last round of the tile's last committed or aborted window, or
@@ -1465,7 +1469,8 @@ Untrusted results
 A tile's frame becomes untrusted when one of its windows is aborted, when a
 seam window of one of its merges is aborted, or when the split round E is
 erased in the seam owner's stream, which marks both tiles and logs
-``FAULT_SPLIT_ERASED``. The flag stays set until the tile's next ALLOC takes
+``FAULT_SPLIT_ERASED``, or when every round of a patch before its first merge
+start or readout round is erased, which logs ``FAULT_ALLOC_ERASED``. The flag stays set until the tile's next ALLOC takes
 effect (section Frames), and ``UNTRUSTED`` shows it. An OUTCOME is
 untrusted when the frame of one of its tiles is untrusted when the outcome is
 formed. A readout outcome is also untrusted when its round M is erased, which
@@ -1967,6 +1972,10 @@ or kinds is free.
      - SPLIT_ERASED
      - the split round was erased in the seam owner's stream; the seam owner
        and E
+   * - 8
+     - ALLOC_ERASED
+     - every round of a patch before its first merge start or readout round
+       was erased, so its offset is not known; the tile and A
 
 Ordering and races
 ------------------

@@ -317,7 +317,8 @@ package psc_pkg;
     FAULT_ENGINE_UNCORRECTABLE = 4'd4,
     FAULT_SEAM_ABORT = 4'd5,
     FAULT_READOUT_ERASED = 4'd6,
-    FAULT_SPLIT_ERASED = 4'd7
+    FAULT_SPLIT_ERASED = 4'd7,
+    FAULT_ALLOC_ERASED = 4'd8
   } fault_kind_e;
 
   typedef struct packed {

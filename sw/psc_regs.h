@@ -166,6 +166,7 @@
 #define PSC_FAULT_SEAM_ABORT 5u
 #define PSC_FAULT_READOUT_ERASED 6u
 #define PSC_FAULT_SPLIT_ERASED 7u
+#define PSC_FAULT_ALLOC_ERASED 8u
 
 /* Basis values */
 #define PSC_BASIS_Z 0u
