@@ -49,10 +49,11 @@ module psc_cmd_ctrl
     output layout_rec_t [NUM_TILES-1:0] cmd_build_active_o,
 
     // Live range of the patch that the link receives
-    output logic   [NUM_TILES-1:0] layout_link_live_o,
+    output logic [NUM_TILES-1:0] layout_link_live_o,
     output round_t [NUM_TILES-1:0] layout_link_alloc_round_o,
-    output logic   [NUM_TILES-1:0] layout_link_measure_valid_o,
-    output round_t [NUM_TILES-1:0] layout_link_measure_round_o
+    output logic [NUM_TILES-1:0] layout_link_measure_valid_o,
+    output round_t [NUM_TILES-1:0] layout_link_measure_round_o,
+    output link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_link_later_o
 );
 
   localparam int unsigned NumTiles = GRID_ROWS * GRID_COLS;
@@ -382,7 +383,8 @@ module psc_cmd_ctrl
       .layout_link_live_o(layout_link_live_o),
       .layout_link_alloc_round_o(layout_link_alloc_round_o),
       .layout_link_measure_valid_o(layout_link_measure_valid_o),
-      .layout_link_measure_round_o(layout_link_measure_round_o)
+      .layout_link_measure_round_o(layout_link_measure_round_o),
+      .layout_link_later_o(layout_link_later_o)
   );
 
   // Report every checked command

@@ -52,7 +52,12 @@ module psc_cmd_ctrl_checker
     input logic        [NUM_TILES-1:0] build_cmd_promote_i,
     input logic        [NUM_TILES-1:0] cmd_build_promote_done_o,
     input layout_rec_t [NUM_TILES-1:0] cmd_build_shadow_o,
-    input layout_rec_t [NUM_TILES-1:0] cmd_build_active_o
+    input layout_rec_t [NUM_TILES-1:0] cmd_build_active_o,
+
+    // Live ranges for the link receiver
+    input logic [NUM_TILES-1:0] layout_link_measure_valid_o,
+    input round_t [NUM_TILES-1:0] layout_link_measure_round_o,
+    input link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_link_later_o
 );
 
   localparam int unsigned RoundMsb = ROUND_W - 1;
@@ -243,6 +248,30 @@ module psc_cmd_ctrl_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       cmd_build_shadow_o[t].valid |-> (cmd_build_shadow_o[t].round == head_round[t])
         && (cmd_build_shadow_o[t].op == head_op[t]));
+
+    // Later patches follow the first range and each other, so no round is in two of them
+    assert_later_after_first :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      layout_link_later_o[t][0].valid |-> layout_link_measure_valid_o[t] && round_after(
+        layout_link_later_o[t][0].alloc_round, layout_link_measure_round_o[t]
+    ));
+
+    for (genvar p = 0; p < LATER_PATCHES; p++) begin : g_later
+      assert_later_measure_after_alloc :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        layout_link_later_o[t][p].measure_valid |-> layout_link_later_o[t][p].valid && round_after(
+          layout_link_later_o[t][p].measure_round, layout_link_later_o[t][p].alloc_round
+      ));
+
+      if (p > 0) begin : g_order
+        assert_later_in_order :
+        assert property (@(posedge clk_i) disable iff (checks_off)
+          layout_link_later_o[t][p].valid |-> layout_link_later_o[t][p-1].measure_valid
+            && round_after(
+            layout_link_later_o[t][p].alloc_round, layout_link_later_o[t][p-1].measure_round
+        ));
+      end
+    end
   end
 
 endmodule
@@ -287,5 +316,8 @@ bind psc_cmd_ctrl psc_cmd_ctrl_checker u_checker (
     .build_cmd_promote_i(build_cmd_promote_i),
     .cmd_build_promote_done_o(cmd_build_promote_done_o),
     .cmd_build_shadow_o(cmd_build_shadow_o),
-    .cmd_build_active_o(cmd_build_active_o)
+    .cmd_build_active_o(cmd_build_active_o),
+    .layout_link_measure_valid_o(layout_link_measure_valid_o),
+    .layout_link_measure_round_o(layout_link_measure_round_o),
+    .layout_link_later_o(layout_link_later_o)
 );

@@ -37,10 +37,13 @@ module psc_layout_table
     output logic   [NUM_TILES-1:0] layout_link_live_o,
     output round_t [NUM_TILES-1:0] layout_link_alloc_round_o,
     output logic   [NUM_TILES-1:0] layout_link_measure_valid_o,
-    output round_t [NUM_TILES-1:0] layout_link_measure_round_o
+    output round_t [NUM_TILES-1:0] layout_link_measure_round_o,
+
+    // Patches queued behind the first queued MEASURE
+    output link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_link_later_o
 );
 
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = LAYOUT_QUEUE_DEPTH;
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
   localparam int unsigned RoundMsb = ROUND_W - 1;
 
@@ -278,6 +281,45 @@ module psc_layout_table
     end
   end
 
+  // Open a later patch at the first ALLOC after each queued MEASURE, and close it at the next one
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] range_later_q;
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] range_later;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      logic [CountW-1:0] measures;
+      range_later[t] = '0;
+      measures = '0;
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (CountW'(i) < count_q[t]) begin
+          for (int p = 0; p < LATER_PATCHES; p++) begin
+            if (measures == CountW'(p + 1)) begin
+              if ((entry_q[t][i].op == OP_ALLOC) && !range_later[t][p].valid) begin
+                range_later[t][p].valid = 1'b1;
+                range_later[t][p].alloc_round = entry_q[t][i].round;
+              end
+              if ((entry_q[t][i].op == OP_MEASURE) && range_later[t][p].valid) begin
+                range_later[t][p].measure_valid = 1'b1;
+                range_later[t][p].measure_round = entry_q[t][i].round;
+              end
+            end
+          end
+          if (entry_q[t][i].op == OP_MEASURE) begin
+            measures = measures + CountW'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_later_q <= '0;
+    end else begin
+      range_later_q <= range_later;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_live_q <= '0;
@@ -307,5 +349,6 @@ module psc_layout_table
   assign layout_link_alloc_round_o = range_alloc_q;
   assign layout_link_measure_valid_o = range_measure_valid_q;
   assign layout_link_measure_round_o = range_measure_q;
+  assign layout_link_later_o = range_later_q;
 
 endmodule

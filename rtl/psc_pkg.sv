@@ -253,6 +253,18 @@ package psc_pkg;
     round_t readout_round;
   } layout_rec_t;
 
+  // Timed commands queued per tile, and the patches they can open beyond the first
+  localparam int unsigned LAYOUT_QUEUE_DEPTH = 4;
+  localparam int unsigned LATER_PATCHES = LAYOUT_QUEUE_DEPTH / 2;
+
+  // Live range of a queued patch, from its ALLOC round to its MEASURE round
+  typedef struct packed {
+    logic   valid;
+    round_t alloc_round;
+    logic   measure_valid;
+    round_t measure_round;
+  } link_patch_t;
+
   // Result word
   typedef enum logic [3:0] {
     RES_OUTCOME = 4'd1,

@@ -157,6 +157,7 @@ package psc_tb_cmd_pkg;
     round_t alloc_round;
     logic   measure_valid;
     round_t measure_round;
+    link_patch_t [LATER_PATCHES-1:0] later;
   } link_view_t;
 
   // Projected state of a tile
@@ -197,13 +198,28 @@ package psc_tb_cmd_pkg;
   endfunction
 
   function automatic string link_text(input link_view_t view);
-    return $sformatf(
+    string text;
+    text = $sformatf(
         "live %b A %0d measure %b M %0d",
         view.live,
         view.alloc_round,
         view.measure_valid,
         view.measure_round
     );
+    for (int p = 0; p < LATER_PATCHES; p++) begin
+      text = {
+        text,
+        $sformatf(
+            ", later %0d: %b A %0d measure %b M %0d",
+            p,
+            view.later[p].valid,
+            view.later[p].alloc_round,
+            view.later[p].measure_valid,
+            view.later[p].measure_round
+        )
+      };
+    end
+    return text;
   endfunction
 
   // Command checks, projected state, timed queues and layout records
@@ -608,7 +624,36 @@ package psc_tb_cmd_pkg;
           break;
         end
       end
+      view.later = later_patches(tile);
       return view;
+    endfunction
+
+    // Patches opened by queued ALLOCs, less the one that the first live range already shows
+    function link_patch_t [LATER_PATCHES-1:0] later_patches(input int tile);
+      link_patch_t patches[$];
+      link_patch_t patch;
+      link_patch_t [LATER_PATCHES-1:0] later;
+      foreach (queue[tile][i]) begin
+        if (queue[tile][i].opcode == OP_ALLOC) begin
+          patch = '0;
+          patch.valid = 1'b1;
+          patch.alloc_round = queue[tile][i].round;
+          patches.push_back(patch);
+        end else if (queue[tile][i].opcode == OP_MEASURE && patches.size() != 0) begin
+          patches[$].measure_valid = 1'b1;
+          patches[$].measure_round = queue[tile][i].round;
+        end
+      end
+      if (!(active[tile].live && !active[tile].readout_valid) && patches.size() != 0) begin
+        void'(patches.pop_front());
+      end
+      later = '0;
+      foreach (patches[p]) begin
+        if (p < LATER_PATCHES) begin
+          later[p] = patches[p];
+        end
+      end
+      return later;
     endfunction
   endclass
 

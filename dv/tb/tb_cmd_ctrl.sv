@@ -47,6 +47,7 @@ module tb_cmd_ctrl
   round_t [NUM_TILES-1:0] link_alloc_round;
   logic [NUM_TILES-1:0] link_measure_valid;
   round_t [NUM_TILES-1:0] link_measure_round;
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] link_later;
 
   psc_cmd_ctrl #(
       .SURGERY_EN(SURGERY_EN),
@@ -81,7 +82,8 @@ module tb_cmd_ctrl
       .layout_link_live_o         (link_live),
       .layout_link_alloc_round_o  (link_alloc_round),
       .layout_link_measure_valid_o(link_measure_valid),
-      .layout_link_measure_round_o(link_measure_round)
+      .layout_link_measure_round_o(link_measure_round),
+      .layout_link_later_o        (link_later)
   );
 
   // Command taken from the port, waiting for its check and event
@@ -270,6 +272,15 @@ module tb_cmd_ctrl
     if (!reference.measure_valid) begin
       masked.measure_round = '0;
     end
+    for (int p = 0; p < LATER_PATCHES; p++) begin
+      if (!reference.later[p].valid) begin
+        masked.later[p].alloc_round = '0;
+        masked.later[p].measure_valid = '0;
+      end
+      if (!reference.later[p].measure_valid) begin
+        masked.later[p].measure_round = '0;
+      end
+    end
     return masked;
   endfunction
 
@@ -330,6 +341,7 @@ module tb_cmd_ctrl
     view.alloc_round = link_alloc_round[t];
     view.measure_valid = link_measure_valid[t];
     view.measure_round = link_measure_round[t];
+    view.later = link_later[t];
     return view;
   endfunction
 
