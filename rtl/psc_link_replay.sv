@@ -16,10 +16,11 @@ module psc_link_replay
     input logic   [7:0] csr_replay_deadline_i,
 
     // Live range of each tile
-    input logic   [NUM_TILES-1:0] layout_replay_live_i,
+    input logic [NUM_TILES-1:0] layout_replay_live_i,
     input round_t [NUM_TILES-1:0] layout_replay_alloc_round_i,
-    input logic   [NUM_TILES-1:0] layout_replay_measure_valid_i,
+    input logic [NUM_TILES-1:0] layout_replay_measure_valid_i,
     input round_t [NUM_TILES-1:0] layout_replay_measure_round_i,
+    input link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_replay_later_i,
 
     // Release points
     input  round_t [NUM_TILES-1:0] build_replay_released_i,
@@ -72,6 +73,7 @@ module psc_link_replay
   localparam int unsigned AgeW = 10;
   localparam int unsigned ScanDelay = 3;
   localparam int unsigned RetryValues = 16;
+  localparam int unsigned Patches = LATER_PATCHES + 1;
 
   typedef enum logic [1:0] {
     SLOT_EMPTY   = 2'd0,
@@ -149,10 +151,10 @@ module psc_link_replay
   logic [NUM_TILES-1:0] scan1_request_none_q;
   logic [NUM_TILES-1:0][ShiftW-1:0] scan1_request_shift_q;
   logic [NUM_TILES-1:0][AgeW-1:0] scan1_age_q;
-  logic [NUM_TILES-1:0] scan1_live_q;
-  logic [NUM_TILES-1:0][KW-1:0] scan1_live_from_q;
-  logic [NUM_TILES-1:0][KW-1:0] scan1_live_to_q;
-  logic [NUM_TILES-1:0] scan1_live_none_q;
+  logic [NUM_TILES-1:0][Patches-1:0] scan1_live_q;
+  logic [NUM_TILES-1:0][Patches-1:0][KW-1:0] scan1_live_from_q;
+  logic [NUM_TILES-1:0][Patches-1:0][KW-1:0] scan1_live_to_q;
+  logic [NUM_TILES-1:0][Patches-1:0] scan1_live_none_q;
   logic [RING_SLOTS-1:0] request_ages;
 
   // Scan stage 2
@@ -197,6 +199,24 @@ module psc_link_replay
   logic [NUM_TILES-1:0] abort_q;
   logic [NUM_TILES-1:0] abort_d;
   round_t [NUM_TILES-1:0] abort_round_q;
+
+  // ---------------------------------------------------------------------------
+  // Live patches of each tile, the first one and those queued behind it
+  // ---------------------------------------------------------------------------
+
+  link_patch_t [NUM_TILES-1:0][Patches-1:0] patch;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      patch[t][0].valid = layout_replay_live_i[t];
+      patch[t][0].alloc_round = layout_replay_alloc_round_i[t];
+      patch[t][0].measure_valid = layout_replay_measure_valid_i[t];
+      patch[t][0].measure_round = layout_replay_measure_round_i[t];
+      for (int p = 0; p < LATER_PATCHES; p++) begin
+        patch[t][p+1] = layout_replay_later_i[t][p];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Release points
@@ -389,13 +409,9 @@ module psc_link_replay
       for (int t = 0; t < NUM_TILES; t++) begin
         round_t base;
         round_t age;
-        round_t from;
-        round_t to;
         slot_mask_t empty;
         base = release_base_q[t];
         age  = scan_round_q - base;
-        from = layout_replay_alloc_round_i[t] - base;
-        to   = layout_replay_measure_round_i[t] - base;
         for (int s = 0; s < RING_SLOTS; s++) begin
           empty[s] = (state_q[t][s] == SLOT_EMPTY);
         end
@@ -405,14 +421,20 @@ module psc_link_replay
         scan1_request_none_q[t] <= age[ROUND_W-1] || (age > round_t'(WindowHigh));
         scan1_request_shift_q[t] <= ShiftW'(WindowHigh) - ShiftW'(age);
         scan1_age_q[t] <= age[ROUND_W-1] ? '0 : ((age >= round_t'(1 << AgeW)) ? '1 : AgeW'(age));
-        scan1_live_q[t] <= layout_replay_live_i[t] && !age[ROUND_W-1];
-        scan1_live_from_q[t] <= clamp_k(from);
-        if (!layout_replay_measure_valid_i[t]) begin
-          scan1_live_to_q[t]   <= KW'(RING_SLOTS - 1);
-          scan1_live_none_q[t] <= 1'b0;
-        end else begin
-          scan1_live_to_q[t]   <= to[ROUND_W-1] ? '0 : clamp_k(to);
-          scan1_live_none_q[t] <= to[ROUND_W-1];
+        for (int p = 0; p < Patches; p++) begin
+          round_t from;
+          round_t to;
+          from = patch[t][p].alloc_round - base;
+          to   = patch[t][p].measure_round - base;
+          scan1_live_q[t][p] <= patch[t][p].valid && !age[ROUND_W-1];
+          scan1_live_from_q[t][p] <= clamp_k(from);
+          if (!patch[t][p].measure_valid) begin
+            scan1_live_to_q[t][p]   <= KW'(RING_SLOTS - 1);
+            scan1_live_none_q[t][p] <= 1'b0;
+          end else begin
+            scan1_live_to_q[t][p]   <= to[ROUND_W-1] ? '0 : clamp_k(to);
+            scan1_live_none_q[t][p] <= to[ROUND_W-1];
+          end
         end
       end
     end
@@ -436,8 +458,11 @@ module psc_link_replay
       logic [AgeW:0] erase_limit;
       erase_limit = {1'b0, scan1_age_q[t]} - (AgeW + 1)'(scan1_deadline_q);
       for (int k = 0; k < RING_SLOTS; k++) begin
-        live[k] = scan1_live_q[t] && !scan1_live_none_q[t] &&
-            (KW'(k) >= scan1_live_from_q[t]) && (KW'(k) <= scan1_live_to_q[t]);
+        live[k] = 1'b0;
+        for (int p = 0; p < Patches; p++) begin
+          live[k] = live[k] || (scan1_live_q[t][p] && !scan1_live_none_q[t][p] &&
+              (KW'(k) >= scan1_live_from_q[t][p]) && (KW'(k) <= scan1_live_to_q[t][p]));
+        end
         due[k] = !erase_limit[AgeW] && ((AgeW + 1)'(k) <= erase_limit);
       end
       scan2_request_d[t] = scan1_request_none_q[t] ? '0 :
@@ -632,14 +657,17 @@ module psc_link_replay
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
       round_t beyond;
-      round_t measure_beyond;
       beyond = abort_erase_round_q - release_q[t];
-      measure_beyond = layout_replay_measure_round_i[t] - release_q[t];
-      abort_d[t] = layout_replay_live_i[t] && !beyond[ROUND_W-1] &&
-          (beyond > round_t'(RING_SLOTS)) &&
-          reached(abort_erase_round_q, layout_replay_alloc_round_i[t]) &&
-          (!layout_replay_measure_valid_i[t] ||
-           (!measure_beyond[ROUND_W-1] && (measure_beyond > round_t'(RING_SLOTS))));
+      abort_d[t] = 1'b0;
+      for (int p = 0; p < Patches; p++) begin
+        round_t measure_beyond;
+        measure_beyond = patch[t][p].measure_round - release_q[t];
+        abort_d[t] = abort_d[t] || (patch[t][p].valid && !beyond[ROUND_W-1] &&
+            (beyond > round_t'(RING_SLOTS)) &&
+            reached(abort_erase_round_q, patch[t][p].alloc_round) &&
+            (!patch[t][p].measure_valid ||
+             (!measure_beyond[ROUND_W-1] && (measure_beyond > round_t'(RING_SLOTS)))));
+      end
     end
   end
 

@@ -34,10 +34,11 @@ module psc_link_rx
     output logic   link_running_o,
 
     // Live range of each tile
-    input logic   [NUM_TILES-1:0] layout_link_live_i,
+    input logic [NUM_TILES-1:0] layout_link_live_i,
     input round_t [NUM_TILES-1:0] layout_link_alloc_round_i,
-    input logic   [NUM_TILES-1:0] layout_link_measure_valid_i,
+    input logic [NUM_TILES-1:0] layout_link_measure_valid_i,
     input round_t [NUM_TILES-1:0] layout_link_measure_round_i,
+    input link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_link_later_i,
 
     // Consumption of the raw ring
     input  round_t [NUM_TILES-1:0] build_link_released_round_i,
@@ -189,6 +190,7 @@ module psc_link_rx
   round_t header_measure_q;
   logic header_measure_valid_q;
   logic header_live_q;
+  link_patch_t [LATER_PATCHES-1:0] header_later_q;
   logic candidate_valid_q;
   candidate_t candidate_q;
   candidate_t candidate_d;
@@ -476,6 +478,7 @@ module psc_link_rx
       header_measure_q <= layout_link_measure_round_i[header_d.tile];
       header_measure_valid_q <= layout_link_measure_valid_i[header_d.tile];
       header_live_q <= layout_link_live_i[header_d.tile];
+      header_later_q <= layout_link_later_i[header_d.tile];
     end
   end
 
@@ -483,21 +486,38 @@ module psc_link_rx
   // Header checks, stage 2: live range, kind and receive window
   // ---------------------------------------------------------------------------
 
+  // Accept the first patch and every patch queued behind it; the ranges never overlap
   always_comb begin
     round_t since_alloc;
     round_t until_measure;
+    logic   first_live;
     logic   readout_round;
+    logic   later_live;
     since_alloc = header_q.round - header_alloc_q;
     until_measure = header_measure_q - header_q.round;
-    readout_round = header_measure_valid_q && (until_measure == '0);
+    first_live = header_live_q && !since_alloc[ROUND_W-1] &&
+        (!header_measure_valid_q || !until_measure[ROUND_W-1]);
+    readout_round = first_live && header_measure_valid_q && (until_measure == '0);
+    later_live = 1'b0;
+    for (int p = 0; p < LATER_PATCHES; p++) begin
+      round_t since_later;
+      round_t until_later;
+      logic   in_later;
+      since_later = header_q.round - header_later_q[p].alloc_round;
+      until_later = header_later_q[p].measure_round - header_q.round;
+      in_later = header_later_q[p].valid && !since_later[ROUND_W-1] &&
+          (!header_later_q[p].measure_valid || !until_later[ROUND_W-1]);
+      later_live = later_live || in_later;
+      readout_round = readout_round ||
+          (in_later && header_later_q[p].measure_valid && (until_later == '0));
+    end
     candidate_kind_ok = (header_q.kind == PKT_READOUT) == readout_round;
     candidate_d.tile = header_q.tile;
     candidate_d.slot = header_q.round[SLOT_W-1:0];
     candidate_d.round = header_q.round;
     candidate_d.next_round = header_q.round + ROUND_W'(1);
     candidate_d.header_ok = header_q.header_ok;
-    candidate_d.live_ok = header_live_q && !since_alloc[ROUND_W-1] &&
-        (!header_measure_valid_q || !until_measure[ROUND_W-1]) && candidate_kind_ok;
+    candidate_d.live_ok = (first_live || later_live) && candidate_kind_ok;
     candidate_d.window_ok = (header_q.distance >= -$signed({8'd0, header_q.late})) &&
         (header_q.distance <= $signed({12'd0, header_q.ahead}));
     candidate_d.past_deadline = (header_q.distance <= -$signed({8'd0, header_q.late}));
@@ -689,6 +709,7 @@ module psc_link_rx
       .layout_replay_alloc_round_i  (layout_link_alloc_round_i),
       .layout_replay_measure_valid_i(layout_link_measure_valid_i),
       .layout_replay_measure_round_i(layout_link_measure_round_i),
+      .layout_replay_later_i        (layout_link_later_i),
       .build_replay_released_i      (build_link_released_round_i),
       .sched_replay_released_i      (sched_link_released_round_i),
       .replay_link_released_o       (released),

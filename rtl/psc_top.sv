@@ -92,6 +92,7 @@ module psc_top
   round_t [NUM_TILES-1:0] layout_alloc_round;
   logic [NUM_TILES-1:0] layout_measure_valid;
   round_t [NUM_TILES-1:0] layout_measure_round;
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_later;
   logic [NUM_TILES-1:0] promote;
   round_t [NUM_TILES-1:0] promote_round;
   logic [NUM_TILES-1:0] promote_done;
@@ -238,6 +239,7 @@ module psc_top
       .layout_link_alloc_round_i   (layout_alloc_round),
       .layout_link_measure_valid_i (layout_measure_valid),
       .layout_link_measure_round_i (layout_measure_round),
+      .layout_link_later_i         (layout_later),
       .build_link_released_round_i (build_released),
       .sched_link_released_round_i (sched_released),
       .link_sched_abort_o          (link_abort),
@@ -303,7 +305,8 @@ module psc_top
       .layout_link_live_o         (layout_live),
       .layout_link_alloc_round_o  (layout_alloc_round),
       .layout_link_measure_valid_o(layout_measure_valid),
-      .layout_link_measure_round_o(layout_measure_round)
+      .layout_link_measure_round_o(layout_measure_round),
+      .layout_link_later_o        (layout_later)
   );
 
   // Take the readout round of the open patch, else of the first queued MEASURE
