@@ -211,6 +211,10 @@ package psc_frontend_pkg;
     bit measure_valid[NUM_TILES];
     round_t measure_round[NUM_TILES];
 
+    // Next patch of a tile, opened after its MEASURE and not yet measured
+    bit next_valid[NUM_TILES];
+    round_t next_alloc_round[NUM_TILES];
+
     // Faults of first transmissions, in parts per thousand
     int unsigned corrupt_ppt;
     int unsigned lose_ppt;
@@ -285,6 +289,8 @@ package psc_frontend_pkg;
         alloc_round[t] = '0;
         measure_valid[t] = 1'b0;
         measure_round[t] = '0;
+        next_valid[t] = 1'b0;
+        next_alloc_round[t] = '0;
       end
     endfunction
 
@@ -295,6 +301,11 @@ package psc_frontend_pkg;
     function bit live(input int unsigned tile, input round_t round);
       round_t since_alloc;
       round_t until_measure;
+      round_t since_next;
+      since_next = round - next_alloc_round[tile];
+      if (next_valid[tile] && !since_next[ROUND_W-1]) begin
+        return 1'b1;
+      end
       if (distance[tile] == 0) begin
         return 1'b0;
       end

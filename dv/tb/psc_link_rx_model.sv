@@ -78,6 +78,7 @@ package psc_link_rx_model_pkg;
     round_t alloc_round[NUM_TILES];
     bit measure_valid[NUM_TILES];
     round_t measure_round[NUM_TILES];
+    link_patch_t [LATER_PATCHES-1:0] later[NUM_TILES];
     round_t released[NUM_TILES];
     bit abort[NUM_TILES];
     round_t abort_round[NUM_TILES];
@@ -265,6 +266,7 @@ package psc_link_rx_model_pkg;
     round_t alloc_round[NUM_TILES];
     bit measure_valid[NUM_TILES];
     round_t measure_round[NUM_TILES];
+    link_patch_t [LATER_PATCHES-1:0] later[NUM_TILES];
     round_t released[NUM_TILES];
     longint cycle;
 
@@ -414,7 +416,17 @@ package psc_link_rx_model_pkg;
       return released_history[history_index(at)][tile];
     endfunction
 
+    // A round is live in the first patch or in a patch queued behind it
     function bit tile_live(input int unsigned tile, input round_t round);
+      foreach (later[tile][p]) begin
+        if (later[tile][p].valid && reached(
+                later[tile][p].alloc_round, round
+            ) && (!later[tile][p].measure_valid || reached(
+                round, later[tile][p].measure_round
+            ))) begin
+          return 1'b1;
+        end
+      end
       if (!live[tile] || !reached(alloc_round[tile], round)) begin
         return 1'b0;
       end
@@ -424,6 +436,12 @@ package psc_link_rx_model_pkg;
     function logic [3:0] expected_kind(input int unsigned tile, input round_t round);
       if (measure_valid[tile] && round == measure_round[tile]) begin
         return PKT_READOUT;
+      end
+      foreach (later[tile][p]) begin
+        if (later[tile][p].valid && later[tile][p].measure_valid &&
+            round == later[tile][p].measure_round) begin
+          return PKT_READOUT;
+        end
       end
       return PKT_SYNDROME;
     endfunction
@@ -518,6 +536,7 @@ package psc_link_rx_model_pkg;
         alloc_round[t] = s.alloc_round[t];
         measure_valid[t] = s.measure_valid[t];
         measure_round[t] = s.measure_round[t];
+        later[t] = s.later[t];
         released[t] = s.released[t];
         released_history[history_index(cycle)][t] = s.released[t];
       end

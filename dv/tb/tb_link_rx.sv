@@ -46,6 +46,7 @@ module tb_link_rx;
   round_t [NUM_TILES-1:0] layout_alloc_round;
   logic [NUM_TILES-1:0] layout_measure_valid;
   round_t [NUM_TILES-1:0] layout_measure_round;
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_later;
   round_t [NUM_TILES-1:0] build_released;
   round_t [NUM_TILES-1:0] sched_released;
   round_t [NUM_TILES-1:0] link_released;
@@ -135,6 +136,7 @@ module tb_link_rx;
       .layout_link_alloc_round_i   (layout_alloc_round),
       .layout_link_measure_valid_i (layout_measure_valid),
       .layout_link_measure_round_i (layout_measure_round),
+      .layout_link_later_i         (layout_later),
       .build_link_released_round_i (build_released),
       .sched_link_released_round_i (sched_released),
       .link_sched_abort_o          (sched_abort),
@@ -205,6 +207,9 @@ module tb_link_rx;
 
   // Tile live in a round as the layout inputs state it
   function automatic bit chip_live(input int unsigned tile, input round_t round);
+    if (layout_later[tile][0].valid && reached(layout_later[tile][0].alloc_round, round)) begin
+      return 1'b1;
+    end
     if (!layout_live[tile] || !reached(layout_alloc_round[tile], round)) begin
       return 1'b0;
     end
@@ -243,6 +248,7 @@ module tb_link_rx;
       sample.alloc_round[t] = layout_alloc_round[t];
       sample.measure_valid[t] = layout_measure_valid[t];
       sample.measure_round[t] = layout_measure_round[t];
+      sample.later[t] = layout_later[t];
       sample.released[t] = newer(sched_released[t], build_released[t]) ? build_released[t] :
           sched_released[t];
       sample.abort[t] = sched_abort[t];
@@ -412,6 +418,7 @@ module tb_link_rx;
     csr_ahead_rounds = AHEAD_ROUNDS_RESET;
     layout_live = '0;
     layout_measure_valid = '0;
+    layout_later = '0;
     for (int t = 0; t < NUM_TILES; t++) begin
       layout_alloc_round[t]   = '0;
       layout_measure_round[t] = '0;
@@ -1403,6 +1410,59 @@ module tb_link_rx;
     end_test();
   endtask
 
+  // Readout round lost, with the next patch's rounds arriving before it is erased
+  task automatic test_patch_change();
+    round_t measure;
+    round_t last;
+    plan_t lost;
+    int unsigned early;
+    begin_test("patch_change", DefaultWatchdogCycles);
+    measure = 40;
+    last = 80;
+    allocate(8'h01, '0, measure, 1'b1);
+    layout_later[0][0].valid = 1'b1;
+    layout_later[0][0].alloc_round = measure + 1;
+    frontend.next_valid[0] = 1'b1;
+    frontend.next_alloc_round[0] = measure + 1;
+    lost = '{
+        lose: 1'b1,
+        corrupt: 1'b0,
+        duplicate: 1'b0,
+        delay: 0,
+        hold: 0,
+        lose_replays: 1'b1
+    };
+    frontend.plan[frontend_c::key(0, measure)] = lost;
+    start_stream('0, last, 100);
+
+    // Promote the next patch once the builder has passed the readout round
+    while (!reached(
+        measure, build_released[0]
+    ) && !watchdog_fired) begin
+      @(negedge clk);
+    end
+    early = 0;
+    for (round_t r = measure + 1; r != measure + 16; r++) begin
+      early += model.verdicts_of(0, r, VERDICT_GOOD);
+    end
+    layout_measure_valid[0] = 1'b0;
+    layout_alloc_round[0] = measure + 1;
+    layout_later[0] = '0;
+    drain(last);
+
+    tb_check(early >= 2, $sformatf(
+             "%0d rounds of the next patch kept before the readout round was built", early));
+    tb_check(model.state_of(0, measure) == SLOT_ERASED, "readout round not erased");
+    tb_check(count_verdicts(VERDICT_GOOD) == int'(last), $sformatf(
+             "%0d good packets, expected %0d", count_verdicts(VERDICT_GOOD), last));
+    tb_check(count_verdicts(VERDICT_STRAY) == 0, $sformatf(
+             "%0d stray packets", count_verdicts(VERDICT_STRAY)));
+    for (round_t r = measure + 1; r != last + 1; r++) begin
+      tb_check(model.verdicts_of(0, r, VERDICT_GOOD) == 1, $sformatf("round %0d not kept", r));
+    end
+    end_test();
+  endtask
+
   // Reset in the middle of a packet and in the middle of traffic
   task automatic test_reset(input string name, input bit mid_packet);
     begin_test(name, DefaultWatchdogCycles);
@@ -1636,6 +1696,7 @@ module tb_link_rx;
       "t8_full_queue": test_t8();
       "t9_late_after_erase": test_t9();
       "t10_stray_no_anchor": test_t10();
+      "patch_change": test_patch_change();
       "reset_mid_packet": test_reset("reset_mid_packet", 1'b1);
       "reset_mid_traffic": test_reset("reset_mid_traffic", 1'b0);
       "reset_first_cycle": test_reset_first_cycle();

@@ -12,7 +12,7 @@ link_list = $(subst $(link_space),$(link_comma),$(strip $(1)))
 LINK_DIRECTED := crc_reference clean t1_slow_chip t1_fast_chip t1_no_requests t2_gap t2_gap_long \
   t2_gap_slow t2_stale t3_overtake t4_unsent t5_ring t6_header_good t6_header_bad t7_release \
   t8_full_queue t9_late_after_erase t10_stray_no_anchor reset_mid_packet reset_mid_traffic \
-  reset_first_cycle ring_abort csr_minimum wrap16 window_first_beat
+  reset_first_cycle ring_abort csr_minimum wrap16 window_first_beat patch_change
 
 # Random cases, two seeds
 LINK_RANDOM := corrupt lost replay_deadline duplicate reorder stray queue_full drift_fast \
