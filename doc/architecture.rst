@@ -410,6 +410,15 @@ one active record and one shadow record per tile, and the builder promotes the
 shadow record when it starts the round that the record names. A layout change
 therefore takes effect exactly at a round boundary of the data.
 
+The link receiver needs the live rounds of each tile before the builder
+reaches them, because the packets of a new patch can arrive while the builder
+still waits for the last round of the old one. The layout table therefore
+gives it, for every tile, the range of the patch that the builder is in and the
+ALLOC and MEASURE rounds of the queued commands, as up to two later ranges
+(interface specification, section Live rounds). The receiver checks a packet's
+round against every range in parallel, and the replay logic forms its request
+and erasure masks from all of them.
+
 A command whose round is not after the current round plus ``CMD_LEAD``
 (reset value 4) is rejected with ``PAST_ROUND``. A tile's last accepted
 command round takes part in the check only while the current round has not yet

@@ -300,8 +300,9 @@ cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
        receiver counts packet M + 1 as stray because the live range stays on
        the old patch until round M is built.
      - target miss
-     - none yet; listed in the known issues
-     - planned with the recovery work: ``realloc_lost_readout``
+     - The layout table gives the receiver the ranges of the queued patches
+       too, so the rounds of the new patch are live from its ALLOC round on.
+     - ``link_directed`` (case ``patch_change``); no top-level test yet
    * - P6
      - A FRAME command between the build of a new ALLOC round and the
        previous patch's readout outcome returned the old patch's flags while

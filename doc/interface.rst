@@ -495,7 +495,7 @@ failure:
 4. Round and state. The round must lie in the receive window, the tile must be
    live in that round, the kind must match the round, and the round must still
    be waiting for its packet. Section Link protocol gives these rules and their
-   counters.
+   counters, and section Live rounds states which rounds are live.
 
 A packet that passes every check counts ``PKT_GOOD``.
 
@@ -572,7 +572,8 @@ Every comparison below is made modulo 2^16 within the acceptance window.
 Once software starts the timer, a phase counter counts cycles and ``cur``
 advances by one when the counter reaches ``ROUND_PERIOD``. The timer is also
 anchored to the stream. A first transmission is a packet that has a good
-CRC, belongs to a live tile and does not carry the replay flag. A first
+CRC, belongs to a live round (see Live rounds) and does not carry the
+replay flag. A first
 transmission anchors the timer when it lies in the acceptance window, is
 after the tile's release point, and its round r satisfies r + 1 newer than
 or equal to ``cur``. The anchor sets ``cur`` to r + 1 and restarts the
@@ -581,7 +582,7 @@ anchors. If the anchor sets ``cur`` to a new value, that value counts as
 anchored.
 
 A packet anchors even if it is then dropped as a duplicate, because its
-replay arrived first. A packet of a tile that is not live, and a packet
+replay arrived first. A packet of a round that is not live, and a packet
 with the replay flag, never anchor and never hold the timer.
 
 With the anchor, a chip clock that runs fast is held back every round, and
@@ -632,7 +633,7 @@ Acceptance
 A packet of tile t and round r is accepted only if all of these hold:
 
 * its CRC is good,
-* tile t is live for round r,
+* round r of tile t is live (see Live rounds),
 * r lies in [``cur`` − ``LATE_ROUNDS``, ``cur`` + ``AHEAD_ROUNDS``],
 * r is after the tile's release point (see Slot reuse),
 * the tile's ring slot for r is empty.
@@ -641,6 +642,56 @@ Any other packet is dropped and counted in one counter per reason. The CRC
 is the last beat of a packet, so the receiver reserves the slot when it
 checks the header and writes the payload as it arrives. A bad CRC returns the
 slot to empty.
+
+Live rounds
+~~~~~~~~~~~
+
+A patch is live from the round of its ALLOC up to and including the round
+of its MEASURE, or without end while no MEASURE is queued. The receiver takes
+the live ranges of a tile from the patch that the builder is in and from the
+tile's timed queue, so it accepts the rounds of a new patch while the rounds
+of the old one are still being received or replayed. A tile has these
+ranges:
+
+* The first range begins at the ALLOC round of the patch that the builder is
+  in, unless the builder has started that patch's readout round, and
+  otherwise at the round of the first queued ALLOC. It ends at the round of
+  the first queued MEASURE.
+* Each later range begins at the first queued ALLOC after a queued MEASURE
+  and ends at the next queued MEASURE. The timed queue holds four commands,
+  so a tile has at most two later ranges.
+
+Round r of tile t is live when it lies in one of these ranges. The packet of
+a live round must have kind READOUT when r is the MEASURE round that ends its
+range and kind SYNDROME otherwise. Every rule of section Link protocol applies to each
+live round in the same way, whatever its range: acceptance, anchoring,
+requests, erasure and the abort for a ring slot. A packet of a round that is
+not live is stray. It is dropped, counted in ``PKT_STRAY``, never anchors the
+timer, and its round is never requested or erased.
+
+A range appears a few cycles after its command is accepted. Because a
+command must name a round more than ``CMD_LEAD`` rounds ahead (section
+Command lead), the range is known before its first round can be received.
+A range ends when the builder starts the round of the MEASURE that
+ends it, which it does only once that round is Valid or Erased. From then
+on, a copy of any round of that patch is stray rather than late or a
+duplicate.
+
+For example, take a tile whose patch was allocated at A, with MEASURE at M and
+ALLOC at M + 1 in its queue:
+
+* Rounds A to M are live (M as READOUT) and so is every round from M + 1.
+  When packet M is lost or corrupted, the packets from M + 1 on are accepted
+  as they arrive. Round M is requested, and erased if no copy arrives by its
+  deadline, as any other round. Once the builder has started round M, the
+  rounds from M + 1 on form the first range.
+* Without the ALLOC (a freed tile), rounds after M are stray. Once the
+  builder has started round M, no round of the tile is live.
+* With MEASURE at M, ALLOC at N and MEASURE at P queued, rounds A to M and N
+  to P are live, and the rounds between M and N are stray.
+* A free tile with ALLOC at A, MEASURE at M and ALLOC at N queued has live
+  rounds A to M and every round from N. Rounds before A and between M and
+  N are stray.
 
 Slot states
 ~~~~~~~~~~~
@@ -670,7 +721,7 @@ erased, a round stays erased.
 Replay requests and erasure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a live tile, a round r that is Empty when ``cur`` − r reaches
+A live round r that is Empty when ``cur`` − r reaches
 ``MISS_ROUNDS`` is requested on the replay channel with {tile, round}. It is
 requested again each time ``cur`` − r reaches ``MISS_ROUNDS`` + k ×
 ``RETRY_ROUNDS`` below ``REPLAY_DEADLINE``. With the reset values a round is

@@ -106,13 +106,6 @@ Weaknesses found by tests and reasoning
    * - Area of the defect words
      - About a third of the registers are the decoders' 128 x 32 defect word
        arrays, kept in flops. A register file or macro would be smaller.
-   * - Link receiver live range across a patch change
-     - With MEASURE at M and ALLOC at M + 1, the link receiver treats the tile
-       as live only for the old patch until round M is built. If packet M is
-       lost or corrupted, the packets of the new patch that arrive before M is
-       built are dropped as stray and may be erased at their deadline. Found
-       by review (P5 of the review table), not by a test. A fix needs the
-       queued ALLOC round of each tile from the layout table.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of
