@@ -31,9 +31,8 @@ module psc_seam_store
     output row_rsp_t [NUM_SEAM_ENGINES-1:0]            store_seam_rsp_o,
 
     // ECC events
-    output logic             store_unit_ecc_corrected_o,
-    output logic             store_unit_ecc_uncorrectable_o,
-    output logic [AddrW-1:0] store_unit_ecc_addr_o
+    output logic store_unit_ecc_corrected_o,
+    output logic store_unit_ecc_uncorrectable_o
 );
 
   // Crossing write-backs: room for every crossing read in the three stages and one more
@@ -119,7 +118,6 @@ module psc_seam_store
   row_rsp_t rsp_s4_q;
   logic ecc_corrected_s4_q;
   logic ecc_uncorrectable_s4_q;
-  logic [AddrW-1:0] ecc_addr_s4_q;
 
   // Crossing write-back queue
   logic [QueueDepth-1:0][AddrW-1:0] queue_addr_q;
@@ -444,7 +442,6 @@ module psc_seam_store
       rsp_valid_s4_q <= '0;
       ecc_corrected_s4_q <= 1'b0;
       ecc_uncorrectable_s4_q <= 1'b0;
-      ecc_addr_s4_q <= '0;
     end else begin
       for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
         rsp_valid_s4_q[e] <= read_s3_q.valid && (read_s3_q.kind == KIND_READ)
@@ -452,9 +449,6 @@ module psc_seam_store
       end
       ecc_corrected_s4_q <= checked_s3 && decoded_corrected_s3 && !decoded_uncorrectable_s3;
       ecc_uncorrectable_s4_q <= checked_s3 && decoded_uncorrectable_s3;
-      if (read_s3_q.valid) begin
-        ecc_addr_s4_q <= read_s3_q.addr;
-      end
     end
   end
 
@@ -474,7 +468,6 @@ module psc_seam_store
 
   assign store_unit_ecc_corrected_o = ecc_corrected_s4_q;
   assign store_unit_ecc_uncorrectable_o = ecc_uncorrectable_s4_q;
-  assign store_unit_ecc_addr_o = ecc_addr_s4_q;
 
   //------------------------------------------------------------------------------------------
   // Write-backs

@@ -48,10 +48,8 @@ module psc_store_bank
     output row_rsp_t store_seam_rsp_o,
 
     // ECC events
-    output logic                   store_unit_ecc_corrected_o,
-    output logic                   store_unit_ecc_uncorrectable_o,
-    output logic [ RequesterW-1:0] store_unit_ecc_requester_o,
-    output logic [BANK_ADDR_W-1:0] store_unit_ecc_addr_o
+    output logic store_unit_ecc_corrected_o,
+    output logic store_unit_ecc_uncorrectable_o
 );
 
   // Hold every scrub read of the three stages in flight, at a power of two for the pointer wrap
@@ -122,8 +120,6 @@ module psc_store_bank
   logic [WORD_W-1:0] rsp_data_s4_q;
   logic ecc_corrected_s4_q;
   logic ecc_uncorrectable_s4_q;
-  requester_e ecc_requester_s4_q;
-  logic [BANK_ADDR_W-1:0] ecc_addr_s4_q;
 
   logic [WriteBackDepth-1:0] queue_cancel_q;
   logic [WriteBackDepth-1:0][BANK_ADDR_W-1:0] queue_addr_q;
@@ -323,8 +319,6 @@ module psc_store_bank
       seam_rsp_engine_s4_q <= 1'b0;
       ecc_corrected_s4_q <= 1'b0;
       ecc_uncorrectable_s4_q <= 1'b0;
-      ecc_requester_s4_q <= REQUESTER_BUILD;
-      ecc_addr_s4_q <= '0;
     end else begin
       build_rsp_valid_s4_q <= read_s3_q.valid && (read_s3_q.requester == REQUESTER_BUILD);
       dec_rsp_valid_s4_q <= read_s3_q.valid && (read_s3_q.requester == REQUESTER_DECODE);
@@ -332,10 +326,6 @@ module psc_store_bank
       seam_rsp_engine_s4_q <= read_s3_q.engine;
       ecc_corrected_s4_q <= read_s3_q.valid && clean_correction_s3;
       ecc_uncorrectable_s4_q <= read_s3_q.valid && decoded_uncorrectable_s3;
-      if (read_s3_q.valid) begin
-        ecc_requester_s4_q <= read_s3_q.requester;
-        ecc_addr_s4_q <= read_s3_q.addr;
-      end
     end
   end
 
@@ -356,8 +346,6 @@ module psc_store_bank
   assign store_seam_rsp_o = '{uncorrectable: ecc_uncorrectable_s4_q, data: rsp_data_s4_q};
   assign store_unit_ecc_corrected_o = ecc_corrected_s4_q;
   assign store_unit_ecc_uncorrectable_o = ecc_uncorrectable_s4_q;
-  assign store_unit_ecc_requester_o = ecc_requester_s4_q;
-  assign store_unit_ecc_addr_o = ecc_addr_s4_q;
 
   // Queue a corrected scrub word unless a write overtook its read
   assign queue_push = scrub_read_s3 && clean_correction_s3 && !read_s3_q.cancel && !match_s3;

@@ -162,8 +162,6 @@ module psc_top
   // Store ECC events
   logic [NUM_TILES-1:0] ecc_corrected;
   logic [NUM_TILES-1:0] ecc_uncorrectable;
-  logic [NUM_TILES-1:0][1:0] ecc_requester;
-  logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] ecc_addr;
   logic seam_store_ecc_corrected;
   logic seam_store_ecc_uncorrectable;
 
@@ -414,8 +412,6 @@ module psc_top
       .store_seam_rsp_o                   (seam_rsp),
       .store_unit_ecc_corrected_o         (ecc_corrected),
       .store_unit_ecc_uncorrectable_o     (ecc_uncorrectable),
-      .store_unit_ecc_requester_o         (ecc_requester),
-      .store_unit_ecc_addr_o              (ecc_addr),
       .store_unit_seam_ecc_corrected_o    (seam_store_ecc_corrected),
       .store_unit_seam_ecc_uncorrectable_o(seam_store_ecc_uncorrectable)
   );
@@ -751,6 +747,6 @@ module psc_top
   );
 
   logic unused_top;
-  assign unused_top = ^{link_round_tick, ecc_requester, ecc_addr, frame_untrusted};
+  assign unused_top = ^{link_round_tick, frame_untrusted};
 
 endmodule

@@ -5,8 +5,7 @@ module psc_win_store
 #(
     parameter  bit          SURGERY_EN = 1'b1,
     parameter  int unsigned NUM_BANKS  = NUM_TILES,
-    localparam int unsigned IntervalW  = 16,
-    localparam int unsigned RequesterW = 2
+    localparam int unsigned IntervalW  = 16
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -57,12 +56,10 @@ module psc_win_store
     output row_rsp_t  [NUM_SEAM_ENGINES-1:0] store_seam_rsp_o,
 
     // ECC events of the banks and of the seam store
-    output logic [NUM_BANKS-1:0]                  store_unit_ecc_corrected_o,
-    output logic [NUM_BANKS-1:0]                  store_unit_ecc_uncorrectable_o,
-    output logic [NUM_BANKS-1:0][ RequesterW-1:0] store_unit_ecc_requester_o,
-    output logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] store_unit_ecc_addr_o,
-    output logic                                  store_unit_seam_ecc_corrected_o,
-    output logic                                  store_unit_seam_ecc_uncorrectable_o
+    output logic [NUM_BANKS-1:0] store_unit_ecc_corrected_o,
+    output logic [NUM_BANKS-1:0] store_unit_ecc_uncorrectable_o,
+    output logic                 store_unit_seam_ecc_corrected_o,
+    output logic                 store_unit_seam_ecc_uncorrectable_o
 );
 
   logic [BANK_ADDR_W-1:0] sweep_addr_q;
@@ -113,8 +110,6 @@ module psc_win_store
   row_rsp_t [NUM_BANKS-1:0] bank_seam_rsp;
   logic [NUM_BANKS-1:0] bank_ecc_corrected;
   logic [NUM_BANKS-1:0] bank_ecc_uncorrectable;
-  logic [NUM_BANKS-1:0][RequesterW-1:0] bank_ecc_requester;
-  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_ecc_addr;
 
   for (genvar t = 0; t < NUM_BANKS; t++) begin : g_bank
     psc_store_bank u_bank (
@@ -150,9 +145,7 @@ module psc_win_store
         .store_seam_rsp_engine_o        (bank_seam_rsp_engine[t]),
         .store_seam_rsp_o               (bank_seam_rsp[t]),
         .store_unit_ecc_corrected_o     (bank_ecc_corrected[t]),
-        .store_unit_ecc_uncorrectable_o (bank_ecc_uncorrectable[t]),
-        .store_unit_ecc_requester_o     (bank_ecc_requester[t]),
-        .store_unit_ecc_addr_o          (bank_ecc_addr[t])
+        .store_unit_ecc_uncorrectable_o (bank_ecc_uncorrectable[t])
     );
   end
 
@@ -166,7 +159,6 @@ module psc_win_store
     logic [NUM_SEAM_ENGINES-1:0][SEAM_STORE_ADDR_W-1:0] store_req_addr;
     logic [NUM_SEAM_ENGINES-1:0] store_rsp_valid;
     row_rsp_t [NUM_SEAM_ENGINES-1:0] store_rsp;
-    logic [SEAM_STORE_ADDR_W-1:0] seam_ecc_addr;
 
     // Route each read to its tile bank or to the seam store
     for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_route
@@ -239,8 +231,7 @@ module psc_win_store
         .store_seam_rsp_valid_o        (store_rsp_valid),
         .store_seam_rsp_o              (store_rsp),
         .store_unit_ecc_corrected_o    (store_unit_seam_ecc_corrected_o),
-        .store_unit_ecc_uncorrectable_o(store_unit_seam_ecc_uncorrectable_o),
-        .store_unit_ecc_addr_o         (seam_ecc_addr)
+        .store_unit_ecc_uncorrectable_o(store_unit_seam_ecc_uncorrectable_o)
     );
 
     // Return each engine's responses in request order. Every source answers four cycles after
@@ -257,9 +248,6 @@ module psc_win_store
         end
       end
     end
-
-    logic unused_seam_ecc;
-    assign unused_seam_ecc = ^seam_ecc_addr;
   end else begin : g_no_seam
     // Variant B has no merges, so no crossing or seam read ever arrives
     assign bank_seam_valid = '0;
@@ -282,7 +270,5 @@ module psc_win_store
   // Bank ECC events
   assign store_unit_ecc_corrected_o = bank_ecc_corrected;
   assign store_unit_ecc_uncorrectable_o = bank_ecc_uncorrectable;
-  assign store_unit_ecc_requester_o = bank_ecc_requester;
-  assign store_unit_ecc_addr_o = bank_ecc_addr;
 
 endmodule

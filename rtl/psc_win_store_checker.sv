@@ -4,8 +4,7 @@ module psc_win_store_checker
   import psc_pkg::*;
 #(
     parameter int unsigned WRITE_BACK_DEPTH = 4,
-    localparam int unsigned QueueCountW = $clog2(WRITE_BACK_DEPTH + 1),
-    localparam int unsigned RequesterW = 2
+    localparam int unsigned QueueCountW = $clog2(WRITE_BACK_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,8 +41,6 @@ module psc_win_store_checker
     input row_rsp_t                   store_seam_rsp_o,
     input logic                       store_unit_ecc_corrected_o,
     input logic                       store_unit_ecc_uncorrectable_o,
-    input logic     [            1:0] store_unit_ecc_requester_o,
-    input logic     [BANK_ADDR_W-1:0] store_unit_ecc_addr_o,
 
     // Grants
     input logic sweep_grant_s0,
@@ -69,10 +66,6 @@ module psc_win_store_checker
 );
 
   localparam int unsigned ReadLatency = 4;
-  localparam logic [RequesterW-1:0] RequesterBuild = 2'd0;
-  localparam logic [RequesterW-1:0] RequesterDecode = 2'd1;
-  localparam logic [RequesterW-1:0] RequesterScrub = 2'd2;
-  localparam logic [RequesterW-1:0] RequesterSeam = 2'd3;
 
   // Expected read in flight
   typedef struct packed {
@@ -346,20 +339,8 @@ module psc_win_store_checker
 
   // Report events with the read that found them
   logic event_valid;
-  logic [RequesterW-1:0] event_requester;
 
   assign event_valid = store_unit_ecc_corrected_o || store_unit_ecc_uncorrectable_o;
-
-  always_comb begin
-    event_requester = RequesterScrub;
-    if (expect_q[ReadLatency].build) begin
-      event_requester = RequesterBuild;
-    end else if (expect_q[ReadLatency].decode) begin
-      event_requester = RequesterDecode;
-    end else if (expect_q[ReadLatency].seam) begin
-      event_requester = RequesterSeam;
-    end
-  end
 
   a_event_exclusive :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -367,9 +348,8 @@ module psc_win_store_checker
 
   a_event_with_read :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    event_valid |-> (expect_q[ReadLatency].build || expect_q[ReadLatency].decode
-        || expect_q[ReadLatency].seam || expect_q[ReadLatency].scrub) && store_unit_ecc_addr_o == expect_q[ReadLatency].addr
-        && store_unit_ecc_requester_o == event_requester);
+    event_valid |-> expect_q[ReadLatency].build || expect_q[ReadLatency].decode
+        || expect_q[ReadLatency].seam || expect_q[ReadLatency].scrub);
 
   a_event_flags_match :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -391,8 +371,8 @@ module psc_win_store_checker
       if (scrub_grant_s0) begin
         overtaken_q[scrub_addr_q] <= 1'b0;
       end
-      if (scrub_corrected && !overtaken_q[store_unit_ecc_addr_o]) begin
-        write_back_due_q[store_unit_ecc_addr_o] <= 1'b1;
+      if (scrub_corrected && !overtaken_q[expect_q[ReadLatency].addr]) begin
+        write_back_due_q[expect_q[ReadLatency].addr] <= 1'b1;
       end
       if (access_valid_s1 && write_back_s1_q) begin
         write_back_due_q[access_addr_s1] <= 1'b0;
@@ -498,8 +478,6 @@ bind psc_store_bank psc_win_store_checker #(
     .store_seam_rsp_o(store_seam_rsp_o),
     .store_unit_ecc_corrected_o(store_unit_ecc_corrected_o),
     .store_unit_ecc_uncorrectable_o(store_unit_ecc_uncorrectable_o),
-    .store_unit_ecc_requester_o(store_unit_ecc_requester_o),
-    .store_unit_ecc_addr_o(store_unit_ecc_addr_o),
     .sweep_grant_s0(sweep_grant_s0),
     .link_grant_s0(link_grant_s0),
     .build_grant_s0(build_grant_s0),

@@ -46,8 +46,6 @@ module tb_win_store;
   // ECC events
   logic [NumBanks-1:0] ecc_corrected;
   logic [NumBanks-1:0] ecc_uncorrectable;
-  logic [NumBanks-1:0][1:0] ecc_requester;
-  logic [NumBanks-1:0][BANK_ADDR_W-1:0] ecc_addr;
 
   // Built rounds, seam crossings and seam decoder reads
   logic [NumBanks-1:0] built_valid;
@@ -64,15 +62,12 @@ module tb_win_store;
   // Events of the banks themselves, before the seam store's are folded into bank 0
   logic [NumBanks-1:0] bank_corrected;
   logic [NumBanks-1:0] bank_uncorrectable;
-  logic [NumBanks-1:0][1:0] bank_requester;
-  logic [NumBanks-1:0][BANK_ADDR_W-1:0] bank_event_addr;
 
   // Seam store internals
   logic seam_ecc_corrected;
   logic seam_out_corrected;
   logic seam_out_uncorrectable;
   logic seam_ecc_uncorrectable;
-  logic [SEAM_STORE_ADDR_W-1:0] seam_ecc_addr;
   logic seam_scrub_grant;
   logic [SEAM_STORE_ADDR_W-1:0] seam_scrub_addr;
   logic seam_cross_write_grant;
@@ -270,8 +265,6 @@ module tb_win_store;
       .store_seam_rsp_o               (seam_rsp),
       .store_unit_ecc_corrected_o     (ecc_corrected),
       .store_unit_ecc_uncorrectable_o (ecc_uncorrectable),
-      .store_unit_ecc_requester_o     (ecc_requester),
-      .store_unit_ecc_addr_o          (ecc_addr),
       .store_unit_seam_ecc_corrected_o(seam_out_corrected),
       .store_unit_seam_ecc_uncorrectable_o(seam_out_uncorrectable)
   );
@@ -304,11 +297,8 @@ module tb_win_store;
   // Seam store taps and backdoor
   assign bank_corrected = u_dut.bank_ecc_corrected;
   assign bank_uncorrectable = u_dut.bank_ecc_uncorrectable;
-  assign bank_requester = u_dut.bank_ecc_requester;
-  assign bank_event_addr = u_dut.bank_ecc_addr;
   assign seam_ecc_corrected = u_dut.g_seam.u_seam_store.store_unit_ecc_corrected_o;
   assign seam_ecc_uncorrectable = u_dut.g_seam.u_seam_store.store_unit_ecc_uncorrectable_o;
-  assign seam_ecc_addr = u_dut.g_seam.u_seam_store.store_unit_ecc_addr_o;
   assign seam_scrub_grant = u_dut.g_seam.u_seam_store.scrub_read_grant_s0;
   assign seam_scrub_addr = u_dut.g_seam.u_seam_store.scrub_addr_q;
   assign seam_cross_write_grant = u_dut.g_seam.u_seam_store.write_back_grant_s0;
@@ -680,20 +670,6 @@ module tb_win_store;
               ));
       end
       if (flagged) begin
-        check(int'(bank_requester[bank]) == expected.requester, $sformatf(
-              "bank %0d event for %h: requester %0d, expected %0d",
-              bank,
-              expected.addr,
-              bank_requester[bank],
-              expected.requester
-              ));
-        check(int'(bank_event_addr[bank]) == expected.addr, $sformatf(
-              "bank %0d event by requester %0d: address %h, expected %h",
-              bank,
-              expected.requester,
-              bank_event_addr[bank],
-              expected.addr
-              ));
         if (bank_corrected[bank]) begin
           n_corrected[expected.requester]++;
         end
@@ -1129,10 +1105,6 @@ module tb_win_store;
           expected.corrected,
           expected.uncorrectable
           ));
-      if (seam_ecc_corrected || seam_ecc_uncorrectable) begin
-        check(int'(seam_ecc_addr) == expected.addr, $sformatf(
-              "seam store event address %h, expected %h", seam_ecc_addr, expected.addr));
-      end
       n_seam_corrected += int'(seam_ecc_corrected === 1'b1);
       n_seam_uncorrectable += int'(seam_ecc_uncorrectable === 1'b1);
     end else begin
@@ -1143,9 +1115,7 @@ module tb_win_store;
     // Outputs are the banks' and the seam store's own events
     for (int unsigned b = 0; b < bank_count; b++) begin
       check(
-          ecc_corrected[b] === bank_corrected[b] && ecc_uncorrectable[b] === bank_uncorrectable[b]
-            && (!(bank_corrected[b] || bank_uncorrectable[b])
-            || (ecc_requester[b] === bank_requester[b] && ecc_addr[b] === bank_event_addr[b])),
+          ecc_corrected[b] === bank_corrected[b] && ecc_uncorrectable[b] === bank_uncorrectable[b],
           $sformatf("bank %0d: event outputs differ from the bank's", b));
     end
     check(seam_out_corrected === seam_ecc_corrected
