@@ -486,7 +486,7 @@ module psc_link_rx
   // Header checks, stage 2: live range, kind and receive window
   // ---------------------------------------------------------------------------
 
-  // Accept the first patch and every patch queued behind it; the ranges never overlap
+  // Accept the first patch and every patch queued behind it, which never overlap
   always_comb begin
     round_t since_alloc;
     round_t until_measure;
