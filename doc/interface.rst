@@ -971,7 +971,7 @@ in force in each cycle, and a ``ROUND_PERIOD`` of 0 or 1 acts as 2. The timer
 is anchored to the syndrome stream as section Link protocol states: an
 anchor restarts the phase counter and may move the current round forward.
 After two ticks in a row without an anchor the timer coasts. Then any first
-transmission of a live tile realigns it, one of a newer round r by moving
+transmission of a live round realigns it, one of a newer round r by moving
 the current round forward to r + 1 at once, and one of an older round by
 restarting the phase counter and skipping the next current − (r + 1) ticks,
 so that the current round waits for the stream. The current round never decreases. Replayed packets never
