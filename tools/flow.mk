@@ -2,14 +2,14 @@
 
 POPPY ?= poppy
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 GATESYN ?= gatesyn
 
-# Wall-clock limit of one build or run, in seconds
-TEST_TIMEOUT ?= 900
-# The top-level Verilator build with ten decoders takes several minutes on a busy machine
-VL_BUILD_TIMEOUT ?= 2400
-VL_BUILD_JOBS ?= 2
+# Wall-clock limits of one run and of one build, in seconds. They only guard against a hung tool:
+# a test's own limit is its testbench's cycle watchdog, and these stay far above any normal run.
+TEST_TIMEOUT ?= 3600
+VL_BUILD_TIMEOUT ?= 3600
 TIMESCALE ?= 1ns/1ps
 
 # A run passes when it exits 0 and its log holds this line
@@ -18,10 +18,14 @@ TEST_PASS_RE ?= ^PASS: [1-9][0-9]* checks
 # Threads stay at one so that a seed replays exactly.
 POPPY_FLAGS ?= --threads 1 --timescale $(TIMESCALE)
 
-# Random register start from the seed; timing for testbench delays
-VL_FLAGS ?= --binary --assert --timing --timescale $(TIMESCALE) \
-  --x-assign unique --x-initial unique --build-jobs $(VL_BUILD_JOBS)
-VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1)
+# Random register start from the seed; timing for testbench delays. Verilator only writes the
+# model here, and a recursive make compiles it, so its compile jobs share the slots of make -j.
+VL_FLAGS ?= --main --exe --assert --timing --timescale $(TIMESCALE) \
+  --x-assign unique --x-initial unique
+# Line, branch and cover-point counts in every test build, so the CI runs also give the coverage
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user lint/coverage.vlt
+VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
+  +verilator+coverage+file+$(2).coverage.dat
 
 VL_LINT_FLAGS ?= --lint-only -Wall
 SLANG_FLAGS ?= -f lint/slang.f
@@ -38,7 +42,7 @@ DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2> /dev/null)
 # Tool presence and versions
 .PHONY: tools
 tools:
-	@for tool in $(POPPY) $(VERILATOR) $(SLANG) $(GATESYN); do \
+	@for tool in $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN); do \
 	  command -v $$tool > /dev/null || { echo "$$tool not found on PATH: install it before this flow runs"; exit 1; }; \
 	  $$tool --version 2>&1 | sed -n 1p; \
 	done
@@ -114,12 +118,14 @@ $(1)_vbin = $(BUILD)/test/verilator/$$(or $$($(1)_VL_BUILD),$(1))/sim
 $(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
 	$$(call seed_run,$(BUILD)/test/sim/$(1)/s$$*,test $(1) sim seed $$*,$$($(1)_sim) --seed $$* +seed=$$* $$($(1)_ARGS),$$($(1)_sim) --lint-only)
 
-$(BUILD)/test/verilator/$(1)/sim: $(RTL_FILES) $(DV_FILES) lint/waivers.vlt
-	@rm -rf $$($(1)_vdir)/obj
-	$$(call logged,test $(1) verilator build,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources),$(VL_BUILD_TIMEOUT))
+$(BUILD)/test/verilator/$(1)/sim: $(RTL_FILES) $(DV_FILES) lint/waivers.vlt lint/coverage.vlt
+	@rm -rf $$($(1)_vdir)/obj $$@
+	$$(call logged,test $(1) verilator model,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) $(VL_COVERAGE_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources),$(VL_BUILD_TIMEOUT))
+	$$(call logged,test $(1) verilator compile,$$($(1)_vdir)/compile.log,$$(MAKE) --no-print-directory -C $$($(1)_vdir)/obj -f V$$($(1)_TOP).mk,$(VL_BUILD_TIMEOUT))
 
 $(BUILD)/test/verilator/$(1)/s%.ok: $$($(1)_vbin) $$($(1)_DEPS)
-	$$(call seed_run,$$($(1)_vdir)/s$$*,test $(1) verilator seed $$*,$$($(1)_vbin) $$(call VL_RUN_FLAGS,$$*) $$($(1)_ARGS),test -x $$($(1)_vbin))
+	@rm -f $$($(1)_vdir)/s$$*.coverage.dat
+	$$(call seed_run,$$($(1)_vdir)/s$$*,test $(1) verilator seed $$*,$$($(1)_vbin) $$(call VL_RUN_FLAGS,$$*,$$($(1)_vdir)/s$$*) $$($(1)_ARGS),test -x $$($(1)_vbin))
 
 .PHONY: test-$(1) test-sim-$(1) test-verilator-$(1) mutant-test-$(1) mutant-check-$(1)
 test-sim-$(1): $$(foreach s,$$($(1)_SEEDS),$(BUILD)/test/sim/$(1)/s$$(s).ok)
