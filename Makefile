@@ -21,8 +21,6 @@ LINT_TOPS += psc_ram_sp_macro_top
 FLIST_psc_ram_sp_macro_top := dv/tests/ram_sp_macro.f
 top_flist = $(firstword $(FLIST_$(1)) $(wildcard rtl/$(1).f) $(DESIGN_F))
 
-MUTANT_JOBS ?= 2
-
 include dv/tests.mk
 include tools/flow.mk
 
@@ -32,7 +30,7 @@ define ci_done
 	@mkdir -p $(BUILD)/ci && touch $(BUILD)/ci/$(1).ok
 endef
 
-.PHONY: lint test known elab mutants model model-full ler ci clean help
+.PHONY: ci-targets lint test test-all coverage known elab mutants model model-full ler ci clean help
 
 lint: $(LINT_STAMPS)
 	$(call ci_done,$@,$^)
@@ -51,10 +49,30 @@ $(BUILD)/script/%.ok: $(RTL_FILES) $(DV_FILES) sw/psc_regs.h doc/interface.rst
 # Tests that fail for a listed known issue run in their own target and stay out of the test gate
 KNOWN_FAILING ?= $(TOP_KNOWN_FAILING)
 known_stamps = $(foreach t,$(1),$(BUILD)/test/sim/$(t)/% $(BUILD)/test/verilator/$(t)/%)
-GATE_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(TEST_STAMPS))
 
-test: $(SCRIPT_STAMPS) $(GATE_STAMPS)
+# Runs of the CI gate: each test in the simulators that dv/tests.mk gives it (CI_SIM_ONLY,
+# CI_VERILATOR_ONLY, else both). test-all runs every test in both.
+ci_sim = $(if $(filter $(1),$(CI_VERILATOR_ONLY)),,$(foreach s,$($(1)_SEEDS),$(BUILD)/test/sim/$(1)/s$(s).ok))
+ci_verilator = $(if $(filter $(1),$(CI_SIM_ONLY)),,$(foreach s,$($(1)_SEEDS),$(BUILD)/test/verilator/$(1)/s$(s).ok))
+CI_SIM_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(foreach t,$(TESTS),$(call ci_sim,$(t))))
+CI_VERILATOR_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(foreach t,$(TESTS),$(call ci_verilator,$(t))))
+ALL_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(TEST_STAMPS))
+
+test: $(SCRIPT_STAMPS) $(CI_SIM_STAMPS) $(CI_VERILATOR_STAMPS)
 	$(call ci_done,$@,$^)
+
+test-all: $(SCRIPT_STAMPS) $(ALL_STAMPS)
+	@echo "test-all: $(words $(ALL_STAMPS)) runs and $(words $(SCRIPT_STAMPS)) script tests passed"
+
+# Line and branch coverage of the RTL and the test plan's cover points, over the Verilator runs of CI
+COVERAGE_DIR := $(BUILD)/coverage
+coverage: $(CI_VERILATOR_STAMPS) dv/coverage/report.py dv/coverage/plan.txt
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/merged.info
+	$(call logged,coverage merge of $(words $(CI_VERILATOR_STAMPS)) runs,$(COVERAGE_DIR)/merge.log,$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat --write-info $(COVERAGE_DIR)/merged.info $(patsubst %.ok,%.coverage.dat,$(CI_VERILATOR_STAMPS)))
+	@python3 dv/coverage/report.py --info $(COVERAGE_DIR)/merged.info --data $(COVERAGE_DIR)/merged.dat \
+	  --plan dv/coverage/plan.txt | tee $(COVERAGE_DIR)/report.txt
+	$(call ci_done,$@,$(CI_VERILATOR_STAMPS))
 
 # Run every known failing test and report each one's result without failing
 known:
@@ -72,11 +90,27 @@ known:
 elab: $(ELAB_STAMPS)
 	$(call ci_done,$@,$^)
 
-mutants:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
-	$(call ci_done,$@,run)
+# Mutants: one make job a row, run after its test passes unchanged, so make -j bounds them too
+MUTANT_WORK := $(BUILD)/mutants
+MUTANT_ROWS := $(shell python3 dv/mutants/run.py --list 2> /dev/null)
+mutant_id = $(word 1,$(subst :, ,$(1)))
+mutant_test = $(word 2,$(subst :, ,$(1)))
 
-ci: lint test elab mutants
+define mutant_rule
+$(MUTANT_WORK)/$(1).verdict: $(foreach s,$($(2)_SEEDS),$(BUILD)/test/sim/$(2)/s$(s).ok) dv/mutants/mutants.tsv
+	@python3 dv/mutants/run.py --one $(1) --work $(MUTANT_WORK) --vectors $(BUILD)/vectors
+endef
+$(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(call mutant_id,$(r)),$(call mutant_test,$(r)))))
+
+mutants: $(foreach r,$(MUTANT_ROWS),$(MUTANT_WORK)/$(call mutant_id,$(r)).verdict)
+	@python3 dv/mutants/run.py --report --work $(MUTANT_WORK)
+	$(call ci_done,$@,$^)
+
+CI_TARGETS := lint test elab mutants coverage
+ci: $(CI_TARGETS)
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 # Model tests with the full single-fault sweeps of merges (outside CI)
 model-full:

@@ -34,3 +34,11 @@ include dv/tests/ram_tests.mk
 include dv/tests/link_tests.mk
 include dv/tests/top_tests.mk
 include dv/tests/regs_tests.mk
+
+# Simulators of each test in the CI gate; `make test-all` runs every test in both. Top-level
+# tests run in Verilator, which runs the ten-decoder design several times faster than the
+# simulator once built, and whose runs give the coverage. The simulator runs the unit tests,
+# these top-level tests, and the tests that the mutants run against.
+CI_SIM_TOP := top_smoke top_random_init
+CI_VERILATOR_ONLY := $(filter-out $(CI_SIM_TOP),$(filter top_%,$(TESTS)))
+CI_SIM_ONLY :=

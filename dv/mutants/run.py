@@ -2,7 +2,6 @@
 """Mutant runs."""
 
 import argparse
-import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -63,8 +62,11 @@ def read_words(path):
     return words
 
 
-def make_copy(folder):
-    """A tree that shares everything with the repository but holds its own copy of rtl/."""
+def make_copy(folder, vectors=None):
+    """A tree that shares everything with the repository but holds its own copy of rtl/.
+
+    With vectors, the copy's build folder links to that folder of scenario files, so a mutant
+    run does not make them again."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
@@ -73,6 +75,9 @@ def make_copy(folder):
             continue
         (folder / entry.name).symlink_to(entry)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
+    if vectors is not None and vectors.is_dir():
+        (folder / "build").mkdir()
+        (folder / "build" / "vectors").symlink_to(vectors.resolve())
     return folder
 
 
@@ -116,8 +121,8 @@ def run_test(folder, test, timeout):
     return status.read_text().strip() if status.exists() else "error"
 
 
-def run_one(row, work, timeout):
-    folder = make_copy(work / row["id"])
+def run_one(row, work, timeout, vectors=None):
+    folder = make_copy(work / row["id"], vectors)
     problem = apply_change(folder, row)
     if problem:
         return row, "mismatch", problem, 0.0
@@ -127,23 +132,10 @@ def run_one(row, work, timeout):
     return row, verdict, "", time.monotonic() - start
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Apply each enabled mutant to a copy of rtl/ and run its test.")
-    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
-    parser.add_argument("--enabled", type=Path, default=HERE / "enabled.txt")
-    parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
-    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds of one run")
-    parser.add_argument("--only", nargs="*", help="mutant ids to run")
-    args = parser.parse_args()
-
-    if not args.enabled.exists():
-        raise SystemExit(f"{args.enabled} is missing")
-    units = read_words(args.enabled)
-    rows = read_table(args.table)
+def read_waivers(path, rows):
+    """Waived survivors: id to reason."""
     waivers = {}
-    for line in (args.waivers.read_text().splitlines() if args.waivers.exists() else []):
+    for line in (path.read_text().splitlines() if path.exists() else []):
         if line.startswith("#") or not line.strip():
             continue
         mutant, _, reason = line.partition("\t")
@@ -155,60 +147,87 @@ def main():
     unknown = set(waivers) - {row["id"] for row in rows}
     if unknown:
         raise SystemExit(f"waivers name no row of the table: {' '.join(sorted(unknown))}")
+    return waivers
 
+
+def selected_rows(args):
+    """Rows of the enabled units; every enabled unit must have rows."""
+    if not args.enabled.exists():
+        raise SystemExit(f"{args.enabled} is missing")
+    units = read_words(args.enabled)
+    rows = read_table(args.table)
     if not units:
-        print("mutants: no unit is enabled in dv/mutants/enabled.txt, so no mutant runs")
-        return 0
-    selected = [row for row in rows if row["unit"] in units]
-    if args.only:
-        selected = [row for row in selected if row["id"] in args.only]
+        raise SystemExit("no unit is enabled in dv/mutants/enabled.txt, so no mutant runs")
     missing = [unit for unit in units if not any(row["unit"] == unit for row in rows)]
     if missing:
         raise SystemExit(f"enabled units without rows in the table: {' '.join(missing)}")
+    return rows, [row for row in rows if row["unit"] in units]
 
-    args.work.mkdir(parents=True, exist_ok=True)
-    failures = []
 
-    # Run each test once unchanged, since a mutant can only be killed by a test that passes
-    tests = sorted({row["test"] for row in selected})
-    print(f"mutants: {len(selected)} rows of units {' '.join(units)}; baseline of tests {' '.join(tests)}", flush=True)
-    for test in tests:
-        status = run_test(make_copy(args.work / f"baseline-{test}"), test, args.timeout)
-        print(f"baseline {test}: {status}", flush=True)
-        if status != "pass":
-            failures.append(f"baseline {test} {status}")
-    if failures:
-        print("mutants: a baseline test does not pass, so no mutant can be judged")
-        return 1
+def verdict_path(work, mutant):
+    return work / f"{mutant}.verdict"
 
-    # Run the mutants
+
+def report(args, rows, selected):
+    """Collect the verdict of every selected row; fails unless each is killed or waived."""
+    waivers = read_waivers(args.waivers, rows)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.work, args.timeout) for row in selected]
-        for future in concurrent.futures.as_completed(futures):
-            row, verdict, problem, seconds = future.result()
-            if verdict == "survived" and row["id"] in waivers:
-                verdict = "survived, waived"
-            results.append((row, verdict))
-            note = f" ({problem})" if problem else ""
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
-                  f"{verdict} in {seconds:.0f} s{note}", flush=True)
-
-    # Report
-    results.sort(key=lambda item: item[0]["id"])
-    report = args.work / "report.tsv"
-    with report.open("w") as handle:
+    for row in selected:
+        path = verdict_path(args.work, row["id"])
+        verdict = path.read_text().strip() if path.exists() else "not run"
+        if verdict == "survived" and row["id"] in waivers:
+            verdict = "survived, waived"
+        results.append((row, verdict))
+    out = args.work / "report.tsv"
+    with out.open("w") as handle:
         handle.write("id\tunit\ttest\tverdict\n")
         for row, verdict in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\n")
     counts = {}
     for _, verdict in results:
         counts[verdict] = counts.get(verdict, 0) + 1
-    print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) + f" (report {report})")
+    print(f"mutants: {len(results)} rows; " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) +
+          f" (report {out})")
     bad = [row["id"] for row, verdict in results if verdict not in ("killed", "survived, waived")]
     if bad:
         print(f"mutants: not killed {' '.join(bad)}")
     return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply enabled mutants to copies of rtl/ and run their tests.")
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--enabled", type=Path, default=HERE / "enabled.txt")
+    parser.add_argument("--waivers", type=Path, default=HERE / "waivers.tsv")
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--vectors", type=Path, help="folder of scenario files that the copies share")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds of one run")
+    mode = parser.add_mutually_exclusive_group(required=True)
+    mode.add_argument("--list", action="store_true", help="print id:test of every enabled row")
+    mode.add_argument("--one", metavar="ID", help="run one row and write its verdict")
+    mode.add_argument("--report", action="store_true", help="collect the verdicts of every enabled row")
+    args = parser.parse_args()
+
+    rows, selected = selected_rows(args)
+    read_waivers(args.waivers, rows)
+    if args.list:
+        print(" ".join(f"{row['id']}:{row['test']}" for row in selected))
+        return 0
+    if args.report:
+        return report(args, rows, selected)
+
+    # Run one row; the make rule that calls this has already passed the row's test unchanged
+    matches = [row for row in selected if row["id"] == args.one]
+    if not matches:
+        raise SystemExit(f"{args.one} is not an enabled row of the table")
+    args.work.mkdir(parents=True, exist_ok=True)
+    verdict_path(args.work, args.one).unlink(missing_ok=True)
+    row, verdict, problem, seconds = run_one(matches[0], args.work, args.timeout, args.vectors)
+    verdict_path(args.work, args.one).write_text(verdict + "\n")
+    note = f" ({problem})" if problem else ""
+    print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} "
+          f"against {row['test']}: {verdict} in {seconds:.0f} s{note}", flush=True)
+    return 0
 
 
 if __name__ == "__main__":
