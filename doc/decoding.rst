@@ -207,9 +207,11 @@ clusters with at least one defect are peeled, in ascending order of their
 lowest defect address.
 
 1. The root of a cluster is its first fully grown boundary edge in canonical
-   order, if it has one. The tree then starts at that edge's node, and the
-   boundary edge is the root node's parent edge. A cluster without a boundary
-   edge is rooted at its lowest defect, which has no parent edge.
+   order, if it has one. Tile windows during a merge rank seam edges first
+   (see section Tile windows during a merge). The tree then starts at that
+   edge's node, and the boundary edge is the root node's parent edge. A
+   cluster without a boundary edge is rooted at its lowest defect, which has
+   no parent edge.
 2. The tree is built breadth first from the root node. A node visits its
    incident edges in canonical index order (TD, UL, UR, DL, DR, TU). A fully
    grown, non-boundary edge to a node not yet in the tree adds that node to
@@ -367,6 +369,37 @@ same on the east column (Z graph) or south row (X graph). A commit region that
 contains a merge start S gives each of them twice per graph: once for its
 layers below round S and once for round S and later. This lets the frame unit
 sample the frame through round S - 1.
+
+A defect next to both a seam edge and another boundary edge can come from the
+data qubit of either edge, and the tile window cannot see the seam node. A
+wrong choice leaves the seam window a lone defect, which it matches to the
+opposite boundary: at d = 3 that is a logical error from a single fault. The
+tile window therefore ranks the fully grown boundary edges of a cluster in
+three classes before the canonical order, and roots the cluster at the first
+edge of the lowest class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - boundary edges
+   * - 0
+     - spacelike seam edges of the other graph whose facing node has its
+       facing detector set
+   * - 1
+     - every boundary edge that is not a spacelike seam edge of the other
+       graph
+   * - 2
+     - spacelike seam edges of the other graph whose facing node has its
+       facing detector clear
+
+The facing detector of a node is the detector bit of the tile's own detector
+row for that facing-row node and round. In round E it is closed with the seam
+readouts k' and k' + 1 of its chain index k', taken from the seam owner's word
+15 of round E, as the seam window closes it. The facing detector of an erased
+round is 0. Artificial defects in the seam store do not enter the rank, so the
+rank does not depend on which tile decodes first. The TD and TU seam edges
+and the seam edges of the measured graph are in class 1.
 
 Where rules meet, the TD edge of a facing-row node of round E + 1 in layer 0
 of a window does not exist, as every TD edge of layer 0, because the window

@@ -285,6 +285,10 @@ class GraphDecoder:
             odd = {root for root in odd if self.is_odd(root)}
         return steps
 
+    def root_rank(self, key):
+        """Order of a fully grown boundary edge when a cluster picks its root."""
+        return (0, key)
+
     def peel(self, result):
         growth = self.growth
         clusters = []
@@ -303,7 +307,7 @@ class GraphDecoder:
             for node in members:
                 for index, kind, far, key, zero in self.incident(node):
                     if kind in BOUNDARY_KINDS and growth.get(key, 0) == FULL:
-                        if root_edge is None or key < root_edge[0]:
+                        if root_edge is None or self.root_rank(key) < self.root_rank(root_edge[0]):
                             root_edge = (key, kind, node)
             start = root_edge[2] if root_edge is not None else lowest
 

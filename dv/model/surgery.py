@@ -224,6 +224,7 @@ class SeamHistory:
         self.readout = np.zeros(d, dtype=np.uint8)
         self.truth = None
         self.ideal_readout = None
+        self.split_erased = False
 
 
 class RunHistory:
@@ -364,6 +365,7 @@ class RunHistory:
                 ideal = self.rng.integers(0, 2, d).astype(np.uint8)
                 seam.ideal_readout = ideal
                 seam.readout = ideal ^ state["frame"][geometry.other]
+                seam.split_erased = (merge.owner, r) in self.dropped
                 for tile in (merge.owner, merge.partner):
                     tile_ideal = live[tile]["ideal"][geometry.other]
                     for h, node, k in geometry.facing_nodes(tile):
@@ -473,6 +475,7 @@ class MergedRows:
         total = len(rows)
         self.seam_word = np.zeros(total, dtype=np.uint64)
         self.merges = []
+        self.seams = {}
         tile = history.patch.tile
         for seam in seams:
             merge = seam.merge
@@ -480,6 +483,7 @@ class MergedRows:
                 continue
             geometry = seam.geometry
             self.merges.append(geometry)
+            self.seams[merge.key] = seam
             for r in range(merge.start, merge.end + 1):
                 t = history.index(r)
                 phase = (PHASE_FIRST if r == merge.start else
@@ -596,12 +600,22 @@ class TileCommit:
 class MergeGraphDecoder(GraphDecoder):
     """Growth and peeling of one graph of a tile window that meets merges."""
 
-    def __init__(self, window, g, tile, geometries):
+    def __init__(self, window, g, tile, geometries, facing=None):
         super().__init__(window, g)
         self.tile = tile
         self.geometries = geometries
         self.rounds = [window.first_round + layer for layer in range(window.num_layers)]
         self.info = {}
+        self.facing = facing or {}
+        self.seam_far = {}
+
+    def root_rank(self, key):
+        # A seam edge into a facing node goes first when the node's own detector is set, and
+        # after the other boundary edges when it is clear
+        far = self.seam_far.get(key)
+        if far is None:
+            return (1, key)
+        return (0 if self.facing.get(far, 0) else 2, key)
 
     def merge_at(self, round_number):
         for geometry in self.geometries:
@@ -669,6 +683,7 @@ class MergeGraphDecoder(GraphDecoder):
                     key = node * 8 + index
                     self.info[key] = (qubit, self._seam_target(far_geometry, r, far_row,
                                                                far_local % lattice.hcols))
+                    self.seam_far[key] = (r, far_row, far_local % lattice.hcols)
                     edges.append((index, FAR_SEAM, -1, key, zero))
                     continue
                 far = base + far_local
@@ -795,6 +810,28 @@ def tile_record(rows, tile, start, layers, commit, final):
     return record
 
 
+def facing_detectors(rows, tile, g):
+    """Detectors of the tile's own facing-row nodes in the seam region, as {(round, row, h):
+    bit}; the nodes of round E are closed with the seam readouts."""
+    facing = {}
+    for geometry in rows.merges:
+        if g != geometry.other:
+            continue
+        merge = geometry.merge
+        seam = rows.seams[merge.key]
+        row = geometry.facing_row(tile)
+        for r in range(merge.start, merge.end + 1):
+            if rows.erased(r):
+                continue
+            det = rows.det(g, r)
+            for h, node, k in geometry.facing_nodes(tile):
+                bit = int(det[row, h])
+                if r == merge.end and not seam.split_erased:
+                    bit ^= int(seam.readout[k]) ^ int(seam.readout[k + 1])
+                facing[(r, row, h)] = bit
+    return facing
+
+
 def decode_tile_window(rows, tile, start, layers, commit, final, carry):
     """Decode one tile window with merges; returns the commit record and the carry row."""
     window = rows.window(start, layers, commit, final, carry)
@@ -804,7 +841,7 @@ def decode_tile_window(rows, tile, start, layers, commit, final, carry):
     lattice = rows.lattice
     carry_out = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
     for g in range(NUM_GRAPHS):
-        decoder = MergeGraphDecoder(window, g, tile, rows.merges)
+        decoder = MergeGraphDecoder(window, g, tile, rows.merges, facing_detectors(rows, tile, g))
         carry_out[g] = decoder.decode_commit(record, r4)
     record.corrections.sort()
     return record, carry_out

@@ -498,19 +498,16 @@ class AbortTest(unittest.TestCase):
 
 FULL = os.environ.get("PSC_MODEL_FULL") == "1"
 
-# Faults that the windowed decoders get wrong, found by the sweep below. A defect next to
-# both a seam edge and a boundary edge of its tile window is matched to the boundary by the
-# canonical order, and the seam window then matches the seam half of the fault to the
-# opposite boundary. A fault at E + 1 next to the seam can move the byproduct into a later
-# tile window instead, which leaves the readouts right.
+# Faults whose frames differ from the simulated truth in the strict check below, found by
+# the sweep. None is a decoding error, as test_seam_replay shows: an X error next to the
+# seam of an XX merge leaves X_L X_L in both frames, a stabilizer of the logical state that
+# flips both readouts, and a Z error at E + 1 next to the seam enters the frame through E,
+# where it is applied between the same two rounds of measurements.
 KNOWN_FAULTS = {
-    (3, "ZZ"): {(0, "Z", (1, 2), r) for r in range(14, 18)} |
-               {(1, "Z", (1, 0), r) for r in range(14, 18)} | {(0, "Z", (0, 2), 18)},
-    (5, "ZZ"): {(1, "Z", (1, 0), r) for r in (14, 15, 18, 19)} | {(0, "Z", (0, 4), 20)},
+    (3, "ZZ"): {(0, "Z", (0, 2), 18)},
+    (5, "ZZ"): {(0, "Z", (0, 4), 20)},
+    (3, "XX"): {(5, "M", (0, 0, 0), 13)} | {(5, "X", (0, 0), r) for r in range(14, 19)},
     (5, "XX"): {(5, "M", (0, 0, 0), 13)} | {(5, "X", (0, 0), r) for r in (14, 15, 18, 19, 20)},
-    (3, "XX"): {(5, "M", (0, 0, 0), 13), (5, "X", (0, 0), 18)} |
-               {(tile, "X", where, r) for r in range(14, 18)
-                for tile, where in ((1, (2, 1)), (5, (0, 0)), (5, (0, 2)), (5, (1, 2)))},
 }
 
 
@@ -602,16 +599,6 @@ class SingleFaultTest(unittest.TestCase):
                                if fault not in known}
                     self.assertEqual(unknown, {})
                     self.assertFalse(any("outcome" in p for p in found.values()))
-
-    @unittest.expectedFailure
-    def test_known_faults(self):
-        # Known issue: the tie between a seam edge and a boundary edge, see KNOWN_FAULTS
-        for (d, kind), faults in KNOWN_FAULTS.items():
-            case = [c for c in self.CASES if c[0] == kind][0]
-            for tile, fault, where, round_number in sorted(faults):
-                plant = Planted(tile, round_number, fault, where)
-                run, merge, check = fault_run(d, case[1], case[2], case[3], [plant])
-                self.assertEqual(fault_problems(run, merge, check), [])
 
 
 if __name__ == "__main__":
