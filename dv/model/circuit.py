@@ -180,6 +180,10 @@ class CircuitCheck:
                     kind = "X" if merge.vertical else "Z"
                     self.outcome[key] = self.corrected(
                         *self.logical((merge.owner, merge.partner), kind))
+            self.after_round(r)
+
+    def after_round(self, r):
+        """Called once the measurements of round r are done, before the faults of r + 1."""
 
     def _tile_stabilizers(self, tile, r, merged, plants):
         history = self.histories[tile]
