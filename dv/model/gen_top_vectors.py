@@ -793,6 +793,13 @@ def seam_late_owner_scenario(name, seed):
 SCENARIOS["seam_late_owner"] = lambda seed: seam_late_owner_scenario("seam_late_owner", seed)
 DEFAULT_SEEDS["seam_late_owner"] = 140
 
+# A Z error on the east column of tile 0, next to both a seam edge and a south boundary edge
+# of its X graph, in a ZZ merge of two X patches at d = 3
+SCENARIOS["seam_tie_d3"] = lambda seed: merge_pair_scenario(
+    "seam_tie_d3", seed, distance=3, bases="XX", p=0.0,
+    extra=lambda s, start, end: plant(s, 0, start + 1, "Z", (1, 2)))
+DEFAULT_SEEDS["seam_tie_d3"] = 150
+
 
 # Recovery scenarios
 
