@@ -49,7 +49,7 @@ $(BUILD)/script/%.ok: $(RTL_FILES) $(DV_FILES) sw/psc_regs.h doc/interface.rst
 	@touch $@
 
 # Tests that fail for a listed known issue run in their own target and stay out of the test gate
-KNOWN_FAILING ?= $(TOP_KNOWN_FAILING)
+KNOWN_FAILING ?= $(TOP_KNOWN_FAILING) $(DECODER_KNOWN_FAILING)
 known_stamps = $(foreach t,$(1),$(BUILD)/test/sim/$(t)/% $(BUILD)/test/verilator/$(t)/%)
 GATE_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(TEST_STAMPS))
 

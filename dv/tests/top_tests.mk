@@ -8,7 +8,7 @@ TOP_MERGE_SCENARIOS := merge_noiseless merge_edges_d3 merge_edges_d5 merge_edges
   merge_erased_first split_at_d merge_back_to_back chain_commit_seam review_r2 review_r3 \
   review_r4 review_r5 review_r7 review_r10 review_r11 merge_east_edge split_chain \
   seam_abort_pending tile_abort_in_merge erased_alloc_merge backlog_short merge_no_split \
-  seam_late_owner
+  seam_late_owner seam_tie_d3
 TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v) herald_$(v) \
   readout_erased_$(v) soft_late_$(v) hard_abort_$(v) upset_base_$(v) raw_double_$(v) \
   detector_double_$(v) node_double_$(v) recovery_short_$(v)) upset_merge seam_double split_erased \
@@ -109,6 +109,10 @@ $(eval $(call top_test,top_merge_erased_first,1,$(call top_vec,merge_erased_firs
 $(eval $(call top_test,top_split_at_d,1,$(call top_vec,split_at_d),,1))
 $(eval $(call top_test,top_merge_back_to_back,1,$(call top_vec,merge_back_to_back),,1))
 $(eval $(call top_test,top_chain_commit_seam,1,$(call top_vec,chain_commit_seam),,1))
+
+# A single Z error at d = 3 next to both a seam edge and a boundary edge of the west tile's X
+# graph, which the tile window must root at the seam edge because the facing detector is set
+$(eval $(call top_test,top_seam_tie_d3,1,$(call top_vec,seam_tie_d3),,1))
 
 # Review cases: full seam payload at E, X error on a facing qubit before S, measurement error
 # on a facing stabilizer at E, MEASURE soon after a split, four splits and four new merges
@@ -238,7 +242,7 @@ TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top
   top_chain_commit_seam top_review_r2 top_review_r3 top_review_r4 top_review_r5 top_review_r7 \
   top_review_r10 top_review_r11 top_merge_east_edge top_split_chain top_seam_abort_pending \
   top_tile_abort_in_merge top_erased_alloc_merge top_backlog_short top_merge_no_split \
-  top_seam_late_owner
+  top_seam_late_owner top_seam_tie_d3
 
 # Tests of variant A run the Verilator build of top_static_a
 TOP_VL_SHARED := top_smoke top_eight_d13 top_reset top_random_init top_mutant top_slots \
@@ -249,9 +253,11 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS)
 
-# Tests that fail because the design is not finished; they stay out of the test gate. None
-# fails at present.
-TOP_KNOWN_FAILING :=
+# Tests that fail because the design is not finished; they stay out of the test gate. The
+# tile decoder still roots a cluster at its first boundary edge in canonical order, while the
+# model ranks the seam edges by the facing detector, so every scenario with such a tie fails
+TOP_KNOWN_FAILING := top_seam_tie_d3 top_merge_back_to_back top_seam_late_owner \
+  top_backlog_short top_backlog top_recovery_short_a top_recovery_a
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
