@@ -35,6 +35,18 @@ Features not built yet
      - The builder then sends the allocation event erased with parity 0, the
        frame unit sets the committed-through round to A - 2, and the offset
        of the other graph is not known.
+   * - seam-edge rank in the tile decoder
+     - The lattice and decoding rules rank the seam edges of a tile window
+       by the facing detector when a cluster picks its root (section Tile
+       windows during a merge). The tile decoder still takes the first
+       boundary edge in canonical order, so a single error next to the seam
+       at d = 3 can still flip a determined outcome in the hardware.
+       ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
+       ``top_seam_late_owner``, ``top_backlog_short``, ``top_backlog``,
+       ``top_recovery_short_a`` and ``top_recovery_a`` hold such ties and are
+       listed as known failing until the decoder follows. Of these only
+       ``top_merge_back_to_back`` and ``top_seam_tie_d3`` were run against the
+       new vectors. The others are listed because their vectors changed.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
@@ -139,12 +151,16 @@ Weaknesses found by tests and reasoning
        round A is built, about two rounds later, so hold rises late in that
        case.
    * - Single faults near a seam
-     - The reference model's sweep of every single fault at d = 3 and 5
-       (``make model-full``) gives the right outcome for all of them, but 5
-       to 18 faults per sweep leave a frame or byproduct that differs from the
-       tableau simulation: a tile defect equally far from a seam edge and a
-       boundary goes to the boundary by the canonical order, and the seam
-       window then matches the rest to the opposite boundary.
+     - ``test_seam_replay`` (run by ``make test`` as part of the model test)
+       replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
+       merge at d = 3 and 5 on the two logical qubits. Every determined
+       outcome is right, and every frame outside the merge agrees with the
+       tableau simulation up to a stabilizer of the logical state. Only one
+       geometry per edge kind exists, because the seam owner is always the
+       west or north tile. Frame states through a round from S to E - 1 are
+       not checked, because the tile frames leave out the seam window's share
+       until E, and faults more than one round before S or after E are not
+       swept.
    * - Outcomes against the simulated truth
      - Not a model fault. The tableau value of an outcome that is random in
        the logical state depends on the simulated error frame, which no
@@ -156,9 +172,12 @@ Weaknesses found by tests and reasoning
        west and the bottom time boundary (``split_chain``), a d = 3 failure
        (``merge_edges_d3``), a seam low-boundary flip counted into the owner's
        byproduct (``recovery_short_a``). Removing the one or two errors named
-       makes every outcome agree. A logical replay that takes random outcomes
-       from the model and checks the determined ones was run once by hand and
-       is not a test of the repository.
+       makes every outcome agree. The faults of the strict single-fault sweep
+       of ``make model-full`` that differ from the simulated truth are of
+       this kind, or a Z error at E + 1 next to the seam whose correction
+       enters the frame through E, which the logical replay accepts because
+       the error lies between the measurements of E and E + 1. The
+       scenarios named above were not checked with the logical replay.
    * - One seed per scenario
      - Each top-level scenario runs on one seed, and the merge scenarios in
        variant A only. Random upsets in the recovery runs are not read in
