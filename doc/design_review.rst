@@ -349,7 +349,8 @@ specifications and the package. The reviewer checked every single data and
 measurement error of a ZZ merge at d = 3 and 5 and of an XX merge at d = 3,
 in rounds S - 1 to E + 1, against the stabilizers of the merged lattice. M1 to
 M14 come from that review. M15 was found by the reference model's tableau
-simulation after the fixes.
+simulation after the fixes, and M16 by the logical replay of every single
+fault (``test_seam_replay``).
 
 .. list-table::
    :header-rows: 1
@@ -468,3 +469,16 @@ simulation after the fixes.
        Z or east X frame bit.
      - ``SplitOfOtherTypeTest`` of the model against its tableau,
        ``top_review_r7``, ``top_merge_edges_d5``, ``top_review_r11``
+   * - M16
+     - At d = 3 a Z error on the middle qubit of the east column of the west
+       tile of a ZZ merge, in a round from S to E, lights a tile node that
+       has both a seam edge and a south boundary edge. The tile window took
+       the boundary edge by canonical order, and the seam window matched the
+       lit facing node to the north boundary. X_L X_L of two X patches read
+       1. The XX merge has the same case.
+     - wrong outcome
+     - Tile windows rank the seam edges of the other graph by the facing
+       detector of their far node when a cluster picks its root. The tile
+       decoder does not follow the rule yet (see the known issues).
+     - ``test_seam_replay`` in the model; ``top_seam_tie_d3`` (known
+       failing)
