@@ -662,7 +662,8 @@ class GeneratorTest(unittest.TestCase):
                 "review_r7", "review_r10", "review_r11", "merge_east_edge", "split_chain",
                 "seam_abort_pending", "backlog_short", "tile_abort_in_merge",
                 "erased_alloc_merge", "upset_merge", "seam_double", "split_erased",
-                "merge_no_split", "seam_late_owner", "restart_split", "restart_peel") + tuple(
+                "merge_no_split", "seam_late_owner", "restart_split", "restart_peel",
+                "seam_tie_d3") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
