@@ -371,12 +371,12 @@ layers below round S and once for round S and later. This lets the frame unit
 sample the frame through round S - 1.
 
 A defect next to both a seam edge and another boundary edge can come from the
-data qubit of either edge, and the tile window cannot see the seam node. A
-wrong choice leaves the seam window a lone defect, which it matches to the
+data qubit of either edge, and the tile window does not decode the seam node.
+A wrong choice leaves the seam window a lone defect, which it matches to the
 opposite boundary: at d = 3 that is a logical error from a single fault. The
 tile window therefore ranks the fully grown boundary edges of a cluster in
-three classes before the canonical order, and roots the cluster at the first
-edge of the lowest class:
+three classes, and roots the cluster at the edge of the lowest class that
+comes first in canonical order:
 
 .. list-table::
    :header-rows: 1
@@ -396,8 +396,9 @@ edge of the lowest class:
 The facing detector of a node is the detector bit of the tile's own detector
 row for that facing-row node and round. In round E it is closed with the seam
 readouts k' and k' + 1 of its chain index k', taken from the seam owner's word
-15 of round E, as the seam window closes it. The facing detector of an erased
-round is 0. Artificial defects in the seam store do not enter the rank, so the
+15 of round E, as the seam window closes it. The facing detector of a round
+erased in the tile's stream is 0, and word 15 of a split round erased in the
+owner's stream reads as zero. Artificial defects in the seam store do not enter the rank, so the
 rank does not depend on which tile decodes first. The TD and TU seam edges
 and the seam edges of the measured graph are in class 1.
 
