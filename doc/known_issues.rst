@@ -44,9 +44,12 @@ Features not built yet
        ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
        ``top_seam_late_owner``, ``top_backlog_short``, ``top_backlog``,
        ``top_recovery_short_a`` and ``top_recovery_a`` hold such ties and are
-       listed as known failing until the decoder follows. Of these only
-       ``top_merge_back_to_back`` and ``top_seam_tie_d3`` were run against the
-       new vectors. The others are listed because their vectors changed.
+       listed as known failing until the decoder follows.
+       ``decoder_merge``, ``top_merge_back_to_back`` and ``top_seam_tie_d3``
+       were run against the new vectors and fail on the commit records, and
+       ``top_seam_late_owner`` reported a commit record mismatch before its
+       run hit the time limit. The others were not run to an end and are
+       listed because their vectors changed.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
