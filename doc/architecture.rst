@@ -529,7 +529,8 @@ it may run over several rounds while the lane is busy.
 The builder also sends raw parities to the frame unit as events
 {tile, round, kind, parity}:
 
-* the product of each graph's stabilizers at the allocation round A;
+* the product of each graph's stabilizers at the allocation round A, or at
+  the first later round of the patch that is not erased;
 * the product of the seam stabilizers at S;
 * the seam readout parity at E, which is the readout of seam qubit 0, the
   qubit where the seam meets the logical of the split basis (the north row
@@ -538,6 +539,13 @@ The builder also sends raw parities to the frame unit as events
 
 An event of an erased round carries the erased flag and a parity of 0, and the
 frame unit treats the readout outcome of such a round as untrusted.
+
+The allocation event always names round A. When round A is erased, the lane
+holds the event and sends it with the first round of the patch that arrives
+intact, whose products the bottom boundary of the other type then corrects
+(chapter "Lattice and decoding rules", section Offsets). A lane that reaches
+the patch's first merge start or its readout round with the event still held
+sends it there with the erased flag, ahead of that round's own event.
 
 Each tile has a builder lane of its own, so the eight tiles build in parallel.
 A lane waits until the raw slot of its next round is Valid or Erased and the

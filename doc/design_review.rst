@@ -388,7 +388,9 @@ simulation after the fixes.
    * - M4
      - An erased allocation round left the offset without its raw product.
      - wrong outcome
-     - The allocation event is sent with the products of round A + 1.
+     - The allocation event is sent with the products of the first round
+       of the patch that is not erased, or erased at the first merge start
+       or readout round if every round before it is erased.
      - ``top_erased_alloc_merge``
    * - M5
      - Seam deadlines counted from the seam window's own last layer, which

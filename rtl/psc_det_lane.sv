@@ -181,7 +181,9 @@ module psc_det_lane
   logic bottom_next_q;
 
   // Raw parity events of the round
-  logic alloc_defer_q;
+  logic alloc_open_q;
+  round_t alloc_round_q;
+  logic alloc_late;
   logic alloc_due;
   logic own_due;
   logic event_issue;
@@ -718,20 +720,24 @@ module psc_det_lane
     end
   end
 
-  // Hold the allocation event of an erased round A for round A + 1
-  // The other type's bottom boundary then lies at A + 2, so the products of A + 1 give its
-  // offset. The event keeps round A and is flagged erased only when A + 1 is erased as well.
-  assign alloc_due = (starting_q && !erased) || alloc_defer_q;
-  assign own_due   = readout_q || seam_event;
+  // Hold the allocation event until the first round of the patch that is not erased
+  // A merge start or the readout ends the wait, and the event then goes out erased, because
+  // the other type's products are no longer those of round A.
+  assign alloc_late = !starting_q && (readout_q || (seam_phase == SEAM_FIRST));
+  assign alloc_due = alloc_open_q && (!erased || alloc_late);
+  assign own_due = readout_q || seam_event;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_defer_q <= 1'b0;
+      alloc_open_q <= 1'b0;
+      alloc_round_q <= '0;
     end else begin
-      if (round_done) begin
-        alloc_defer_q <= starting_q && erased;
+      if ((state_q == LANE_FREE) && init_done_i && cmd_build_shadow_i.valid
+          && (cmd_build_shadow_i.op == OP_ALLOC)) begin
+        alloc_open_q <= 1'b1;
+        alloc_round_q <= cmd_build_shadow_i.round;
       end else if (event_issue && alloc_due) begin
-        alloc_defer_q <= 1'b0;
+        alloc_open_q <= 1'b0;
       end
     end
   end
@@ -746,12 +752,14 @@ module psc_det_lane
       if (event_issue) begin
         event_valid_q  <= 1'b1;
         event_q.tile   <= tile_t'(TILE);
-        event_q.round  <= alloc_defer_q ? released_q : round_q;
+        event_q.round  <= round_q;
         event_q.erased <= erased;
         if (alloc_due) begin
+          event_q.round  <= alloc_round_q;
+          event_q.erased <= erased || alloc_late;
           event_q.kind   <= RAW_ALLOC;
           event_q.basis  <= alloc_graph_q ? BASIS_X : BASIS_Z;
-          event_q.parity <= erased ? '0 : parity_q;
+          event_q.parity <= (erased || alloc_late) ? '0 : parity_q;
           event_q.closure <= '0;
         end else if (readout_q) begin
           event_q.kind   <= RAW_READOUT;
