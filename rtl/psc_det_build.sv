@@ -64,6 +64,9 @@ module psc_det_build
   logic [NUM_TILES-1:0] lane_share_fault_valid;
   logic [NUM_TILES-1:0] share_lane_fault_taken;
   fault_record_t [NUM_TILES-1:0] lane_share_fault;
+  logic [NUM_TILES-1:0] rebuild_share_event_valid;
+  logic [NUM_TILES-1:0] share_rebuild_event_taken;
+  raw_event_t [NUM_TILES-1:0] rebuild_share_event;
   logic [NUM_TILES-1:0] rebuild_share_fault_valid;
   logic [NUM_TILES-1:0] share_rebuild_fault_taken;
   fault_record_t [NUM_TILES-1:0] rebuild_share_fault;
@@ -136,22 +139,25 @@ module psc_det_build
         .store_build_rsp_valid_i        (store_build_rsp_valid_i[t]),
         .store_build_rsp_data_i         (store_build_rsp_data_i[t]),
         .store_build_rsp_uncorrectable_i(store_build_rsp_uncorrectable_i[t]),
+        .rebuild_share_event_valid_o    (rebuild_share_event_valid[t]),
+        .share_rebuild_event_taken_i    (share_rebuild_event_taken[t]),
+        .rebuild_share_event_o          (rebuild_share_event[t]),
         .rebuild_share_fault_valid_o    (rebuild_share_fault_valid[t]),
         .share_rebuild_fault_taken_i    (share_rebuild_fault_taken[t]),
         .rebuild_share_fault_o          (rebuild_share_fault[t])
     );
   end
 
-  // Raw parity events of the lanes
+  // Raw parity events of the lanes and the rebuilds
   psc_det_share #(
-      .NUM_LANES(NUM_TILES),
+      .NUM_LANES(2 * NUM_TILES),
       .DATA_W   ($bits(raw_event_t))
   ) u_event_share (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .lane_share_valid_i(lane_share_event_valid),
-      .lane_share_data_i (lane_share_event),
-      .share_lane_taken_o(share_lane_event_taken),
+      .lane_share_valid_i({rebuild_share_event_valid, lane_share_event_valid}),
+      .lane_share_data_i ({rebuild_share_event, lane_share_event}),
+      .share_lane_taken_o({share_rebuild_event_taken, share_lane_event_taken}),
       .share_out_valid_o (build_frame_event_valid_o),
       .share_out_ready_i (frame_build_event_ready_i),
       .share_out_data_o  (build_frame_event_o)

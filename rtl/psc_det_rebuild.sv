@@ -33,6 +33,11 @@ module psc_det_rebuild
     input  logic [     WORD_W-1:0] store_build_rsp_data_i,
     input  logic                   store_build_rsp_uncorrectable_i,
 
+    // Raw parity event of a newly erased round
+    output logic       rebuild_share_event_valid_o,
+    input  logic       share_rebuild_event_taken_i,
+    output raw_event_t rebuild_share_event_o,
+
     // Fault record
     output logic          rebuild_share_fault_valid_o,
     input  logic          share_rebuild_fault_taken_i,
@@ -55,16 +60,20 @@ module psc_det_rebuild
   localparam logic [StepW-1:0] StepDetFirst = StepW'(RAW_PAYLOAD_WORDS + 1);
   localparam logic [StepW-1:0] StepDetHeader = StepW'(RAW_PAYLOAD_WORDS + ROW_WORDS);
 
-  // Read steps: the raw header, then the payload words
+  // Read steps: the raw header, then the payload words, and the detector header in place of a
+  // lost raw header
   localparam logic [StepW-1:0] StepReadLast = StepW'(RAW_PAYLOAD_WORDS);
+  localparam logic [StepW-1:0] StepReadDet = StepW'(RAW_PAYLOAD_WORDS + 1);
   localparam logic [RspCountW-1:0] RspLast = RspCountW'(RAW_PAYLOAD_WORDS);
 
   typedef enum logic [2:0] {
     REBUILD_IDLE  = 3'd0,
     REBUILD_READ  = 3'd1,
-    REBUILD_FORM  = 3'd2,
-    REBUILD_SUM   = 3'd3,
-    REBUILD_WRITE = 3'd4
+    REBUILD_TAG   = 3'd2,
+    REBUILD_FORM  = 3'd3,
+    REBUILD_SUM   = 3'd4,
+    REBUILD_WRITE = 3'd5,
+    REBUILD_DRAIN = 3'd6
   } rebuild_state_e;
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
@@ -112,11 +121,16 @@ module psc_det_rebuild
   logic fetch_done;
   layer_tag_t tag_q;
   logic tag_bad_q;
+  logic tag_lost_q;
   logic payload_bad_q;
   logic [PayloadBits-1:0] payload_q;
 
   // Form
   logic newly_erased;
+  logic ref_lost_q;
+  logic blank;
+  layer_tag_t raw_tag_q;
+  logic raw_tag_write_q;
   logic form_stall;
   logic form_row;
   logic prior_take;
@@ -141,6 +155,31 @@ module psc_det_rebuild
   logic [SEAM_STAB_BITS-1:0] fill_seam;
   logic [RawFillBits-1:0] fill_row;
   stab_t last_good_q;
+
+  // Layer tags derived again in a patch's first window
+  logic derive_q;
+  logic other_graph_q;
+  logic unref_q;
+  logic bottom_next_q;
+
+  // Raw parity events of newly erased rounds
+  round_t alloc_round_q;
+  logic alloc_open_q;
+  logic alloc_moved_q;
+  logic alloc_late;
+  logic alloc_send;
+  logic own_send;
+  logic send_alloc_q;
+  logic send_alloc_erased_q;
+  logic send_own_q;
+  raw_event_e send_own_kind_q;
+  basis_e send_own_basis_q;
+  round_t send_round_q;
+  logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] parity_part_q;
+  logic send_busy;
+  logic event_load;
+  logic event_valid_q;
+  raw_event_t event_q;
 
   // Outputs
   logic rebuilt_valid_q;
@@ -203,15 +242,19 @@ module psc_det_rebuild
 
   assign fetch_done = rebuild_rsp && (rsp_count_q == RspLast);
   assign row_written = rebuild_taken && req_last_q;
+  assign send_busy = send_alloc_q || send_own_q || event_valid_q;
 
-  // A lost prior row leaves no reference and a lost raw tag no layout, so either ends the
-  // rebuild as failed
-  assign newly_erased = payload_bad_q && !tag_q.erased;
-  assign form_stall = newly_erased && fault_valid_q;
-  assign prior_take = (state_q == REBUILD_FORM) && prior_q && !payload_bad_q;
-  assign form_row = (state_q == REBUILD_FORM) && !prior_q && !tag_bad_q && !form_stall;
-  assign finish_failed = (state_q == REBUILD_FORM) && (prior_q ? payload_bad_q : tag_bad_q);
-  assign finish = finish_failed || (row_written && (rows_left_q == LAYER_COUNT_W'(1)));
+  // A lost raw header erases its round, and the detector header gives its tag. Only a lost
+  // detector header as well leaves the round without a layout, which ends the rebuild failed.
+  assign newly_erased = (payload_bad_q || tag_bad_q) && !tag_q.erased;
+  assign form_stall = (newly_erased && fault_valid_q) || send_alloc_q || send_own_q;
+  assign prior_take = (state_q == REBUILD_FORM) && prior_q && !(payload_bad_q && fault_valid_q);
+  assign form_row = (state_q == REBUILD_FORM) && !prior_q && !(tag_bad_q && tag_lost_q)
+      && !form_stall;
+  assign finish_failed = (state_q == REBUILD_FORM) && !prior_q && tag_bad_q && tag_lost_q
+      && !send_busy;
+  assign finish = finish_failed || ((state_q == REBUILD_DRAIN) && !send_busy
+      && !(alloc_open_q && alloc_moved_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +283,11 @@ module psc_det_rebuild
         end
         REBUILD_READ: begin
           if (fetch_done) begin
+            state_q <= (tag_bad_q && !prior_q) ? REBUILD_TAG : REBUILD_FORM;
+          end
+        end
+        REBUILD_TAG: begin
+          if (rebuild_rsp) begin
             state_q <= REBUILD_FORM;
           end
         end
@@ -258,13 +306,20 @@ module psc_det_rebuild
           state_q <= REBUILD_WRITE;
         end
         REBUILD_WRITE: begin
+          if (row_written) begin
+            if (rows_left_q == LAYER_COUNT_W'(1)) begin
+              state_q <= REBUILD_DRAIN;
+            end else begin
+              state_q <= REBUILD_READ;
+              round_q <= round_q + round_t'(1);
+              rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
+              starting_q <= 1'b0;
+            end
+          end
+        end
+        REBUILD_DRAIN: begin
           if (finish) begin
             state_q <= REBUILD_IDLE;
-          end else if (row_written) begin
-            state_q <= REBUILD_READ;
-            round_q <= round_q + round_t'(1);
-            rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
-            starting_q <= 1'b0;
           end
         end
         default: begin
@@ -300,17 +355,26 @@ module psc_det_rebuild
   // ---------------------------------------------------------------------------
 
   // Start the reads of a row when it is entered, its writes after the summary
+  // A row whose tag changed but whose data stands rewrites its raw tag and detector words.
   always_comb begin
     issue_start = 1'b0;
     issue_start_write = 1'b0;
     issue_start_step = '0;
     if (((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) || prior_take
-        || (row_written && !finish)) begin
+        || (row_written && (rows_left_q != LAYER_COUNT_W'(1)))) begin
       issue_start = 1'b1;
+    end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q && !prior_q) begin
+      issue_start = 1'b1;
+      issue_start_step = StepReadDet;
     end else if (state_q == REBUILD_SUM) begin
       issue_start = 1'b1;
       issue_start_write = 1'b1;
-      issue_start_step = erase_row_q ? StepFill : StepDetFirst;
+      issue_start_step = StepDetFirst;
+      if (erase_row_q) begin
+        issue_start_step = StepFill;
+      end else if (raw_tag_write_q) begin
+        issue_start_step = StepRawTag;
+      end
     end
   end
 
@@ -328,7 +392,8 @@ module psc_det_rebuild
         issue_write_q <= issue_start_write;
         step_q <= issue_start_step;
       end else if (req_load) begin
-        issue_active_q <= (step_q != (issue_write_q ? StepDetHeader : StepReadLast));
+        issue_active_q <= issue_write_q ? (step_q != StepDetHeader)
+            : ((step_q != StepReadLast) && (step_q != StepReadDet));
         step_q <= step_q + StepW'(1);
       end
       if (req_load) begin
@@ -354,7 +419,7 @@ module psc_det_rebuild
     for (int w = 0; w < RAW_PAYLOAD_WORDS; w++) begin
       write_word[StepFill+StepW'(w)] = fill_row[w*WORD_W+:WORD_W];
     end
-    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, tag_out_q};
+    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, raw_tag_q};
     for (int w = 1; w < ROW_WORDS; w++) begin
       write_word[StepDetFirst+StepW'(w-1)] = det_word_q[w];
     end
@@ -363,6 +428,9 @@ module psc_det_rebuild
 
   always_comb begin
     step_addr = bank_addr(RING_RAW, round_q[SLOT_W-1:0], ROW_WORD_W'(step_q));
+    if (!issue_write_q && (step_q == StepReadDet)) begin
+      step_addr = bank_addr(RING_DET, round_q[SLOT_W-1:0], ROW_WORD_W'(ROW_WORD_HEADER));
+    end
     if (issue_write_q) begin
       if (step_q < StepRawTag) begin
         step_addr = bank_addr(RING_RAW, round_q[SLOT_W-1:0], ROW_WORD_W'(step_q + StepW'(1)));
@@ -400,15 +468,22 @@ module psc_det_rebuild
       rsp_count_q <= '0;
       tag_q <= '0;
       tag_bad_q <= 1'b0;
+      tag_lost_q <= 1'b0;
       payload_bad_q <= 1'b0;
     end else begin
-      if (state_q != REBUILD_READ) begin
+      if (state_q == REBUILD_TAG) begin
+        if (rebuild_rsp) begin
+          tag_q <= layer_tag_t'(store_build_rsp_data_i[$bits(layer_tag_t)-1:0]);
+          tag_lost_q <= store_build_rsp_uncorrectable_i;
+        end
+      end else if (state_q != REBUILD_READ) begin
         rsp_count_q <= '0;
       end else if (rebuild_rsp) begin
         rsp_count_q <= rsp_count_q + RspCountW'(1);
         if (rsp_count_q == '0) begin
           tag_q <= layer_tag_t'(store_build_rsp_data_i[$bits(layer_tag_t)-1:0]);
           tag_bad_q <= store_build_rsp_uncorrectable_i;
+          tag_lost_q <= 1'b0;
           payload_bad_q <= 1'b0;
         end else begin
           payload_bad_q <= payload_bad_q || store_build_rsp_uncorrectable_i;
@@ -435,13 +510,20 @@ module psc_det_rebuild
   // Form
   // ---------------------------------------------------------------------------
 
-  // Take the layout of the round from its raw tag; a lost payload word erases the round
+  // Take the layout of the round from its raw tag; a lost word erases the round
+  // In a patch's first window the other type's flags follow the erased flags again, because a
+  // newly erased round A, or the first round after it that arrived, moves its bottom boundary.
   always_comb begin
     tag = tag_q;
-    tag.erased = tag_q.erased || payload_bad_q;
+    tag.erased = tag_q.erased || payload_bad_q || tag_bad_q;
+    if (derive_q && !starting_q) begin
+      tag.absent[other_graph_q] = tag_q.absent[other_graph_q] || unref_q;
+      tag.bottom[other_graph_q] = bottom_next_q && !tag.absent[other_graph_q];
+    end
   end
 
   assign erased = tag.erased && !prior_q;
+  assign blank = erased || ref_lost_q;
   assign readout = tag.readout;
   assign seam_start = (tag.seam_phase == SEAM_FIRST);
 
@@ -486,12 +568,12 @@ module psc_det_rebuild
       if (!starting_q) begin
         det[g] = det[g] ^ (last_good_q[g] & stab_mask);
       end
-      if (tag.absent[g] || erased) begin
+      if (tag.absent[g] || blank) begin
         det[g] = '0;
       end
     end
     erasure_field = ErasureBits'(erasure);
-    if (erased) begin
+    if (blank) begin
       erasure_field = '0;
     end
     det_word = '0;
@@ -513,11 +595,68 @@ module psc_det_rebuild
     if (!rst_ni) begin
       det_word_q <= '0;
       tag_out_q <= '0;
+      raw_tag_q <= '0;
+      raw_tag_write_q <= 1'b0;
       erase_row_q <= 1'b0;
     end else if (form_row) begin
       det_word_q <= det_word;
       tag_out_q <= tag;
-      erase_row_q <= payload_bad_q;
+      tag_out_q.erased <= blank;
+      raw_tag_q <= tag;
+      raw_tag_write_q <= (tag != tag_q);
+      erase_row_q <= payload_bad_q || tag_bad_q;
+    end
+  end
+
+  // Stabilizer products per row, for an allocation event sent again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_part_q <= '0;
+    end else if (form_row) begin
+      for (int g = 0; g < NUM_GRAPHS; g++) begin
+        for (int row = 0; row < MAX_ROWS; row++) begin
+          parity_part_q[g][row] <= ^(stab[g][row*PKT_STAB_STRIDE+:PKT_STAB_STRIDE]
+              & stab_mask[row*PKT_STAB_STRIDE+:PKT_STAB_STRIDE]);
+        end
+      end
+    end
+  end
+
+  // Take the first round with data as the reference when the row before the window is lost
+  // Its raw row stands, so only its detector row is written erased, which makes the time-like
+  // edges that touch it weigh zero.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_lost_q <= 1'b0;
+    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
+      ref_lost_q <= 1'b0;
+    end else if (prior_take) begin
+      ref_lost_q <= payload_bad_q;
+    end else if (form_row) begin
+      ref_lost_q <= ref_lost_q && erased;
+    end
+  end
+
+  // Follow the other type's reference from round A
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derive_q <= 1'b0;
+      other_graph_q <= 1'b0;
+      unref_q <= 1'b0;
+      bottom_next_q <= 1'b0;
+    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
+      derive_q <= sched_build_rebuild_i.patch_first;
+      unref_q <= 1'b0;
+      bottom_next_q <= 1'b0;
+    end else if (form_row) begin
+      if (starting_q) begin
+        other_graph_q <= tag_q.absent[1];
+        unref_q <= erased;
+        bottom_next_q <= !erased;
+      end else begin
+        unref_q <= unref_q && erased;
+        bottom_next_q <= unref_q && !erased;
+      end
     end
   end
 
@@ -539,7 +678,7 @@ module psc_det_rebuild
     end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
       last_good_q <= '0;
     end else if (prior_take) begin
-      last_good_q <= stab;
+      last_good_q <= payload_bad_q ? '0 : stab;
     end else if (form_row) begin
       if (starting_q) begin
         last_good_q <= erased ? '0 : stab;
@@ -586,7 +725,7 @@ module psc_det_rebuild
 
     always_comb begin
       seam_word = '0;
-      if (!erased && (tag.seam_phase != SEAM_NONE)) begin
+      if (!blank && (tag.seam_phase != SEAM_NONE)) begin
         if (tag.seam_owner && (tag.seam_phase == SEAM_MERGED)) begin
           seam_word[SEAM_ROW_DET+:SEAM_STAB_BITS] = (field ^ last_seam_q) & row_mask_q;
         end
@@ -608,7 +747,7 @@ module psc_det_rebuild
       end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
         last_seam_q <= '0;
       end else if (prior_take) begin
-        last_seam_q <= field;
+        last_seam_q <= payload_bad_q ? '0 : field;
       end else if (form_row) begin
         if (starting_q || seam_start) begin
           last_seam_q <= erased ? '0 : field;
@@ -630,14 +769,113 @@ module psc_det_rebuild
   // Outputs
   // ---------------------------------------------------------------------------
 
-  // Log a round that a lost payload word erases, as its first build would; an erased round
-  // only gets its fill words again
+  // Send the events of a newly erased round again
+  // The allocation event waits for the first round of the patch that is not erased, as in the
+  // lane, and goes out only when that round moved. One still held at the window's end goes out
+  // erased, because its round lies beyond the rows that this rebuild derives.
+  assign alloc_late = !starting_q && (readout || seam_start);
+  assign alloc_send = alloc_open_q && (!erased || alloc_late) && (alloc_moved_q || newly_erased);
+  assign own_send = newly_erased && (readout
+      || (tag.seam_owner && (tag.seam_phase inside {SEAM_FIRST, SEAM_SPLIT})));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_round_q <= '0;
+      alloc_open_q <= 1'b0;
+      alloc_moved_q <= 1'b0;
+    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
+      alloc_round_q <= sched_build_rebuild_i.first_round;
+      alloc_open_q <= sched_build_rebuild_i.patch_first;
+      alloc_moved_q <= 1'b0;
+    end else if (form_row && alloc_open_q) begin
+      if (!erased || alloc_late) begin
+        alloc_open_q <= 1'b0;
+      end
+      alloc_moved_q <= alloc_moved_q || newly_erased;
+    end else if ((state_q == REBUILD_DRAIN) && !send_busy) begin
+      alloc_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_alloc_q <= 1'b0;
+      send_alloc_erased_q <= 1'b0;
+      send_own_q <= 1'b0;
+      send_own_kind_q <= RAW_READOUT;
+      send_own_basis_q <= BASIS_Z;
+      send_round_q <= '0;
+    end else begin
+      if (form_row) begin
+        send_alloc_q <= alloc_send;
+        send_alloc_erased_q <= erased || alloc_late;
+        send_own_q <= own_send;
+        send_own_kind_q <= RAW_READOUT;
+        send_own_basis_q <= BASIS_Z;
+        if (!readout) begin
+          send_own_kind_q <= seam_start ? RAW_SEAM_START : RAW_SEAM_SPLIT;
+        end else if (tag.absent[0] && tag.absent[1]) begin
+          send_own_basis_q <= other_graph_q ? BASIS_X : BASIS_Z;
+        end else if (tag.absent[0]) begin
+          send_own_basis_q <= BASIS_X;
+        end
+        send_round_q <= round_q;
+      end else if ((state_q == REBUILD_DRAIN) && !send_busy && alloc_open_q && alloc_moved_q) begin
+        send_alloc_q <= 1'b1;
+        send_alloc_erased_q <= 1'b1;
+      end else if (event_load) begin
+        if (send_alloc_q) begin
+          send_alloc_q <= 1'b0;
+        end else begin
+          send_own_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Load the allocation event first, then the round's own event
+  // A seam event carries no basis that the frame unit reads, and the raw tag holds none.
+  assign event_load = (send_alloc_q || send_own_q)
+      && (!event_valid_q || share_rebuild_event_taken_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_q <= 1'b0;
+      event_q <= '0;
+    end else begin
+      if (event_load) begin
+        event_valid_q <= 1'b1;
+        event_q.tile <= tile_t'(TILE);
+        event_q.closure <= '0;
+        if (send_alloc_q) begin
+          event_q.round  <= alloc_round_q;
+          event_q.kind   <= RAW_ALLOC;
+          event_q.basis  <= other_graph_q ? BASIS_Z : BASIS_X;
+          event_q.erased <= send_alloc_erased_q;
+          for (int g = 0; g < NUM_GRAPHS; g++) begin
+            event_q.parity[g] <= !send_alloc_erased_q && (^parity_part_q[g]);
+          end
+        end else begin
+          event_q.round  <= send_round_q;
+          event_q.kind   <= send_own_kind_q;
+          event_q.basis  <= send_own_basis_q;
+          event_q.erased <= 1'b1;
+          event_q.parity <= '0;
+        end
+      end else if (share_rebuild_event_taken_i) begin
+        event_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Log a round that a lost word erases, as its first build would, and a lost row before the
+  // window; an erased round only gets its fill words again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
       fault_q <= '0;
     end else begin
-      if (form_row && newly_erased) begin
+      if ((form_row && newly_erased) || (prior_take && payload_bad_q)) begin
         fault_valid_q <= 1'b1;
         fault_q.kind  <= FAULT_LOG_UNCORRECTABLE;
         fault_q.tile  <= TILE_FIELD_W'(TILE);
@@ -650,6 +888,8 @@ module psc_det_rebuild
 
   assign build_sched_rebuilt_valid_o = rebuilt_valid_q;
   assign build_sched_rebuilt_failed_o = rebuilt_failed_q;
+  assign rebuild_share_event_valid_o = event_valid_q;
+  assign rebuild_share_event_o = event_q;
   assign rebuild_share_fault_valid_o = fault_valid_q;
   assign rebuild_share_fault_o = fault_q;
 
