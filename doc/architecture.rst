@@ -502,19 +502,23 @@ rules of the first build, taken from the tag instead of the layout records:
   the qubit on the seam's boundary edge;
 * the window's distance gives the masks.
 
-A rebuild gives no built pulse, so the seam store claims no word again,
-sends no raw event to the frame unit, never reads the layout table and
-changes no record. It writes the raw row only for a round that it erases.
+A rebuild gives no built pulse, so the seam store claims no word again. It
+never reads the layout table and changes no record. It writes the raw row
+only for a round that it erases, and the raw tag only for a round whose tag
+it derives again.
 
-A payload word that reads uncorrectable during a rebuild erases the round as
-the first build would: the rebuild writes the last good row into the raw slot
+A raw word that reads uncorrectable during a rebuild erases the round as the
+first build would: the rebuild writes the last good row into the raw slot
 and the tag with the erased flag into word 0, logs ``FAULT_LOG_UNCORRECTABLE``
-and builds the rest of the window from the last good row. The raw events that
-the first build sent for that round stand. A round that was already erased
-gets its fill words again without a second record. An uncorrectable raw
-header, or an uncorrectable payload word of the row before the window, leaves
-the rebuild without the layout or the reference of its rows, so it stops and
-answers failed.
+and builds the rest of the window from the last good row. A lost raw header
+is replaced by the detector header of the same round, which the rebuild then
+reads as a fourteenth word. A round that was already erased gets its fill
+words again without a second record. The tags and raw events of a newly
+erased round, and the reference that replaces a lost row before the window,
+follow the chapter "Interface specification", section Rebuilt windows. The
+rebuild sends its events through the builder's event port and holds its next
+row until they are taken. It answers failed only when both headers of one
+round are lost.
 
 The rebuild unit sits between the lane and the bank. The lane's requests go
 first, so a normal build keeps its rate: the only delay is one access when a
@@ -1276,8 +1280,8 @@ Errors and recovery
      - ``FAULT_LOG_UNCORRECTABLE``
    * - uncorrectable detector ring word read by a tile decoder
      - rows of the window rebuilt from the raw ring, window decoded again
-       under its own deadlines; if the raw header of one of its rounds or the
-       row before it is also uncorrectable, the window is aborted
+       under its own deadlines; if the raw and detector headers of one of
+       its rounds are both uncorrectable, the window is aborted
      - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
        also ``FAULT_WINDOW_ABORT``, ``CNT_WINDOW_ABORT``
    * - uncorrectable raw ring word read by a rebuild

@@ -1477,6 +1477,43 @@ formed. A readout outcome is also untrusted when its round M is erased, which
 logs ``FAULT_READOUT_ERASED`` and gives the outcome the value 0, without
 marking the frame.
 
+Rebuilt windows
+~~~~~~~~~~~~~~~
+
+A tile window that reads an uncorrectable detector-ring word has its rows
+rebuilt from the raw ring (``FAULT_RING_UNCORRECTABLE``). An uncorrectable raw
+log word that the rebuild reads erases its round as in the first build. The
+rebuild logs ``FAULT_LOG_UNCORRECTABLE`` with the tile and round, writes the
+last good row and the erased tag into the raw row, and completes, so the
+window is decoded again. The rules below apply.
+
+* A lost raw header erases the round, and its tag is taken from the detector
+  header of the same round, which holds the same tag. Only when that word is
+  lost as well does the rebuild fail, and the window is aborted with
+  ``FAULT_WINDOW_ABORT``.
+* When a payload word of the row before the window is lost, the window's
+  first round that is not erased serves as the reference of the rounds after
+  it. Its raw row stands, and its detector row is written with the erased flag
+  and zero detectors, so its time-like edges weigh zero. Rounds of the window
+  before it are erased already. The lost round is logged.
+* In the first window of a patch, the rebuild derives the other type's absent
+  and BOTTOM flags again from the erased flags, with the rule for an erased
+  allocation round (chapter "Lattice and decoding rules", section Detectors
+  and defects), and writes the raw tag of every round whose tag changed.
+* A newly erased round that carried a raw event sends it again with the
+  erased flag: the readout event at M, and the seam owner's events at S and
+  E. A seam event sent again carries basis Z, which the frame unit does not
+  read.
+* When a newly erased round moves the first round of the patch that is not
+  erased, the rebuild sends the allocation event again, named A, with the
+  products of the new first round, or erased when it reaches the first merge
+  start or the readout round first. An allocation event whose new round lies
+  beyond the window's last round is sent erased when the rebuild ends.
+
+A repeated raw event of the same tile, kind and round replaces the earlier
+one in the frame unit. A rebuild sends one only for rounds that no committed
+window has passed, so the earlier one has not been used.
+
 Registers
 ---------
 
@@ -1947,8 +1984,8 @@ or kinds is free.
    * - 1
      - WINDOW_ABORT
      - tile window aborted at its hard deadline, to free a ring slot, or
-       because its rows could not be rebuilt; the tile and the window's first
-       round
+       because both headers of one of its rounds were lost in a rebuild; the
+       tile and the window's first round
    * - 2
      - LOG_UNCORRECTABLE
      - uncorrectable raw log word, the round is erased, also when a rebuild

@@ -19,22 +19,22 @@ Features not built yet
        having the rows of both tiles rebuilt and being decoded again, as a
        tile window is.
    * - rebuild limits
-     - A rebuild that newly erases a round (its raw row now reads
-       uncorrectable) does not send that round's raw event again and does not
-       derive the layer tags of later rounds again. A rebuild fails, and the
-       window is aborted with ``FAULT_WINDOW_ABORT``, when the raw header of
-       one of its rounds or a payload word of the row before the window reads
-       uncorrectable. No test reaches these cases, and the reference model
+     - The frame unit does not yet replace an earlier raw event by a repeated
+       one of the same tile, kind and round, so a raw event that a rebuild
+       sends again is taken as a new event. A rebuild still fails, and the
+       window is aborted, when both headers of one round read uncorrectable.
+       A rebuild derives the layer tags again only within its own window, so
+       an allocation event whose new first round lies beyond it is sent
+       erased. No test reaches these cases yet, and the reference model
        cannot predict them.
    * - seam window deadline reference
      - The scheduler counts a seam window's deadlines from the newest queued
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - erased rounds A and A + 1 together
-     - The builder then sends the allocation event erased with parity 0, the
-       frame unit sets the committed-through round to A - 2, and the offset
-       of the other graph is not known.
+   * - erased allocation event
+     - The frame unit does not log ``FAULT_ALLOC_ERASED`` or mark the frame
+       untrusted when the allocation event arrives erased.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
