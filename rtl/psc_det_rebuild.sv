@@ -47,7 +47,6 @@ module psc_det_rebuild
   localparam int unsigned PayloadBits = SURGERY_EN ? PAY_SYNDROME_USED : PAY_READOUT_USED;
   localparam int unsigned PayloadWords = (PayloadBits + WORD_W - 1) / WORD_W;
   localparam int unsigned RawFillBits = RAW_PAYLOAD_WORDS * WORD_W;
-  localparam int unsigned ErasureBits = ERASURE_WORDS * WORD_W;
   localparam int unsigned StepW = 5;
   localparam int unsigned RspCountW = 4;
   localparam int unsigned OwnerDepth = 8;
@@ -125,67 +124,24 @@ module psc_det_rebuild
   logic payload_bad_q;
   logic [PayloadBits-1:0] payload_q;
 
-  // Form
-  logic newly_erased;
-  logic ref_lost_q;
-  logic blank;
-  layer_tag_t raw_tag_q;
-  logic raw_tag_write_q;
-  logic form_stall;
+  // Form stage
+  logic form_start;
   logic form_row;
   logic prior_take;
   logic finish;
   logic finish_failed;
-  layer_tag_t tag;
-  logic erased;
-  logic readout;
-  logic seam_start;
-  stab_t closing;
-  stab_t stab;
-  logic [DATA_QUBITS-1:0] erasure;
-  logic [DATA_QUBITS-1:0] qubit_mask;
-  logic [STAB_BITS-1:0] stab_mask;
-  logic [DATA_QUBITS-1:0] readout_masked;
+  logic drained;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word;
-  logic [ROW_WORDS-1:1][WORD_W-1:0] det_word_q;
-  logic [ROW_WORDS-1:1] summary_q;
-  layer_tag_t tag_out_q;
-  logic erase_row_q;
-  logic [WORD_W-1:0] seam_word;
-  logic [SEAM_STAB_BITS-1:0] fill_seam;
+  logic [ROW_WORDS-1:1] summary;
+  layer_tag_t tag_out;
+  layer_tag_t raw_tag;
+  logic raw_tag_write;
+  logic erase_row;
   logic [RawFillBits-1:0] fill_row;
-  stab_t last_good_q;
-
-  // Layer tags derived again in a patch's first window
-  logic derive_q;
-  logic other_graph_q;
-  logic unref_q;
-  logic bottom_next_q;
-
-  // Raw parity events of newly erased rounds
-  round_t alloc_round_q;
-  logic alloc_open_q;
-  logic alloc_moved_q;
-  logic alloc_late;
-  logic alloc_send;
-  logic own_send;
-  logic send_alloc_q;
-  logic send_alloc_erased_q;
-  logic send_own_q;
-  raw_event_e send_own_kind_q;
-  basis_e send_own_basis_q;
-  round_t send_round_q;
-  logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] parity_part_q;
-  logic send_busy;
-  logic event_load;
-  logic event_valid_q;
-  raw_event_t event_q;
 
   // Outputs
   logic rebuilt_valid_q;
   logic rebuilt_failed_q;
-  logic fault_valid_q;
-  fault_record_t fault_q;
 
   // ---------------------------------------------------------------------------
   // Bank port
@@ -242,19 +198,8 @@ module psc_det_rebuild
 
   assign fetch_done = rebuild_rsp && (rsp_count_q == RspLast);
   assign row_written = rebuild_taken && req_last_q;
-  assign send_busy = send_alloc_q || send_own_q || event_valid_q;
-
-  // A lost raw header erases its round, and the detector header gives its tag. Only a lost
-  // detector header as well leaves the round without a layout, which ends the rebuild failed.
-  assign newly_erased = (payload_bad_q || tag_bad_q) && !tag_q.erased;
-  assign form_stall = (newly_erased && fault_valid_q) || send_alloc_q || send_own_q;
-  assign prior_take = (state_q == REBUILD_FORM) && prior_q && !(payload_bad_q && fault_valid_q);
-  assign form_row = (state_q == REBUILD_FORM) && !prior_q && !(tag_bad_q && tag_lost_q)
-      && !form_stall;
-  assign finish_failed = (state_q == REBUILD_FORM) && !prior_q && tag_bad_q && tag_lost_q
-      && !send_busy;
-  assign finish = finish_failed || ((state_q == REBUILD_DRAIN) && !send_busy
-      && !(alloc_open_q && alloc_moved_q));
+  assign form_start = (state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i;
+  assign finish = finish_failed || drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,11 +277,11 @@ module psc_det_rebuild
   // Take the masks of the window's distance
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      distance_q <= '0;
-      row_mask_q <= '0;
-      hcol_mask_q <= '0;
+      distance_q   <= '0;
+      row_mask_q   <= '0;
+      hcol_mask_q  <= '0;
       qubit_mask_q <= '0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
+    end else if (form_start) begin
       distance_q <= sched_build_rebuild_i.distance;
       for (int row = 0; row < MAX_ROWS; row++) begin
         row_mask_q[row] <= ((DIST_W + 1)'(row) <= {1'b0, sched_build_rebuild_i.distance});
@@ -360,8 +305,7 @@ module psc_det_rebuild
     issue_start = 1'b0;
     issue_start_write = 1'b0;
     issue_start_step = '0;
-    if (((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) || prior_take
-        || (row_written && (rows_left_q != LAYER_COUNT_W'(1)))) begin
+    if (form_start || prior_take || (row_written && (rows_left_q != LAYER_COUNT_W'(1)))) begin
       issue_start = 1'b1;
     end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q && !prior_q) begin
       issue_start = 1'b1;
@@ -370,9 +314,9 @@ module psc_det_rebuild
       issue_start = 1'b1;
       issue_start_write = 1'b1;
       issue_start_step = StepDetFirst;
-      if (erase_row_q) begin
+      if (erase_row) begin
         issue_start_step = StepFill;
-      end else if (raw_tag_write_q) begin
+      end else if (raw_tag_write) begin
         issue_start_step = StepRawTag;
       end
     end
@@ -404,26 +348,16 @@ module psc_det_rebuild
     end
   end
 
-  // Fill an erased round's raw words with the history
-  // An erased round leaves the history as the lane filled it, so the fill reads the history
-  // after its update in form.
-  always_comb begin
-    fill_row = RawFillBits'(last_good_q);
-    if (SURGERY_EN) begin
-      fill_row[PAY_SEAM_LSB+:SEAM_STAB_BITS] = fill_seam;
-    end
-  end
-
   always_comb begin
     write_word = '0;
     for (int w = 0; w < RAW_PAYLOAD_WORDS; w++) begin
       write_word[StepFill+StepW'(w)] = fill_row[w*WORD_W+:WORD_W];
     end
-    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, raw_tag_q};
+    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, raw_tag};
     for (int w = 1; w < ROW_WORDS; w++) begin
-      write_word[StepDetFirst+StepW'(w-1)] = det_word_q[w];
+      write_word[StepDetFirst+StepW'(w-1)] = det_word[w];
     end
-    write_word[StepDetHeader] = {summary_q, 1'b0, tag_out_q};
+    write_word[StepDetHeader] = {summary, 1'b0, tag_out};
   end
 
   always_comb begin
@@ -510,387 +444,51 @@ module psc_det_rebuild
   // Form
   // ---------------------------------------------------------------------------
 
-  // Take the layout of the round from its raw tag; a lost word erases the round
-  // In a patch's first window the other type's flags follow the erased flags again, because a
-  // newly erased round A, or the first round after it that arrived, moves its bottom boundary.
-  always_comb begin
-    tag = tag_q;
-    tag.erased = tag_q.erased || payload_bad_q || tag_bad_q;
-    if (derive_q && !starting_q) begin
-      tag.absent[other_graph_q] = tag_q.absent[other_graph_q] || unref_q;
-      tag.bottom[other_graph_q] = bottom_next_q && !tag.absent[other_graph_q];
-    end
-  end
-
-  assign erased = tag.erased && !prior_q;
-  assign blank = erased || ref_lost_q;
-  assign readout = tag.readout;
-  assign seam_start = (tag.seam_phase == SEAM_FIRST);
-
-  always_comb begin
-    for (int i = 0; i < MAX_DISTANCE; i++) begin
-      for (int j = 0; j < MAX_DISTANCE; j++) begin
-        qubit_mask[i*MAX_DISTANCE+j] = qubit_mask_q[i] && qubit_mask_q[j];
-      end
-    end
-    for (int row = 0; row < MAX_ROWS; row++) begin
-      for (int h = 0; h < PKT_STAB_STRIDE; h++) begin
-        stab_mask[row*PKT_STAB_STRIDE+h] = row_mask_q[row] && hcol_mask_q[h];
-      end
-    end
-  end
-
-  // Close the stabilizers with the data readouts
-  assign readout_masked = payload_q[PAY_READOUT_LSB+:DATA_QUBITS] & qubit_mask;
-
-  psc_det_readout u_readout (
-      .readout_i(readout_masked),
-      .stab_o   (closing)
+  psc_det_rebuild_form #(
+      .SURGERY_EN  (SURGERY_EN),
+      .TILE        (TILE),
+      .PAYLOAD_BITS(PayloadBits)
+  ) u_form (
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .rebuild_form_start_i        (form_start),
+      .rebuild_form_first_round_i  (sched_build_rebuild_i.first_round),
+      .rebuild_form_patch_first_i  (sched_build_rebuild_i.patch_first),
+      .rebuild_form_ready_i        (state_q == REBUILD_FORM),
+      .rebuild_form_sum_i          (state_q == REBUILD_SUM),
+      .rebuild_form_drain_i        (state_q == REBUILD_DRAIN),
+      .rebuild_form_round_i        (round_q),
+      .rebuild_form_prior_i        (prior_q),
+      .rebuild_form_starting_i     (starting_q),
+      .rebuild_form_tag_i          (tag_q),
+      .rebuild_form_tag_bad_i      (tag_bad_q),
+      .rebuild_form_tag_lost_i     (tag_lost_q),
+      .rebuild_form_payload_bad_i  (payload_bad_q),
+      .rebuild_form_payload_i      (payload_q),
+      .rebuild_form_distance_i     (distance_q),
+      .rebuild_form_row_mask_i     (row_mask_q),
+      .rebuild_form_hcol_mask_i    (hcol_mask_q),
+      .rebuild_form_qubit_mask_i   (qubit_mask_q),
+      .form_rebuild_row_o          (form_row),
+      .form_rebuild_prior_take_o   (prior_take),
+      .form_rebuild_failed_o       (finish_failed),
+      .form_rebuild_drained_o      (drained),
+      .form_rebuild_det_word_o     (det_word),
+      .form_rebuild_summary_o      (summary),
+      .form_rebuild_tag_o          (tag_out),
+      .form_rebuild_raw_tag_o      (raw_tag),
+      .form_rebuild_raw_tag_write_o(raw_tag_write),
+      .form_rebuild_erase_row_o    (erase_row),
+      .form_rebuild_fill_o         (fill_row),
+      .rebuild_share_event_valid_o (rebuild_share_event_valid_o),
+      .share_rebuild_event_taken_i (share_rebuild_event_taken_i),
+      .rebuild_share_event_o       (rebuild_share_event_o),
+      .rebuild_share_fault_valid_o (rebuild_share_fault_valid_o),
+      .share_rebuild_fault_taken_i (share_rebuild_fault_taken_i),
+      .rebuild_share_fault_o       (rebuild_share_fault_o)
   );
 
-  // Select the stabilizer source
-  always_comb begin
-    if (readout && !prior_q) begin
-      stab = closing;
-      erasure = payload_q[PAY_READOUT_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
-    end else begin
-      stab = payload_q[PAY_STAB_Z_LSB+:NUM_GRAPHS*STAB_BITS];
-      erasure = payload_q[PAY_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
-    end
-  end
-
-  // Compare with the last good row and place the row words
-  always_comb begin
-    logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] det;
-    logic [ErasureBits-1:0] erasure_field;
-    for (int g = 0; g < NUM_GRAPHS; g++) begin
-      det[g] = stab[g] & stab_mask;
-      if (!starting_q) begin
-        det[g] = det[g] ^ (last_good_q[g] & stab_mask);
-      end
-      if (tag.absent[g] || blank) begin
-        det[g] = '0;
-      end
-    end
-    erasure_field = ErasureBits'(erasure);
-    if (blank) begin
-      erasure_field = '0;
-    end
-    det_word = '0;
-    for (int g = 0; g < NUM_GRAPHS; g++) begin
-      for (int row = 0; row < MAX_ROWS; row++) begin
-        for (int h = 0; h < PKT_STAB_STRIDE; h++) begin
-          det_word[ROW_WORD_DET_Z+DET_WORDS*g+row/4][DET_STRIDE*(row%4)+h] =
-              det[g][row*PKT_STAB_STRIDE+h];
-        end
-      end
-    end
-    for (int w = 0; w < ERASURE_WORDS; w++) begin
-      det_word[ROW_WORD_ERASURE+w] = erasure_field[w*WORD_W+:WORD_W];
-    end
-    det_word[ROW_WORD_SEAM] = seam_word;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      det_word_q <= '0;
-      tag_out_q <= '0;
-      raw_tag_q <= '0;
-      raw_tag_write_q <= 1'b0;
-      erase_row_q <= 1'b0;
-    end else if (form_row) begin
-      det_word_q <= det_word;
-      tag_out_q <= tag;
-      tag_out_q.erased <= blank;
-      raw_tag_q <= tag;
-      raw_tag_write_q <= (tag != tag_q);
-      erase_row_q <= payload_bad_q || tag_bad_q;
-    end
-  end
-
-  // Stabilizer products per row, for an allocation event sent again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parity_part_q <= '0;
-    end else if (form_row) begin
-      for (int g = 0; g < NUM_GRAPHS; g++) begin
-        for (int row = 0; row < MAX_ROWS; row++) begin
-          parity_part_q[g][row] <= ^(stab[g][row*PKT_STAB_STRIDE+:PKT_STAB_STRIDE]
-              & stab_mask[row*PKT_STAB_STRIDE+:PKT_STAB_STRIDE]);
-        end
-      end
-    end
-  end
-
-  // Take the first round with data as the reference when the row before the window is lost
-  // Its raw row stands, so only its detector row is written erased, which makes the time-like
-  // edges that touch it weigh zero.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_lost_q <= 1'b0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-      ref_lost_q <= 1'b0;
-    end else if (prior_take) begin
-      ref_lost_q <= payload_bad_q;
-    end else if (form_row) begin
-      ref_lost_q <= ref_lost_q && erased;
-    end
-  end
-
-  // Follow the other type's reference from round A
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      derive_q <= 1'b0;
-      other_graph_q <= 1'b0;
-      unref_q <= 1'b0;
-      bottom_next_q <= 1'b0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-      derive_q <= sched_build_rebuild_i.patch_first;
-      unref_q <= 1'b0;
-      bottom_next_q <= 1'b0;
-    end else if (form_row) begin
-      if (starting_q) begin
-        other_graph_q <= tag_q.absent[1];
-        unref_q <= erased;
-        bottom_next_q <= !erased;
-      end else begin
-        unref_q <= unref_q && erased;
-        bottom_next_q <= unref_q && !erased;
-      end
-    end
-  end
-
-  // Summary bits of the header
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      summary_q <= '0;
-    end else if (state_q == REBUILD_SUM) begin
-      for (int w = 1; w < ROW_WORDS; w++) begin
-        summary_q[w] <= |det_word_q[w];
-      end
-    end
-  end
-
-  // Keep the last good row: the prior row's payload, then the rules of the lane
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_good_q <= '0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-      last_good_q <= '0;
-    end else if (prior_take) begin
-      last_good_q <= payload_bad_q ? '0 : stab;
-    end else if (form_row) begin
-      if (starting_q) begin
-        last_good_q <= erased ? '0 : stab;
-      end else if (!erased && !readout) begin
-        last_good_q <= stab;
-      end
-    end
-  end
-
-  // Seam word and seam history of a merge
-  if (SURGERY_EN) begin : g_seam
-    logic [SEAM_STAB_BITS-1:0] last_seam_q;
-    logic [SEAM_STAB_BITS-1:0] field;
-    logic [ROW_W-1:0] edge_row;
-    logic [ROW_W-1:0] edge_col;
-    logic [MAX_DISTANCE-1:0] edge_qubits;
-    logic edge_erased;
-
-    assign field = payload_q[PAY_SEAM_LSB+:SEAM_STAB_BITS];
-
-    // Select the qubit on the seam's boundary edge, as the lane does
-    always_comb begin
-      edge_row = '0;
-      edge_col = '0;
-      if (tag.merged_side inside {SIDE_WEST, SIDE_SOUTH}) begin
-        edge_row = ROW_W'(distance_q - distance_t'(1));
-      end
-      if (tag.merged_side inside {SIDE_EAST, SIDE_SOUTH}) begin
-        edge_col = ROW_W'(distance_q - distance_t'(1));
-      end
-      edge_qubits = '0;
-      for (int i = 0; i < MAX_DISTANCE; i++) begin
-        if (edge_row == ROW_W'(i)) begin
-          edge_qubits = erasure[i*MAX_DISTANCE+:MAX_DISTANCE];
-        end
-      end
-      edge_erased = 1'b0;
-      for (int j = 0; j < MAX_DISTANCE; j++) begin
-        if (edge_col == ROW_W'(j)) begin
-          edge_erased = edge_qubits[j];
-        end
-      end
-    end
-
-    always_comb begin
-      seam_word = '0;
-      if (!blank && (tag.seam_phase != SEAM_NONE)) begin
-        if (tag.seam_owner && (tag.seam_phase == SEAM_MERGED)) begin
-          seam_word[SEAM_ROW_DET+:SEAM_STAB_BITS] = (field ^ last_seam_q) & row_mask_q;
-        end
-        if (tag.seam_owner && (tag.seam_phase == SEAM_SPLIT)) begin
-          seam_word[SEAM_ROW_DET+:SEAM_QUBITS] = field[SEAM_QUBITS-1:0] & qubit_mask_q;
-        end
-        if (tag.seam_owner) begin
-          seam_word[SEAM_ROW_ERASURE+:SEAM_QUBITS] =
-              payload_q[PAY_SEAM_ERASURE_LSB+:SEAM_QUBITS] & qubit_mask_q;
-        end
-        seam_word[SEAM_ROW_EDGE_ERASURE] = edge_erased;
-      end
-    end
-
-    // Keep the last good seam field; the seam stabilizers have no reference at S
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        last_seam_q <= '0;
-      end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-        last_seam_q <= '0;
-      end else if (prior_take) begin
-        last_seam_q <= payload_bad_q ? '0 : field;
-      end else if (form_row) begin
-        if (starting_q || seam_start) begin
-          last_seam_q <= erased ? '0 : field;
-        end else if (!erased && !readout) begin
-          last_seam_q <= field;
-        end
-      end
-    end
-
-    assign fill_seam = last_seam_q;
-  end else begin : g_no_seam
-    logic unused_seam;
-    assign unused_seam = ^{seam_start, distance_q};
-    assign seam_word = '0;
-    assign fill_seam = '0;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
-
-  // Send the events of a newly erased round again
-  // The allocation event waits for the first round of the patch that is not erased, as in the
-  // lane, and goes out only when that round moved. One still held at the window's end goes out
-  // erased, because its round lies beyond the rows that this rebuild derives.
-  assign alloc_late = !starting_q && (readout || seam_start);
-  assign alloc_send = alloc_open_q && (!erased || alloc_late) && (alloc_moved_q || newly_erased);
-  assign own_send = newly_erased && (readout
-      || (tag.seam_owner && (tag.seam_phase inside {SEAM_FIRST, SEAM_SPLIT})));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_round_q <= '0;
-      alloc_open_q <= 1'b0;
-      alloc_moved_q <= 1'b0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-      alloc_round_q <= sched_build_rebuild_i.first_round;
-      alloc_open_q <= sched_build_rebuild_i.patch_first;
-      alloc_moved_q <= 1'b0;
-    end else if (form_row && alloc_open_q) begin
-      if (!erased || alloc_late) begin
-        alloc_open_q <= 1'b0;
-      end
-      alloc_moved_q <= alloc_moved_q || newly_erased;
-    end else if ((state_q == REBUILD_DRAIN) && !send_busy) begin
-      alloc_open_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_alloc_q <= 1'b0;
-      send_alloc_erased_q <= 1'b0;
-      send_own_q <= 1'b0;
-      send_own_kind_q <= RAW_READOUT;
-      send_own_basis_q <= BASIS_Z;
-      send_round_q <= '0;
-    end else begin
-      if (form_row) begin
-        send_alloc_q <= alloc_send;
-        send_alloc_erased_q <= erased || alloc_late;
-        send_own_q <= own_send;
-        send_own_kind_q <= RAW_READOUT;
-        send_own_basis_q <= BASIS_Z;
-        if (!readout) begin
-          send_own_kind_q <= seam_start ? RAW_SEAM_START : RAW_SEAM_SPLIT;
-        end else if (tag.absent[0] && tag.absent[1]) begin
-          send_own_basis_q <= other_graph_q ? BASIS_X : BASIS_Z;
-        end else if (tag.absent[0]) begin
-          send_own_basis_q <= BASIS_X;
-        end
-        send_round_q <= round_q;
-      end else if ((state_q == REBUILD_DRAIN) && !send_busy && alloc_open_q && alloc_moved_q) begin
-        send_alloc_q <= 1'b1;
-        send_alloc_erased_q <= 1'b1;
-      end else if (event_load) begin
-        if (send_alloc_q) begin
-          send_alloc_q <= 1'b0;
-        end else begin
-          send_own_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Load the allocation event first, then the round's own event
-  // A seam event carries no basis that the frame unit reads, and the raw tag holds none.
-  assign event_load = (send_alloc_q || send_own_q)
-      && (!event_valid_q || share_rebuild_event_taken_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_valid_q <= 1'b0;
-      event_q <= '0;
-    end else begin
-      if (event_load) begin
-        event_valid_q <= 1'b1;
-        event_q.tile <= tile_t'(TILE);
-        event_q.closure <= '0;
-        if (send_alloc_q) begin
-          event_q.round  <= alloc_round_q;
-          event_q.kind   <= RAW_ALLOC;
-          event_q.basis  <= other_graph_q ? BASIS_Z : BASIS_X;
-          event_q.erased <= send_alloc_erased_q;
-          for (int g = 0; g < NUM_GRAPHS; g++) begin
-            event_q.parity[g] <= !send_alloc_erased_q && (^parity_part_q[g]);
-          end
-        end else begin
-          event_q.round  <= send_round_q;
-          event_q.kind   <= send_own_kind_q;
-          event_q.basis  <= send_own_basis_q;
-          event_q.erased <= 1'b1;
-          event_q.parity <= '0;
-        end
-      end else if (share_rebuild_event_taken_i) begin
-        event_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Log a round that a lost word erases, as its first build would, and a lost row before the
-  // window; an erased round only gets its fill words again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_valid_q <= 1'b0;
-      fault_q <= '0;
-    end else begin
-      if ((form_row && newly_erased) || (prior_take && payload_bad_q)) begin
-        fault_valid_q <= 1'b1;
-        fault_q.kind  <= FAULT_LOG_UNCORRECTABLE;
-        fault_q.tile  <= TILE_FIELD_W'(TILE);
-        fault_q.round <= round_q;
-      end else if (share_rebuild_fault_taken_i) begin
-        fault_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign build_sched_rebuilt_valid_o = rebuilt_valid_q;
+  assign build_sched_rebuilt_valid_o  = rebuilt_valid_q;
   assign build_sched_rebuilt_failed_o = rebuilt_failed_q;
-  assign rebuild_share_event_valid_o = event_valid_q;
-  assign rebuild_share_event_o = event_q;
-  assign rebuild_share_fault_valid_o = fault_valid_q;
-  assign rebuild_share_fault_o = fault_q;
 
 endmodule

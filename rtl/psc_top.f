@@ -41,9 +41,12 @@ psc_csr_counters.sv
 psc_fault_log.sv
 psc_health_csr.sv
 psc_det_readout.sv
+psc_det_row.sv
 psc_det_share.sv
 psc_det_seam.sv
+psc_det_lane_form.sv
 psc_det_lane.sv
+psc_det_rebuild_form.sv
 psc_det_rebuild.sv
 psc_det_build.sv
 psc_sched_deadline.sv
