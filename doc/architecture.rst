@@ -1113,6 +1113,18 @@ splits. It takes cut parities and commit records from the tile decoders, raw
 parities from the builder and results from the seam decoders, each through a
 valid and ready handshake, and never drops one.
 
+The unit is built in three stages around the merge unit
+(``psc_frame_merge``):
+
+* ``psc_frame_intake`` registers the commit records, window ends and raw
+  events, parks what cannot take effect yet and keeps each tile's patch
+  state, readout and committed-through round.
+* ``psc_frame_state`` keeps the frame bits, offsets and untrusted flags and
+  forms the frame terms that the merge unit samples.
+* ``psc_frame_outcome`` forms the readout outcomes and fault records, the
+  words of checked commands, and holds the result FIFO
+  (``psc_result_queue``).
+
 The frame bit that a graph's cut parity updates refers to the logical on the
 tile's west column (Z graph) or north row (X graph). The same logical on the
 east column or south row differs from it by the product of all of that

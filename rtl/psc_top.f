@@ -3,6 +3,7 @@ psc_pkg.sv
 psc_secded_pkg.sv
 psc_uf_pkg.sv
 psc_peel_pkg.sv
+psc_frame_pkg.sv
 psc_ram_sp.sv
 psc_reset_sync.sv
 psc_secded_enc.sv
@@ -54,6 +55,9 @@ psc_seam_sched.sv
 psc_win_sched.sv
 psc_result_queue.sv
 psc_frame_merge.sv
+psc_frame_intake.sv
+psc_frame_state.sv
+psc_frame_outcome.sv
 psc_frame_out.sv
 psc_event_merge.sv
 psc_top.sv
@@ -72,6 +76,8 @@ psc_win_sched_checker.sv
 psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
 psc_frame_merge_checker.sv
+psc_frame_intake_checker.sv
+psc_frame_outcome_checker.sv
 psc_frame_out_checker.sv
 psc_top_checker.sv
 psc_event_merge_checker.sv

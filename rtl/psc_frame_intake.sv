@@ -1,0 +1,428 @@
+// Frame unit event intake
+
+module psc_frame_intake
+  import psc_pkg::*;
+  import psc_frame_pkg::*;
+#(
+    parameter bit SURGERY_EN = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Commit records of the tile decoders
+    input  logic        [NUM_TILES-1:0] dec_frame_commit_valid_i,
+    output logic        [NUM_TILES-1:0] frame_dec_commit_ready_o,
+    input  commit_rec_t [NUM_TILES-1:0] dec_frame_commit_i,
+
+    // Windows that ended without a commit record
+    input  logic        sched_frame_end_valid_i,
+    output logic        frame_sched_end_ready_o,
+    input  window_end_t sched_frame_end_i,
+
+    // Raw parity events of the builder
+    input  logic       build_frame_event_valid_i,
+    output logic       frame_build_event_ready_o,
+    input  raw_event_t build_frame_event_i,
+
+    // Run after the initialization sweep
+    output logic intake_frame_run_o,
+
+    // Commit records to apply, and those that wait for the merge unit
+    output commit_rec_t [NUM_TILES-1:0] intake_state_commit_o,
+    output logic        [NUM_TILES-1:0] intake_state_commit_apply_o,
+    output logic        [NUM_TILES-1:0] intake_merge_seg_request_o,
+    output round_t      [NUM_TILES-1:0] intake_merge_seg_round_o,
+    input  logic        [NUM_TILES-1:0] merge_intake_seg_apply_i,
+
+    // Window ends
+    output logic                        intake_merge_end_valid_o,
+    output window_end_t                 intake_merge_end_o,
+    output logic        [NUM_TILES-1:0] intake_state_end_hit_o,
+
+    // Seam events and erased split rounds
+    output raw_event_t intake_merge_event_o,
+    output logic       intake_merge_start_valid_o,
+    output logic       intake_merge_split_valid_o,
+    output logic       intake_outcome_split_fault_o,
+    input  logic       outcome_intake_fault_busy_i,
+
+    // Allocations that take effect
+    output logic         [NUM_TILES-1:0] intake_state_alloc_o,
+    output frame_alloc_t [NUM_TILES-1:0] intake_state_alloc_info_o,
+
+    // Patch state
+    output logic           [NUM_TILES-1:0] intake_frame_live_o,
+    output logic           [NUM_TILES-1:0] intake_outcome_final_done_o,
+    output round_t         [NUM_TILES-1:0] intake_outcome_committed_o,
+    output frame_readout_t [NUM_TILES-1:0] intake_outcome_readout_o,
+    input  logic           [NUM_TILES-1:0] outcome_intake_form_i
+);
+
+  // Round a is later than round b, modulo 2^24
+  function automatic logic round_after(input round_t a, input round_t b);
+    round_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[ROUND_W-1];
+  endfunction
+
+  // Start after the initialization sweep
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= init_done_i;
+    end
+  end
+
+  assign intake_frame_run_o = run_q;
+
+  // Input registers
+  logic [NUM_TILES-1:0] commit_take;
+  logic [NUM_TILES-1:0] commit_valid_q;
+  logic [NUM_TILES-1:0] commit_apply;
+  logic [NUM_TILES-1:0] commit_hold;
+  commit_rec_t [NUM_TILES-1:0] commit_q;
+  round_t [NUM_TILES-1:0] segment_round_q;
+  round_t [NUM_TILES-1:0] commit_last_q;
+  logic end_take;
+  logic end_valid_q;
+  logic end_hold;
+  window_end_t end_q;
+  logic event_take;
+  logic event_valid_q;
+  raw_event_t event_q;
+  logic event_stall;
+  logic [NUM_TILES-1:0] outcome_wait;
+  logic [NUM_TILES-1:0] form;
+
+  assign form = outcome_intake_form_i;
+
+  // Take the commit records of a tile whose ALLOC has been applied and whose last outcome is
+  // formed; the next window of a tile that waits for its readout outcome belongs to the next
+  // patch, and so does a window of a free tile whose ALLOC still waits behind the event port. A
+  // record that holds a merge start waits in its register until the merge unit has matched it
+  logic [NUM_TILES-1:0] live_q;
+
+  assign frame_dec_commit_ready_o = {NUM_TILES{run_q}} & live_q & ~outcome_wait & ~commit_hold;
+  assign commit_take = dec_frame_commit_valid_i & frame_dec_commit_ready_o;
+
+  // Take every window end; one that meets a held commit record of its tile is the later window
+  assign end_hold = end_valid_q && commit_hold[end_q.tile];
+  assign frame_sched_end_ready_o = run_q && !end_hold;
+  assign end_take = sched_frame_end_valid_i && frame_sched_end_ready_o;
+
+  // Take every raw event unless its tile already holds a pending one of its kind
+  assign frame_build_event_ready_o = run_q && !event_stall;
+  assign event_take = build_frame_event_valid_i && frame_build_event_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= '0;
+      end_valid_q <= 1'b0;
+      event_valid_q <= 1'b0;
+    end else begin
+      commit_valid_q <= commit_take | commit_hold;
+      end_valid_q <= end_take || end_hold;
+      if (event_take) begin
+        event_valid_q <= 1'b1;
+      end else if (!event_stall) begin
+        event_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Register each record with the round of its merge start and its last committed round; the
+  // last round is added here, because the apply select of a record that waits for the merge unit
+  // arrives late in its cycle
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_in
+    always_ff @(posedge clk_i) begin
+      if (commit_take[t]) begin
+        commit_q[t] <= dec_frame_commit_i[t];
+        segment_round_q[t] <= dec_frame_commit_i[t].first_round +
+            round_t'(dec_frame_commit_i[t].segment_layer);
+        commit_last_q[t] <= dec_frame_commit_i[t].first_round +
+            round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end_take) begin
+      end_q <= sched_frame_end_i;
+    end
+    if (event_take) begin
+      event_q <= build_frame_event_i;
+    end
+  end
+
+  // Patch state
+  round_t [NUM_TILES-1:0] committed_q;
+  logic [NUM_TILES-1:0] final_done_q;
+  logic [NUM_TILES-1:0] readout_valid_q;
+  logic [NUM_TILES-1:0] readout_parity_q;
+  logic [NUM_TILES-1:0] readout_erased_q;
+  round_t [NUM_TILES-1:0] readout_round_q;
+
+  // Pending events: one ALLOC that waits for the readout outcome of the last patch, and one
+  // READOUT that waits behind the held one, so a tile may run one whole patch ahead
+  logic [NUM_TILES-1:0] alloc_pending_q;
+  round_t [NUM_TILES-1:0] alloc_round_q;
+  basis_e [NUM_TILES-1:0] alloc_basis_q;
+  logic [NUM_TILES-1:0] alloc_late_q;
+  logic [NUM_TILES-1:0][NUM_GRAPHS-1:0] alloc_parity_q;
+  logic [NUM_TILES-1:0] readout_pending_q;
+  logic [NUM_TILES-1:0] readout_pending_parity_q;
+  logic [NUM_TILES-1:0] readout_pending_erased_q;
+  round_t [NUM_TILES-1:0] readout_pending_round_q;
+
+  // Parked window ends: the aborted windows of a tile's next patch, gathered until that patch
+  // has started
+  logic [NUM_TILES-1:0] end_pending_q;
+  logic [NUM_TILES-1:0] end_pending_final_q;
+  round_t [NUM_TILES-1:0] end_pending_round_q;
+  logic [NUM_TILES-1:0] end_park;
+  logic [NUM_TILES-1:0] end_resume;
+  logic [NUM_TILES-1:0] end_final;
+  round_t [NUM_TILES-1:0] end_round;
+  logic [NUM_TILES-1:0] commit_behind;
+
+  // Route the held raw event; seam events go to the merge unit in variant A
+  logic event_alloc;
+  logic event_readout;
+  logic event_start;
+  logic event_split;
+  logic split_fault;
+  logic [NUM_TILES-1:0] event_tile;
+
+  assign event_alloc = event_valid_q && (event_q.kind == RAW_ALLOC);
+  assign event_readout = event_valid_q && (event_q.kind == RAW_READOUT);
+  assign event_start = SURGERY_EN && event_valid_q && (event_q.kind == RAW_SEAM_START);
+  assign event_split = SURGERY_EN && event_valid_q && (event_q.kind == RAW_SEAM_SPLIT);
+  assign event_tile = NUM_TILES'(1) << event_q.tile;
+
+  // Stall the port when a tile runs more than one patch ahead of its outcomes, or when an
+  // erased split round finds the fault register full
+  assign event_stall = (event_alloc && alloc_pending_q[event_q.tile]) ||
+      (event_readout && readout_pending_q[event_q.tile]) ||
+      (event_split && event_q.erased && outcome_intake_fault_busy_i);
+
+  assign split_fault = event_split && event_q.erased && !outcome_intake_fault_busy_i;
+
+  // Decode the inputs of each tile
+  logic [NUM_TILES-1:0] alloc_now;
+  logic [NUM_TILES-1:0] alloc_park;
+  logic [NUM_TILES-1:0] alloc_resume;
+  logic [NUM_TILES-1:0] alloc_hit;
+  logic [NUM_TILES-1:0] readout_now;
+  logic [NUM_TILES-1:0] readout_park;
+  logic [NUM_TILES-1:0] readout_resume;
+  logic [NUM_TILES-1:0] end_hit;
+  logic [NUM_TILES-1:0] segment_wait;
+  logic [NUM_TILES-1:0] segment_apply;
+
+  assign segment_apply = merge_intake_seg_apply_i;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_hit
+    logic alloc_event;
+    logic readout_event;
+    logic end_event;
+    logic patch_open;
+
+    assign alloc_event = event_alloc && !event_stall && event_tile[t];
+    assign readout_event = event_readout && !event_stall && event_tile[t];
+
+    // Start a free tile at once, park the ALLOC of a live one until its outcome is formed
+    assign alloc_now[t] = alloc_event && !live_q[t];
+    assign alloc_park[t] = alloc_event && live_q[t];
+    assign alloc_resume[t] = alloc_pending_q[t] && !live_q[t];
+    assign alloc_hit[t] = alloc_now[t] || alloc_resume[t];
+
+    // Hold a readout while the tile holds none, else park it behind the held one
+    assign readout_now[t] = readout_event && !readout_valid_q[t];
+    assign readout_park[t] = readout_event && readout_valid_q[t];
+    assign readout_resume[t] = readout_pending_q[t] && !readout_valid_q[t];
+
+    // Park the window end of a patch that has not started, or has ended with its final window,
+    // and any end behind a parked one; the patch is the next one
+    assign patch_open = live_q[t] && !final_done_q[t];
+    assign end_event = end_valid_q && !end_hold && (end_q.tile == tile_t'(t));
+    assign end_park[t] = end_event && (!patch_open || end_pending_q[t]);
+
+    // Apply the parked ends once the patch has started, after the commit records of earlier
+    // windows and before those of later ones
+    assign commit_behind[t] = commit_valid_q[t] && end_pending_q[t] && round_after(
+        commit_q[t].first_round, end_pending_round_q[t]
+    );
+    assign end_resume[t] = end_pending_q[t] && patch_open && !end_event &&
+        (commit_valid_q[t] ? commit_behind[t] : !dec_frame_commit_valid_i[t]);
+
+    assign end_hit[t] = (end_event && !end_park[t]) || end_resume[t];
+    assign end_final[t] = end_resume[t] ? end_pending_final_q[t] : end_q.final_window;
+    assign end_round[t] = end_resume[t] ? end_pending_round_q[t] : end_q.last_round;
+
+    // Apply a record at once, or one that holds a merge start once it is matched; a record
+    // behind a parked end waits for it before it asks the merge unit
+    assign segment_wait[t] = SURGERY_EN && commit_valid_q[t] && commit_q[t].segment_valid &&
+        !commit_behind[t];
+    assign commit_apply[t] = commit_valid_q[t] && !commit_behind[t] &&
+        (!segment_wait[t] || segment_apply[t]);
+    assign commit_hold[t] = commit_valid_q[t] && !commit_apply[t];
+
+    // Wait from the final window until the readout outcome is formed
+    assign outcome_wait[t] = final_done_q[t] || (commit_valid_q[t] && commit_q[t].final_window) ||
+        (end_hit[t] && end_final[t]);
+  end
+
+  // Update the patch state; a window end in the same cycle as a commit is the later window
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    frame_alloc_t alloc_info;
+
+    assign alloc_info.round = alloc_resume[t] ? alloc_round_q[t] : event_q.round;
+    assign alloc_info.basis = alloc_resume[t] ? alloc_basis_q[t] : event_q.basis;
+    assign alloc_info.erased = alloc_resume[t] ? alloc_late_q[t] : event_q.erased;
+    assign alloc_info.parity = alloc_resume[t] ? alloc_parity_q[t] : event_q.parity;
+
+    assign intake_state_alloc_info_o[t] = alloc_info;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q[t] <= 1'b0;
+        committed_q[t] <= '0;
+        final_done_q[t] <= 1'b0;
+      end else begin
+        // Start a patch; when A is erased the builder sends the event with round A + 1
+        if (alloc_hit[t]) begin
+          live_q[t] <= 1'b1;
+          committed_q[t] <= alloc_info.round - (alloc_info.erased ? round_t'(2) : round_t'(1));
+          final_done_q[t] <= 1'b0;
+        end
+
+        // Apply a commit record
+        if (commit_apply[t]) begin
+          committed_q[t] <= commit_last_q[t];
+          if (commit_q[t].final_window) begin
+            final_done_q[t] <= 1'b1;
+          end
+        end
+
+        // Apply an aborted window
+        if (end_hit[t]) begin
+          committed_q[t] <= end_round[t];
+          if (end_final[t]) begin
+            final_done_q[t] <= 1'b1;
+          end
+        end
+
+        // End the patch with its readout outcome
+        if (form[t]) begin
+          live_q[t] <= 1'b0;
+          final_done_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    // Park an ALLOC
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        alloc_pending_q[t] <= 1'b0;
+        alloc_round_q[t] <= '0;
+        alloc_basis_q[t] <= BASIS_Z;
+        alloc_late_q[t] <= 1'b0;
+        alloc_parity_q[t] <= '0;
+      end else begin
+        if (alloc_park[t]) begin
+          alloc_pending_q[t] <= 1'b1;
+          alloc_round_q[t] <= event_q.round;
+          alloc_basis_q[t] <= event_q.basis;
+          alloc_late_q[t] <= event_q.erased;
+          alloc_parity_q[t] <= event_q.parity;
+        end else if (alloc_resume[t]) begin
+          alloc_pending_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    // Gather the parked window ends of the next patch
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        end_pending_q[t] <= 1'b0;
+        end_pending_final_q[t] <= 1'b0;
+        end_pending_round_q[t] <= '0;
+      end else begin
+        if (end_park[t]) begin
+          end_pending_q[t] <= 1'b1;
+          end_pending_final_q[t] <= end_pending_final_q[t] || end_q.final_window;
+          end_pending_round_q[t] <= end_q.last_round;
+        end else if (end_resume[t]) begin
+          end_pending_q[t] <= 1'b0;
+          end_pending_final_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    // Keep the readout event until the outcome is formed, and park the next one
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        readout_valid_q[t] <= 1'b0;
+        readout_parity_q[t] <= 1'b0;
+        readout_erased_q[t] <= 1'b0;
+        readout_round_q[t] <= '0;
+        readout_pending_q[t] <= 1'b0;
+        readout_pending_parity_q[t] <= 1'b0;
+        readout_pending_erased_q[t] <= 1'b0;
+        readout_pending_round_q[t] <= '0;
+      end else begin
+        if (readout_resume[t]) begin
+          readout_valid_q[t]  <= 1'b1;
+          readout_parity_q[t] <= readout_pending_parity_q[t];
+          readout_erased_q[t] <= readout_pending_erased_q[t];
+          readout_round_q[t]  <= readout_pending_round_q[t];
+        end else if (readout_now[t]) begin
+          readout_valid_q[t]  <= 1'b1;
+          readout_parity_q[t] <= event_q.parity[0];
+          readout_erased_q[t] <= event_q.erased;
+          readout_round_q[t]  <= event_q.round;
+        end else if (form[t]) begin
+          readout_valid_q[t] <= 1'b0;
+        end
+
+        if (readout_park[t]) begin
+          readout_pending_q[t] <= 1'b1;
+          readout_pending_parity_q[t] <= event_q.parity[0];
+          readout_pending_erased_q[t] <= event_q.erased;
+          readout_pending_round_q[t] <= event_q.round;
+        end else if (readout_resume[t]) begin
+          readout_pending_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    assign intake_outcome_readout_o[t] = '{
+            valid: readout_valid_q[t],
+            parity: readout_parity_q[t],
+            erased: readout_erased_q[t],
+            round: readout_round_q[t]
+        };
+  end
+
+  // Outputs to the later stages
+  assign intake_state_commit_o = commit_q;
+  assign intake_state_commit_apply_o = commit_apply;
+  assign intake_merge_seg_request_o = segment_wait;
+  assign intake_merge_seg_round_o = segment_round_q;
+  assign intake_merge_end_valid_o = end_valid_q && !end_hold;
+  assign intake_merge_end_o = end_q;
+  assign intake_state_end_hit_o = end_hit;
+  assign intake_merge_event_o = event_q;
+  assign intake_merge_start_valid_o = event_start && !event_stall;
+  assign intake_merge_split_valid_o = event_split && !event_stall;
+  assign intake_outcome_split_fault_o = split_fault;
+  assign intake_state_alloc_o = alloc_hit;
+  assign intake_frame_live_o = live_q;
+  assign intake_outcome_final_done_o = final_done_q;
+  assign intake_outcome_committed_o = committed_q;
+
+endmodule

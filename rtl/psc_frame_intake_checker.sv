@@ -1,0 +1,251 @@
+// Frame unit event intake checker
+
+module psc_frame_intake_checker
+  import psc_pkg::*;
+  import psc_frame_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Input streams
+    input logic        [NUM_TILES-1:0] dec_frame_commit_valid_i,
+    input logic        [NUM_TILES-1:0] frame_dec_commit_ready_o,
+    input commit_rec_t [NUM_TILES-1:0] dec_frame_commit_i,
+    input logic                        sched_frame_end_valid_i,
+    input logic                        frame_sched_end_ready_o,
+    input window_end_t                 sched_frame_end_i,
+    input logic                        build_frame_event_valid_i,
+    input logic                        frame_build_event_ready_o,
+    input raw_event_t                  build_frame_event_i,
+
+    // Tile state
+    input logic        [NUM_TILES-1:0] live_q,
+    input logic        [NUM_TILES-1:0] readout_valid_q,
+    input logic        [NUM_TILES-1:0] form,
+    input logic        [NUM_TILES-1:0] commit_valid_q,
+    input logic        [NUM_TILES-1:0] commit_hold,
+    input logic        [NUM_TILES-1:0] commit_apply,
+    input commit_rec_t [NUM_TILES-1:0] commit_q,
+    input logic                        end_valid_q,
+    input logic                        end_hold,
+    input window_end_t                 end_q,
+    input logic        [NUM_TILES-1:0] end_hit,
+    input logic        [NUM_TILES-1:0] end_park,
+    input logic        [NUM_TILES-1:0] end_pending_q,
+    input logic        [NUM_TILES-1:0] final_done_q,
+    input logic        [NUM_TILES-1:0] alloc_hit,
+    input logic        [NUM_TILES-1:0] alloc_park,
+    input logic        [NUM_TILES-1:0] alloc_pending_q,
+    input round_t      [NUM_TILES-1:0] alloc_round_q,
+    input logic        [NUM_TILES-1:0] readout_park,
+    input logic        [NUM_TILES-1:0] readout_pending_q,
+    input round_t      [NUM_TILES-1:0] readout_pending_round_q,
+    input round_t      [NUM_TILES-1:0] readout_round_q,
+    input logic                        event_stall
+);
+
+  // Round a is later than round b, modulo 2^24
+  function automatic logic round_after(input round_t a, input round_t b);
+    round_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[$bits(round_t)-1];
+  endfunction
+
+  // Assertions start two edges after reset, so that every $past reaches a reset value
+  logic [1:0] warmup_q;
+  logic checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warmup_q <= '0;
+    end else begin
+      warmup_q <= {warmup_q[0], 1'b1};
+    end
+  end
+
+  assign checks_off = !warmup_q[1] || !rst_ni;
+
+  // Sender rules of the input streams, checked so that a bench fault shows at once
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_in
+    assume_commit_hold :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      dec_frame_commit_valid_i[t] && !frame_dec_commit_ready_o[t] |=>
+          dec_frame_commit_valid_i[t] && $stable(
+        dec_frame_commit_i[t]
+    ));
+
+    assume_commit_own_tile :
+    assume property (@(posedge clk_i) disable iff (checks_off)
+      dec_frame_commit_valid_i[t] |-> (dec_frame_commit_i[t].tile == tile_t'(t)));
+  end
+
+  assume_end_hold :
+  assume property (@(posedge clk_i) disable iff (checks_off)
+    sched_frame_end_valid_i && !frame_sched_end_ready_o |=> sched_frame_end_valid_i && $stable(
+      sched_frame_end_i
+  ));
+
+  assume_event_hold :
+  assume property (@(posedge clk_i) disable iff (checks_off)
+    build_frame_event_valid_i && !frame_build_event_ready_o |=> build_frame_event_valid_i &&
+        $stable(
+      build_frame_event_i
+  ));
+
+  // Nothing taken before the sweep ends
+  assert_idle_before_init :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    !init_done_i |-> (frame_dec_commit_ready_o == '0) && !frame_sched_end_ready_o &&
+        !frame_build_event_ready_o);
+
+  // A held commit record and a held window end keep their contents
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_held
+    assert_commit_held :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_hold[t] |=> commit_valid_q[t] && $stable(
+        commit_q[t]
+    ));
+
+    assert_commit_apply_once :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_apply[t] |-> commit_valid_q[t] && !commit_hold[t]);
+  end
+
+  assert_end_held :
+  assert property (@(posedge clk_i) disable iff (checks_off) end_hold |=> end_valid_q && $stable(
+      end_q
+  ));
+
+  assert_end_behind_commit :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    end_hold |-> end_valid_q && commit_hold[end_q.tile]);
+
+  // The next window of a tile belongs to its next patch, which starts after the readout
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_form
+    assert_form_alone :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      form[t] |-> !commit_valid_q[t] && !end_hit[t]);
+
+    assert_form_live :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      form[t] |-> live_q[t] && readout_valid_q[t]);
+  end
+
+  // Pending events: at most one ALLOC and one READOUT per tile, never overwritten, and each
+  // for the patch after the held readout
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_pending
+    assert_alloc_idle :
+    assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |-> !live_q[t]);
+
+    assert_alloc_park_room :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_park[t] |-> !alloc_pending_q[t] && live_q[t]);
+
+    assert_alloc_resume :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_pending_q[t] && !live_q[t] |=> !alloc_pending_q[t] && live_q[t]);
+
+    assert_alloc_after_readout :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_pending_q[t] && readout_valid_q[t] |-> round_after(
+        alloc_round_q[t], readout_round_q[t]
+    ));
+
+    assert_readout_park_room :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_park[t] |-> !readout_pending_q[t] && readout_valid_q[t]);
+
+    assert_readout_resume :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_pending_q[t] && !readout_valid_q[t] |=> readout_valid_q[t] && !readout_pending_q[t]);
+
+    assert_readout_pending_after :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_pending_q[t] && readout_valid_q[t] |-> round_after(
+        readout_pending_round_q[t], readout_round_q[t]
+    ));
+
+    // Nothing of the next patch lands between a final window and its readout outcome
+    assert_commit_after_outcome :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_valid_q[t] |-> !final_done_q[t]);
+  end
+
+  // A record of a patch lands only after the patch's ALLOC, never between a readout outcome and
+  // the next ALLOC, where that ALLOC would clear it, even while the event port waits
+  logic [NUM_TILES-1:0] idle_update_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_update_q <= '0;
+    end else begin
+      idle_update_q <= (idle_update_q | ((commit_apply | end_hit) & ~live_q)) & ~alloc_hit;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_patch_order
+    assert_no_lost_update :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_hit[t] |-> !idle_update_q[t] && !commit_valid_q[t] && !commit_apply[t] && !end_hit[t]);
+
+    assert_commit_in_patch :
+    assert property (@(posedge clk_i) disable iff (checks_off) commit_valid_q[t] |-> live_q[t]);
+
+    assert_end_in_patch :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      end_hit[t] |-> live_q[t] && !final_done_q[t]);
+
+    // A parked end leaves only by being applied
+    assert_end_park_kept :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      end_pending_q[t] && !end_hit[t] |=> end_pending_q[t]);
+  end
+
+  cover_end_park :
+  cover property (@(posedge clk_i) disable iff (checks_off) end_park != '0);
+
+  // Cover the stall of a tile that runs more than one patch ahead
+  cover_event_stall :
+  cover property (@(posedge clk_i) disable iff (checks_off) event_stall);
+
+endmodule
+
+// Binding into every frame unit intake stage
+bind psc_frame_intake psc_frame_intake_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .init_done_i(init_done_i),
+    .dec_frame_commit_valid_i(dec_frame_commit_valid_i),
+    .frame_dec_commit_ready_o(frame_dec_commit_ready_o),
+    .dec_frame_commit_i(dec_frame_commit_i),
+    .sched_frame_end_valid_i(sched_frame_end_valid_i),
+    .frame_sched_end_ready_o(frame_sched_end_ready_o),
+    .sched_frame_end_i(sched_frame_end_i),
+    .build_frame_event_valid_i(build_frame_event_valid_i),
+    .frame_build_event_ready_o(frame_build_event_ready_o),
+    .build_frame_event_i(build_frame_event_i),
+    .live_q(live_q),
+    .readout_valid_q(readout_valid_q),
+    .form(form),
+    .commit_valid_q(commit_valid_q),
+    .commit_hold(commit_hold),
+    .commit_apply(commit_apply),
+    .commit_q(commit_q),
+    .end_valid_q(end_valid_q),
+    .end_hold(end_hold),
+    .end_q(end_q),
+    .end_hit(end_hit),
+    .end_park(end_park),
+    .end_pending_q(end_pending_q),
+    .final_done_q(final_done_q),
+    .alloc_hit(alloc_hit),
+    .alloc_park(alloc_park),
+    .alloc_pending_q(alloc_pending_q),
+    .alloc_round_q(alloc_round_q),
+    .readout_park(readout_park),
+    .readout_pending_q(readout_pending_q),
+    .readout_pending_round_q(readout_pending_round_q),
+    .readout_round_q(readout_round_q),
+    .event_stall(event_stall)
+);
