@@ -1206,17 +1206,35 @@ command port, and the command port stalls while no slot is free, so a result
 is never dropped. The interface specification states the order of replies.
 
 A tile can be allocated again in the round after its readout, while the final
-window of the old patch still decodes. The frame unit therefore takes every raw
-event from the shared event port at once and keeps one pending ALLOC and one
-pending readout per tile. It applies a pending ALLOC only after the readout
-outcome of the previous patch has been formed. A FRAME reply in that gap still
-describes the old patch.
+window of the old patch still decodes, and it can complete further patches
+before that window ends. The frame unit therefore takes every raw event from
+the shared event port at once. An ALLOC or readout event that cannot take
+effect yet is parked in its tile's park queue, in the order of arrival. The
+oldest parked event takes effect as soon as it can: an ALLOC once the readout
+outcome of the previous patch has been formed, a readout once the tile holds
+no other. A FRAME reply in that gap still describes the old patch. A parked
+event waits only for its own tile's outcome, or for the fault register, so one
+tile's backlog never delays the events, windows or results of another.
+
+Each park queue holds 32 events. The final window of the live patch ends by
+its hard deadline, M + HARD, and until then the link receiver accepts rounds
+of the tile up to ``AHEAD_ROUNDS`` beyond the current round, so at most
+HARD + ``AHEAD_ROUNDS`` + 1 rounds after M are built while the outcome waits.
+Every patch takes at least two rounds and sends two events, an ALLOC and a
+readout, so no more events than rounds are parked. The ring rule of the
+interface specification (section Window deadlines) keeps HARD +
+``AHEAD_ROUNDS`` at or below 31, which gives 32. Outside that rule a full
+queue makes the event port wait, which delays every tile. The eight queues
+take about 7,700 flops (30 bits an entry).
+
+The event port also waits while an erased split round finds the fault
+register occupied, which lasts until the health unit takes the record.
 
 No record of a patch is applied before the patch's ALLOC, which would clear
 it. A tile takes commit records only while its ALLOC has been applied and its
 final window has not ended, so the commit records of a new patch wait in the
 tile decoder while the old patch waits for its readout outcome and while the
-new ALLOC still waits behind the event port. A window end that comes in either
+new ALLOC is still parked or not yet sent. A window end that comes in either
 gap belongs to the new patch. It is not held in the shared end register, where
 it would stop the ends of other tiles, but parked in the tile's end record,
 which keeps the last round of the newest parked end and whether any parked
@@ -1224,18 +1242,20 @@ end was the final window. The record is applied once the patch has started,
 after the commit records of earlier windows and before those of later ones,
 which the rounds tell apart, and it marks the frame untrusted then. The merge
 unit sees a parked end when it arrives; an aborted window's frame sample is
-lost and its merge outcome untrusted in any case.
+lost and its merge outcome untrusted in any case. One end record per tile is
+enough, because a window reaches its hard deadline only after the patch
+before its own has formed its readout outcome, so every parked end belongs to
+the tile's next patch.
 
-The event port waits only while a tile runs a whole second patch ahead of its
-outcome, that is, for a third ALLOC or readout of a tile that already has one
-of each pending. The wait delays the events of other tiles but, by the rule
-above, applies none of their records out of order, and it ends because the
-waiting tile's outcome needs only its own commit records and window ends,
-which never wait behind another tile's. The storage per tile is therefore one
-pending ALLOC, one pending readout and one parked end record, which takes any
-number of ends. Queues that never wait would have to hold every patch that fits
-in the ring while a final window decodes: 62 rounds at two rounds a patch give
-31 patches, about 54 bits each, some 13,000 flops for eight tiles.
+The allocation event names round A, and it carries the stabilizer products of
+round A, or of the first later round that arrived when A is erased (chapter
+"Lattice and decoding rules", section Offsets). The frame unit takes the
+offset from these products and sets the committed-through round to A - 1. An
+allocation event with its erased flag set carries no products. It then leaves
+the offset at 0, marks the frame untrusted and logs ``FAULT_ALLOC_ERASED``
+with the tile and A. Such an event always waits in the park queue until the
+fault register is free, and an erased split round goes first, then the lowest
+tile's erased allocation, then the lowest tile's erased readout.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits

@@ -1357,6 +1357,13 @@ Any other order between words, for example between the OUTCOME words of
 different tiles that become ready in different cycles, or between an OUTCOME
 and an ERROR, is free, and a test must not rely on it.
 
+One tile's wait never delays another tile. A tile may complete further
+patches while the final window of an earlier patch still decodes, and the
+frame unit then keeps that tile's allocation and readout events until each
+can take effect, without holding back the raw events, windows or OUTCOME
+words of any other tile. This holds while HARD + ``AHEAD_ROUNDS`` stays at or
+below 31 (section Window deadlines).
+
 Frames and outcomes
 -------------------
 
@@ -1388,17 +1395,20 @@ builds the first later round of the patch that is not erased, or its first
 merge start or readout round if that comes first (chapter "Lattice and
 decoding rules", section Offsets). If the readout outcome of the tile's
 previous patch has not been formed by then, the ALLOC takes effect as soon as
-it has. It then clears the tile's frame bits, offsets and
-untrusted flag and sets the committed-through round to A - 1. A FRAME reply
-gives the frame bits through the committed-through round c in its ROUND field,
-which is the last round of the tile's last committed or aborted window, or
-A - 1 while no window of the patch has ended. The frame bits include the
-byproduct of a split at E of c or earlier only once its seam window has
-finished. To read a frame that a test can predict exactly, wait for the token
-of a FENCE on the tile, sent after the SPLIT, before you send FRAME. LIVE is 1
-from the moment the ALLOC takes effect until the readout outcome of the tile
-has been produced. While LIVE is 0 the frame bits and the round keep the values
-of the last patch, or 0 after reset.
+it has. It then clears the tile's frame bits, offsets and untrusted flag and
+sets the committed-through round to A - 1. The allocation event always names
+round A. When its erased flag is set, no stabilizer product of the other graph
+is known, so the offset stays 0, the frame is marked untrusted and
+``FAULT_ALLOC_ERASED`` is logged with the tile and A. A FRAME reply gives the
+frame bits through the committed-through round c in its ROUND field, which is
+the last round of the tile's last committed or aborted window, or A - 1 while
+no window of the patch has ended. The frame bits include the byproduct of a
+split at E of c or earlier only once its seam window has finished. To read a
+frame that a test can predict exactly, wait for the token of a FENCE on the
+tile, sent after the SPLIT, before you send FRAME. LIVE is 1 from the moment
+the ALLOC takes effect until the readout outcome of the tile has been
+produced. While LIVE is 0 the frame bits and the round keep the values of the
+last patch, or 0 after reset.
 
 Merge outcomes
 ~~~~~~~~~~~~~~

@@ -31,10 +31,13 @@ Features not built yet
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - erased rounds A and A + 1 together
-     - The builder then sends the allocation event erased with parity 0, the
-       frame unit sets the committed-through round to A - 2, and the offset
-       of the other graph is not known.
+   * - allocation event of an erased round A
+     - The frame unit reads the allocation event as naming round A, and an
+       erased one as carrying no products (chapter "Lattice and decoding
+       rules", section Offsets). The builder still sends round A + 1 with the
+       erased flag when A is erased, so such a patch starts with a
+       committed-through round one round late, an untrusted frame and a
+       ``FAULT_ALLOC_ERASED`` record, and ``top_erased_alloc_merge`` fails.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
@@ -126,13 +129,21 @@ Weaknesses found by tests and reasoning
        ``hold_logical_clock_o``. The recovery tests allow hold in that case.
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
-   * - Raw-event port stalled by a tile two patches ahead
-     - A tile that completes a whole second patch while its first patch's
-       final window still decodes makes the frame unit's event port wait and
-       delays other tiles' raw events; their records wait and none is lost
-       (``top_alloc_behind_wait``). A long wait can push their windows past
-       the hard deadline. The parked window end of that rule is covered by
-       assertions only.
+   * - Park queues of the frame unit
+     - Each tile's park queue holds 32 ALLOC and readout events in flops,
+       about 7,700 flops for the eight tiles, where a RAM behind the wrapper
+       would be smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can
+       fill, and the event port then waits and delays every tile. The event
+       port also waits while an erased split round finds the fault register
+       occupied. ``top_alloc_behind_wait`` runs a tile two patches ahead; no
+       test fills a queue, and no top-level test checks the other tiles'
+       windows and deadlines during such a backlog yet. The parked window end
+       is covered by assertions only.
+   * - Last merge of a tile several patches ahead
+     - The merge unit keeps one last merge per tile for a tile window that
+       ends late near a merge. A split event of a later patch replaces it as
+       soon as it arrives, also while an earlier patch of the tile still
+       waits for its outcome. Found by reading, not tested.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once

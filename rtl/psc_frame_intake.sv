@@ -47,9 +47,12 @@ module psc_frame_intake
     output logic       intake_outcome_split_fault_o,
     input  logic       outcome_intake_fault_busy_i,
 
-    // Allocations that take effect
+    // Allocations that take effect, and erased ones that wait for the fault register
     output logic         [NUM_TILES-1:0] intake_state_alloc_o,
     output frame_alloc_t [NUM_TILES-1:0] intake_state_alloc_info_o,
+    output logic         [NUM_TILES-1:0] intake_outcome_alloc_fault_request_o,
+    output round_t       [NUM_TILES-1:0] intake_outcome_alloc_fault_round_o,
+    input  logic         [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_i,
 
     // Patch state
     output logic           [NUM_TILES-1:0] intake_frame_live_o,
@@ -102,7 +105,7 @@ module psc_frame_intake
 
   // Take the commit records of a tile whose ALLOC has been applied and whose last outcome is
   // formed; the next window of a tile that waits for its readout outcome belongs to the next
-  // patch, and so does a window of a free tile whose ALLOC still waits behind the event port. A
+  // patch, and so does a window of a free tile whose ALLOC is still parked or not yet sent. A
   // record that holds a merge start waits in its register until the merge unit has matched it
   logic [NUM_TILES-1:0] live_q;
 
@@ -114,7 +117,7 @@ module psc_frame_intake
   assign frame_sched_end_ready_o = run_q && !end_hold;
   assign end_take = sched_frame_end_valid_i && frame_sched_end_ready_o;
 
-  // Take every raw event unless its tile already holds a pending one of its kind
+  // Take every raw event; a tile's events that cannot take effect are parked per tile
   assign frame_build_event_ready_o = run_q && !event_stall;
   assign event_take = build_frame_event_valid_i && frame_build_event_ready_o;
 
@@ -166,17 +169,15 @@ module psc_frame_intake
   logic [NUM_TILES-1:0] readout_erased_q;
   round_t [NUM_TILES-1:0] readout_round_q;
 
-  // Pending events: one ALLOC that waits for the readout outcome of the last patch, and one
-  // READOUT that waits behind the held one, so a tile may run one whole patch ahead
-  logic [NUM_TILES-1:0] alloc_pending_q;
-  round_t [NUM_TILES-1:0] alloc_round_q;
-  basis_e [NUM_TILES-1:0] alloc_basis_q;
-  logic [NUM_TILES-1:0] alloc_late_q;
-  logic [NUM_TILES-1:0][NUM_GRAPHS-1:0] alloc_parity_q;
-  logic [NUM_TILES-1:0] readout_pending_q;
-  logic [NUM_TILES-1:0] readout_pending_parity_q;
-  logic [NUM_TILES-1:0] readout_pending_erased_q;
-  round_t [NUM_TILES-1:0] readout_pending_round_q;
+  // Parked events: the ALLOC and READOUT events of each tile that cannot take effect yet, in
+  // the order of arrival, so a tile may run any number of patches ahead of its outcomes
+  frame_park_t [NUM_TILES-1:0] park_head;
+  frame_park_t park_word;
+  logic [NUM_TILES-1:0] park_empty;
+  logic [NUM_TILES-1:0] park_full;
+  logic [NUM_TILES-1:0] park_push;
+  logic [NUM_TILES-1:0] park_pop;
+  logic [NUM_TILES-1:0][$clog2(FRAME_PARK_DEPTH+1)-1:0] park_count;
 
   // Parked window ends: the aborted windows of a tile's next patch, gathered until that patch
   // has started
@@ -203,21 +204,29 @@ module psc_frame_intake
   assign event_split = SURGERY_EN && event_valid_q && (event_q.kind == RAW_SEAM_SPLIT);
   assign event_tile = NUM_TILES'(1) << event_q.tile;
 
-  // Stall the port when a tile runs more than one patch ahead of its outcomes, or when an
-  // erased split round finds the fault register full
-  assign event_stall = (event_alloc && alloc_pending_q[event_q.tile]) ||
-      (event_readout && readout_pending_q[event_q.tile]) ||
+  assign park_word = '{
+          alloc: (event_q.kind == RAW_ALLOC),
+          round: event_q.round,
+          basis: event_q.basis,
+          erased: event_q.erased,
+          parity: event_q.parity
+      };
+
+  // Stall the port only for a full park queue, which the ring rule excludes, or when an erased
+  // split round finds the fault register full
+  assign event_stall = ((event_alloc || event_readout) && park_full[event_q.tile]) ||
       (event_split && event_q.erased && outcome_intake_fault_busy_i);
 
   assign split_fault = event_split && event_q.erased && !outcome_intake_fault_busy_i;
 
   // Decode the inputs of each tile
   logic [NUM_TILES-1:0] alloc_now;
-  logic [NUM_TILES-1:0] alloc_park;
   logic [NUM_TILES-1:0] alloc_resume;
   logic [NUM_TILES-1:0] alloc_hit;
+  logic [NUM_TILES-1:0] alloc_fault_request;
+  logic [NUM_TILES-1:0] head_alloc;
+  logic [NUM_TILES-1:0] head_readout;
   logic [NUM_TILES-1:0] readout_now;
-  logic [NUM_TILES-1:0] readout_park;
   logic [NUM_TILES-1:0] readout_resume;
   logic [NUM_TILES-1:0] end_hit;
   logic [NUM_TILES-1:0] segment_wait;
@@ -234,16 +243,25 @@ module psc_frame_intake
     assign alloc_event = event_alloc && !event_stall && event_tile[t];
     assign readout_event = event_readout && !event_stall && event_tile[t];
 
-    // Start a free tile at once, park the ALLOC of a live one until its outcome is formed
-    assign alloc_now[t] = alloc_event && !live_q[t];
-    assign alloc_park[t] = alloc_event && live_q[t];
-    assign alloc_resume[t] = alloc_pending_q[t] && !live_q[t];
+    // Classify the oldest parked event
+    assign head_alloc[t] = !park_empty[t] && park_head[t].alloc;
+    assign head_readout[t] = !park_empty[t] && !park_head[t].alloc;
+
+    // Start a free tile at once, park the ALLOC of a live one until its outcome is formed. An
+    // erased allocation always parks, because it waits for the fault register
+    assign alloc_now[t] = alloc_event && park_empty[t] && !live_q[t] && !event_q.erased;
+    assign alloc_fault_request[t] = head_alloc[t] && !live_q[t] && park_head[t].erased;
+    assign alloc_resume[t] = head_alloc[t] && !live_q[t] &&
+        (!park_head[t].erased || outcome_intake_alloc_fault_grant_i[t]);
     assign alloc_hit[t] = alloc_now[t] || alloc_resume[t];
 
     // Hold a readout while the tile holds none, else park it behind the held one
-    assign readout_now[t] = readout_event && !readout_valid_q[t];
-    assign readout_park[t] = readout_event && readout_valid_q[t];
-    assign readout_resume[t] = readout_pending_q[t] && !readout_valid_q[t];
+    assign readout_now[t] = readout_event && park_empty[t] && !readout_valid_q[t];
+    assign readout_resume[t] = head_readout[t] && !readout_valid_q[t];
+
+    // Park every event that cannot take effect, and release the oldest one that can
+    assign park_push[t] = (alloc_event && !alloc_now[t]) || (readout_event && !readout_now[t]);
+    assign park_pop[t] = alloc_resume[t] || readout_resume[t];
 
     // Park the window end of a patch that has not started, or has ended with its final window,
     // and any end behind a parked one; the patch is the next one
@@ -280,10 +298,10 @@ module psc_frame_intake
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     frame_alloc_t alloc_info;
 
-    assign alloc_info.round = alloc_resume[t] ? alloc_round_q[t] : event_q.round;
-    assign alloc_info.basis = alloc_resume[t] ? alloc_basis_q[t] : event_q.basis;
-    assign alloc_info.erased = alloc_resume[t] ? alloc_late_q[t] : event_q.erased;
-    assign alloc_info.parity = alloc_resume[t] ? alloc_parity_q[t] : event_q.parity;
+    assign alloc_info.round = alloc_resume[t] ? park_head[t].round : event_q.round;
+    assign alloc_info.basis = alloc_resume[t] ? park_head[t].basis : event_q.basis;
+    assign alloc_info.erased = alloc_resume[t] ? park_head[t].erased : event_q.erased;
+    assign alloc_info.parity = alloc_resume[t] ? park_head[t].parity : event_q.parity;
 
     assign intake_state_alloc_info_o[t] = alloc_info;
 
@@ -293,10 +311,10 @@ module psc_frame_intake
         committed_q[t] <= '0;
         final_done_q[t] <= 1'b0;
       end else begin
-        // Start a patch; when A is erased the builder sends the event with round A + 1
+        // Start a patch; the event names round A even when A is erased
         if (alloc_hit[t]) begin
           live_q[t] <= 1'b1;
-          committed_q[t] <= alloc_info.round - (alloc_info.erased ? round_t'(2) : round_t'(1));
+          committed_q[t] <= alloc_info.round - round_t'(1);
           final_done_q[t] <= 1'b0;
         end
 
@@ -324,26 +342,24 @@ module psc_frame_intake
       end
     end
 
-    // Park an ALLOC
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        alloc_pending_q[t] <= 1'b0;
-        alloc_round_q[t] <= '0;
-        alloc_basis_q[t] <= BASIS_Z;
-        alloc_late_q[t] <= 1'b0;
-        alloc_parity_q[t] <= '0;
-      end else begin
-        if (alloc_park[t]) begin
-          alloc_pending_q[t] <= 1'b1;
-          alloc_round_q[t] <= event_q.round;
-          alloc_basis_q[t] <= event_q.basis;
-          alloc_late_q[t] <= event_q.erased;
-          alloc_parity_q[t] <= event_q.parity;
-        end else if (alloc_resume[t]) begin
-          alloc_pending_q[t] <= 1'b0;
-        end
-      end
-    end
+    // Park queue
+    psc_reg_fifo #(
+        .DATA_W($bits(frame_park_t)),
+        .DEPTH (FRAME_PARK_DEPTH)
+    ) u_park (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(1'b0),
+        .push_i (park_push[t]),
+        .data_i (park_word),
+        .pop_i  (park_pop[t]),
+        .data_o (park_head[t]),
+        .empty_o(park_empty[t]),
+        .count_o(park_count[t])
+    );
+
+    assign park_full[t] = (park_count[t] == $bits(park_count[t])'(FRAME_PARK_DEPTH));
+    assign intake_outcome_alloc_fault_round_o[t] = park_head[t].round;
 
     // Gather the parked window ends of the next patch
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,23 +379,19 @@ module psc_frame_intake
       end
     end
 
-    // Keep the readout event until the outcome is formed, and park the next one
+    // Keep the readout event until the outcome is formed
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        readout_valid_q[t] <= 1'b0;
+        readout_valid_q[t]  <= 1'b0;
         readout_parity_q[t] <= 1'b0;
         readout_erased_q[t] <= 1'b0;
-        readout_round_q[t] <= '0;
-        readout_pending_q[t] <= 1'b0;
-        readout_pending_parity_q[t] <= 1'b0;
-        readout_pending_erased_q[t] <= 1'b0;
-        readout_pending_round_q[t] <= '0;
+        readout_round_q[t]  <= '0;
       end else begin
         if (readout_resume[t]) begin
           readout_valid_q[t]  <= 1'b1;
-          readout_parity_q[t] <= readout_pending_parity_q[t];
-          readout_erased_q[t] <= readout_pending_erased_q[t];
-          readout_round_q[t]  <= readout_pending_round_q[t];
+          readout_parity_q[t] <= park_head[t].parity[0];
+          readout_erased_q[t] <= park_head[t].erased;
+          readout_round_q[t]  <= park_head[t].round;
         end else if (readout_now[t]) begin
           readout_valid_q[t]  <= 1'b1;
           readout_parity_q[t] <= event_q.parity[0];
@@ -387,15 +399,6 @@ module psc_frame_intake
           readout_round_q[t]  <= event_q.round;
         end else if (form[t]) begin
           readout_valid_q[t] <= 1'b0;
-        end
-
-        if (readout_park[t]) begin
-          readout_pending_q[t] <= 1'b1;
-          readout_pending_parity_q[t] <= event_q.parity[0];
-          readout_pending_erased_q[t] <= event_q.erased;
-          readout_pending_round_q[t] <= event_q.round;
-        end else if (readout_resume[t]) begin
-          readout_pending_q[t] <= 1'b0;
         end
       end
     end
@@ -421,6 +424,7 @@ module psc_frame_intake
   assign intake_merge_split_valid_o = event_split && !event_stall;
   assign intake_outcome_split_fault_o = split_fault;
   assign intake_state_alloc_o = alloc_hit;
+  assign intake_outcome_alloc_fault_request_o = alloc_fault_request;
   assign intake_frame_live_o = live_q;
   assign intake_outcome_final_done_o = final_done_q;
   assign intake_outcome_committed_o = committed_q;

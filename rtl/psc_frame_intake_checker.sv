@@ -35,12 +35,17 @@ module psc_frame_intake_checker
     input logic        [NUM_TILES-1:0] end_pending_q,
     input logic        [NUM_TILES-1:0] final_done_q,
     input logic        [NUM_TILES-1:0] alloc_hit,
-    input logic        [NUM_TILES-1:0] alloc_park,
-    input logic        [NUM_TILES-1:0] alloc_pending_q,
-    input round_t      [NUM_TILES-1:0] alloc_round_q,
-    input logic        [NUM_TILES-1:0] readout_park,
-    input logic        [NUM_TILES-1:0] readout_pending_q,
-    input round_t      [NUM_TILES-1:0] readout_pending_round_q,
+    input frame_park_t [NUM_TILES-1:0] park_head,
+    input logic                        park_alloc,
+    input tile_t                       event_tile,
+    input logic                        event_split_erased,
+    input logic                        outcome_intake_fault_busy_i,
+    input logic        [NUM_TILES-1:0] park_full,
+    input logic        [NUM_TILES-1:0] park_push,
+    input logic        [NUM_TILES-1:0] park_pop,
+    input logic        [NUM_TILES-1:0] head_alloc,
+    input logic        [NUM_TILES-1:0] head_readout,
+    input logic        [NUM_TILES-1:0] alloc_fault_request,
     input round_t      [NUM_TILES-1:0] readout_round_q,
     input logic                        event_stall
 );
@@ -132,44 +137,50 @@ module psc_frame_intake_checker
       form[t] |-> live_q[t] && readout_valid_q[t]);
   end
 
-  // Pending events: at most one ALLOC and one READOUT per tile, never overwritten, and each
-  // for the patch after the held readout
+  // Parked events: never pushed into a full queue, released in order, each ALLOC for the patch
+  // after the held readout and each READOUT after it
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_pending
     assert_alloc_idle :
     assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |-> !live_q[t]);
 
-    assert_alloc_park_room :
+    assert_park_room :
+    assert property (@(posedge clk_i) disable iff (checks_off) park_push[t] |-> !park_full[t]);
+
+    assert_park_pop_held :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      alloc_park[t] |-> !alloc_pending_q[t] && live_q[t]);
+      park_pop[t] |-> head_alloc[t] || head_readout[t]);
 
     assert_alloc_resume :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      alloc_pending_q[t] && !live_q[t] |=> !alloc_pending_q[t] && live_q[t]);
+      head_alloc[t] && !live_q[t] && !alloc_fault_request[t] |-> alloc_hit[t] && park_pop[t]);
 
     assert_alloc_after_readout :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      alloc_pending_q[t] && readout_valid_q[t] |-> round_after(
-        alloc_round_q[t], readout_round_q[t]
+      head_alloc[t] && live_q[t] && readout_valid_q[t] |-> round_after(
+        park_head[t].round, readout_round_q[t]
     ));
-
-    assert_readout_park_room :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      readout_park[t] |-> !readout_pending_q[t] && readout_valid_q[t]);
 
     assert_readout_resume :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      readout_pending_q[t] && !readout_valid_q[t] |=> readout_valid_q[t] && !readout_pending_q[t]);
+      head_readout[t] && !readout_valid_q[t] |=> readout_valid_q[t] && $past(
+        park_pop[t]
+    ));
 
     assert_readout_pending_after :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      readout_pending_q[t] && readout_valid_q[t] |-> round_after(
-        readout_pending_round_q[t], readout_round_q[t]
+      head_readout[t] && readout_valid_q[t] |-> round_after(
+        park_head[t].round, readout_round_q[t]
     ));
 
     // Nothing of the next patch lands between a final window and its readout outcome
     assert_commit_after_outcome :
     assert property (@(posedge clk_i) disable iff (checks_off)
       commit_valid_q[t] |-> !final_done_q[t]);
+
+    // Cover a tile that runs two patches ahead, which stalled the port before the park queue
+    cover_park_two_patches :
+    cover property (@(posedge clk_i) disable iff (checks_off)
+      park_push[t] && park_alloc && head_alloc[t]);
   end
 
   // A record of a patch lands only after the patch's ALLOC, never between a readout outcome and
@@ -205,7 +216,11 @@ module psc_frame_intake_checker
   cover_end_park :
   cover property (@(posedge clk_i) disable iff (checks_off) end_park != '0);
 
-  // Cover the stall of a tile that runs more than one patch ahead
+  // The port waits only for the full park queue of the event's tile or for the fault register
+  assert_stall_cause :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    event_stall |-> park_full[event_tile] || (event_split_erased && outcome_intake_fault_busy_i));
+
   cover_event_stall :
   cover property (@(posedge clk_i) disable iff (checks_off) event_stall);
 
@@ -240,12 +255,17 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .end_pending_q(end_pending_q),
     .final_done_q(final_done_q),
     .alloc_hit(alloc_hit),
-    .alloc_park(alloc_park),
-    .alloc_pending_q(alloc_pending_q),
-    .alloc_round_q(alloc_round_q),
-    .readout_park(readout_park),
-    .readout_pending_q(readout_pending_q),
-    .readout_pending_round_q(readout_pending_round_q),
+    .park_head(park_head),
+    .park_alloc(park_word.alloc),
+    .event_tile(event_q.tile),
+    .event_split_erased((event_q.kind == RAW_SEAM_SPLIT) && event_q.erased),
+    .outcome_intake_fault_busy_i(outcome_intake_fault_busy_i),
+    .park_full(park_full),
+    .park_push(park_push),
+    .park_pop(park_pop),
+    .head_alloc(head_alloc),
+    .head_readout(head_readout),
+    .alloc_fault_request(alloc_fault_request),
     .readout_round_q(readout_round_q),
     .event_stall(event_stall)
 );

@@ -71,6 +71,9 @@ module psc_frame_out
   logic fault_busy;
   logic [NUM_TILES-1:0] alloc_hit;
   frame_alloc_t [NUM_TILES-1:0] alloc_info;
+  logic [NUM_TILES-1:0] alloc_fault_request;
+  round_t [NUM_TILES-1:0] alloc_fault_round;
+  logic [NUM_TILES-1:0] alloc_fault_grant;
   logic [NUM_TILES-1:0] live;
   logic [NUM_TILES-1:0] final_done;
   round_t [NUM_TILES-1:0] committed;
@@ -108,6 +111,9 @@ module psc_frame_out
       .outcome_intake_fault_busy_i(fault_busy),
       .intake_state_alloc_o(alloc_hit),
       .intake_state_alloc_info_o(alloc_info),
+      .intake_outcome_alloc_fault_request_o(alloc_fault_request),
+      .intake_outcome_alloc_fault_round_o(alloc_fault_round),
+      .outcome_intake_alloc_fault_grant_i(alloc_fault_grant),
       .intake_frame_live_o(live),
       .intake_outcome_final_done_o(final_done),
       .intake_outcome_committed_o(committed),
@@ -184,6 +190,9 @@ module psc_frame_out
       .intake_outcome_split_fault_i(split_fault),
       .intake_outcome_event_i(event_word),
       .outcome_intake_fault_busy_o(fault_busy),
+      .intake_outcome_alloc_fault_request_i(alloc_fault_request),
+      .intake_outcome_alloc_fault_round_i(alloc_fault_round),
+      .outcome_intake_alloc_fault_grant_o(alloc_fault_grant),
       .state_outcome_frame_x_i(frame_x),
       .state_outcome_frame_z_i(frame_z),
       .state_outcome_untrusted_i(untrusted),

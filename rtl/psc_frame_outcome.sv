@@ -28,10 +28,13 @@ module psc_frame_outcome
     input  frame_readout_t [NUM_TILES-1:0] intake_outcome_readout_i,
     output logic           [NUM_TILES-1:0] outcome_intake_form_o,
 
-    // Erased split rounds
-    input  logic       intake_outcome_split_fault_i,
-    input  raw_event_t intake_outcome_event_i,
-    output logic       outcome_intake_fault_busy_o,
+    // Erased split rounds and allocations
+    input  logic                       intake_outcome_split_fault_i,
+    input  raw_event_t                 intake_outcome_event_i,
+    output logic                       outcome_intake_fault_busy_o,
+    input  logic       [NUM_TILES-1:0] intake_outcome_alloc_fault_request_i,
+    input  round_t     [NUM_TILES-1:0] intake_outcome_alloc_fault_round_i,
+    output logic       [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_o,
 
     // Frames
     input logic [NUM_TILES-1:0] state_outcome_frame_x_i,
@@ -80,13 +83,20 @@ module psc_frame_outcome
     assign readout_erased[t] = intake_outcome_readout_i[t].erased;
   end
 
-  assign form_ready = intake_outcome_final_done_i & readout_valid & head_valid;
+  assign form_ready  = intake_outcome_final_done_i & readout_valid & head_valid;
   assign form_erased = form_ready & readout_erased;
 
-  // Grant the fault record to the lowest erased readout while the record register is empty
-  // and no erased split round takes it
-  assign erased_grant = (fault_valid_q || intake_outcome_split_fault_i) ? '0 :
-      (form_erased & ~(form_erased - NUM_TILES'(1)));
+  // Grant the fault record to an erased split round, else to the lowest erased allocation, else
+  // to the lowest erased readout, while the record register is empty
+  logic [NUM_TILES-1:0] alloc_request;
+  logic [NUM_TILES-1:0] alloc_grant;
+
+  assign alloc_request = intake_outcome_alloc_fault_request_i;
+  assign alloc_grant = (fault_valid_q || intake_outcome_split_fault_i) ? '0 :
+      (alloc_request & ~(alloc_request - NUM_TILES'(1)));
+  assign erased_grant = (fault_valid_q || intake_outcome_split_fault_i || (alloc_request != '0)) ?
+      '0 : (form_erased & ~(form_erased - NUM_TILES'(1)));
+  assign outcome_intake_alloc_fault_grant_o = alloc_grant;
 
   assign form = (form_ready & ~form_erased) | erased_grant;
   assign outcome_intake_form_o = form;
@@ -101,14 +111,19 @@ module psc_frame_outcome
     assign form_untrusted[t] = state_outcome_untrusted_i[t] || readout_erased[t];
   end
 
-  // Log an erased split round of the seam owner, or an erased readout
+  // Log an erased split round of the seam owner, an erased allocation or an erased readout
   tile_t grant_tile;
+  tile_t alloc_tile;
 
   always_comb begin
     grant_tile = '0;
+    alloc_tile = '0;
     for (int t = 0; t < NUM_TILES; t++) begin
       if (erased_grant[t]) begin
         grant_tile = tile_t'(t);
+      end
+      if (alloc_grant[t]) begin
+        alloc_tile = tile_t'(t);
       end
     end
   end
@@ -123,6 +138,11 @@ module psc_frame_outcome
         fault_q.kind  <= FAULT_SPLIT_ERASED;
         fault_q.tile  <= TILE_FIELD_W'(intake_outcome_event_i.tile);
         fault_q.round <= intake_outcome_event_i.round;
+      end else if (alloc_grant != '0) begin
+        fault_valid_q <= 1'b1;
+        fault_q.kind  <= FAULT_ALLOC_ERASED;
+        fault_q.tile  <= TILE_FIELD_W'(alloc_tile);
+        fault_q.round <= intake_outcome_alloc_fault_round_i[alloc_tile];
       end else if (erased_grant != '0) begin
         fault_valid_q <= 1'b1;
         fault_q.kind  <= FAULT_READOUT_ERASED;

@@ -60,6 +60,7 @@ module psc_frame_state
   // Update the frames; a window end in the same cycle as a commit is the later window
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     basis_e alloc_basis;
+    logic alloc_erased;
     logic [NUM_GRAPHS-1:0] alloc_parity;
     graph_e alloc_graph;
     logic [NUM_GRAPHS-1:0] start_offset;
@@ -75,16 +76,16 @@ module psc_frame_state
     logic [NUM_GRAPHS-1:0] fold_offset;
 
     assign alloc_basis  = intake_state_alloc_info_i[t].basis;
+    assign alloc_erased = intake_state_alloc_info_i[t].erased;
     assign alloc_parity = intake_state_alloc_info_i[t].parity;
 
-    // Offset of the graph other than the allocation basis, from its raw product at A. When A
-    // is erased the builder sends the event with round A + 1 and its products, where that
-    // graph's bottom boundary then lies, so the erased flag only moves the round back
+    // Offset of the graph other than the allocation basis, from its raw product at A, or at the
+    // first later round that arrived when A is erased; an erased event carries no product
     assign alloc_graph  = (alloc_basis == BASIS_Z) ? GRAPH_X : GRAPH_Z;
 
     always_comb begin
       start_offset = '0;
-      start_offset[alloc_graph] = alloc_parity[alloc_graph];
+      start_offset[alloc_graph] = alloc_parity[alloc_graph] && !alloc_erased;
     end
 
     // Correct the offset with the record's bottom time-boundary flips
@@ -138,10 +139,10 @@ module psc_frame_state
         frame_high_q[t] <= high_base ^ (commit_apply[t] ? cut_high_full : '0) ^ {fold_z, fold_x};
         offset_q[t] <= offset_next ^ fold_offset;
 
-        // Start a patch
+        // Start a patch, untrusted when no product of the other graph arrived
         if (alloc_hit[t]) begin
           offset_graph_q[t] <= alloc_graph;
-          untrusted_q[t] <= 1'b0;
+          untrusted_q[t] <= alloc_erased;
         end
 
         // Mark an aborted window, and both tiles of a merge that lost an erased split round, a
@@ -160,12 +161,18 @@ module psc_frame_state
   assign state_frame_untrusted_o = untrusted_q;
 
   // Flag untrusted frames and applied allocations to the health unit
+  logic [NUM_TILES-1:0] alloc_untrusted;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc_untrusted
+    assign alloc_untrusted[t] = alloc_hit[t] && intake_state_alloc_info_i[t].erased;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_health_untrusted_set_o <= '0;
       frame_health_alloc_o <= '0;
     end else begin
-      frame_health_untrusted_set_o <= end_hit | seam_lost;
+      frame_health_untrusted_set_o <= end_hit | seam_lost | alloc_untrusted;
       frame_health_alloc_o <= alloc_hit;
     end
   end
@@ -176,11 +183,7 @@ module psc_frame_state
   logic [NUM_TILES-1:0] unused_tiles;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_unused
-    assign unused_tiles[t] = ^{
-      commit_q[t].tile,
-      intake_state_alloc_info_i[t].round,
-      intake_state_alloc_info_i[t].erased
-    };
+    assign unused_tiles[t] = ^{commit_q[t].tile, intake_state_alloc_info_i[t].round};
   end
 
   assign unused_inputs = ^unused_tiles;

@@ -79,8 +79,8 @@ $(eval $(call top_test,top_frame_exact,1,$(call top_vec,frame_exact),,1))
 $(eval $(call top_test,top_realloc,1,$(call top_vec,realloc),+corrupt_permille=10,1))
 
 # Tile 0 runs a whole second patch while its first patch's final window still decodes, so its
-# next ALLOC makes the raw-event port wait; tile 5's first windows commit while its ALLOC waits
-# behind it, and the late ALLOC must not clear them
+# next ALLOC and readout are parked behind it; tile 5's events must not wait for tile 0, and its
+# windows must commit into its own patch
 $(eval $(call top_test,top_alloc_behind_wait,1,$(call top_vec,alloc_behind_wait),,1))
 
 # Merges whose SPLIT is never sent, closed by the next MERGE or MEASURE after E, and the same
