@@ -31,13 +31,12 @@ Features not built yet
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - allocation event of an erased round A
-     - The frame unit reads the allocation event as naming round A, and an
-       erased one as carrying no products (chapter "Lattice and decoding
-       rules", section Offsets). The builder still sends round A + 1 with the
-       erased flag when A is erased, so such a patch starts with a
-       committed-through round one round late, an untrusted frame and a
-       ``FAULT_ALLOC_ERASED`` record, and ``top_erased_alloc_merge`` fails.
+   * - erased rounds A and A + 1 together
+     - The builder then sends the allocation event with its erased flag and
+       parity 0 when it builds A + 1, instead of with the products of the
+       first later round that arrives (chapter "Lattice and decoding rules",
+       section Offsets). The frame unit marks the frame untrusted and logs
+       ``FAULT_ALLOC_ERASED`` with A, where that rule gives a trusted offset.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
