@@ -129,15 +129,17 @@ Weaknesses found by tests and reasoning
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
    * - Park queues of the frame unit
-     - Each tile's park queue holds 32 ALLOC and readout events in flops,
-       about 7,700 flops for the eight tiles, where a RAM behind the wrapper
-       would be smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can
-       fill, and the event port then waits and delays every tile. The event
-       port also waits while an erased split round finds the fault register
-       occupied. ``top_alloc_behind_wait`` runs a tile two patches ahead; no
-       test fills a queue, and no top-level test checks the other tiles'
-       windows and deadlines during such a backlog yet. The parked window end
-       is covered by assertions only.
+     - Each tile's park queue holds 32 ALLOC and readout events in flops, about
+       7,700 flops for the eight tiles, where a RAM behind the wrapper would be
+       smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can fill, and
+       the event port then waits and delays every tile. The depth also assumes
+       that a readout outcome's pending splits have folded by M + HARD, which a
+       seam window that ends late (seam window deadline reference, above) can
+       break. The event port also waits while an erased split round finds the
+       fault register occupied. ``top_alloc_behind_wait`` runs a tile two
+       patches ahead; no test fills a queue, and no top-level test checks the
+       other tiles' windows and deadlines during such a backlog yet. The parked
+       window end is covered by assertions only.
    * - Last merge of a tile several patches ahead
      - The merge unit keeps one last merge per tile for a tile window that
        ends late near a merge. A split event of a later patch replaces it as
