@@ -47,9 +47,11 @@ Features not built yet
        ``top_seam_late_owner`` reported a commit record mismatch before its
        run hit the time limit. The others were not run to an end and are
        listed because their vectors changed.
-   * - erased allocation event
-     - The frame unit does not log ``FAULT_ALLOC_ERASED`` or mark the frame
-       untrusted when the allocation event arrives erased.
+   * - raw events sent again by a rebuild
+     - A rebuild that newly erases a round sends that round's raw event again
+       (section Rebuilt windows of the interface specification), but the
+       frame unit takes the repeated event as a new one instead of letting it
+       replace the earlier event of the same tile, kind and round.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
@@ -141,13 +143,23 @@ Weaknesses found by tests and reasoning
        ``hold_logical_clock_o``. The recovery tests allow hold in that case.
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
-   * - Raw-event port stalled by a tile two patches ahead
-     - A tile that completes a whole second patch while its first patch's
-       final window still decodes makes the frame unit's event port wait and
-       delays other tiles' raw events; their records wait and none is lost
-       (``top_alloc_behind_wait``). A long wait can push their windows past
-       the hard deadline. The parked window end of that rule is covered by
-       assertions only.
+   * - Park queues of the frame unit
+     - Each tile's park queue holds 32 ALLOC and readout events in flops, about
+       7,700 flops for the eight tiles, where a RAM behind the wrapper would be
+       smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can fill, and
+       the event port then waits and delays every tile. The depth also assumes
+       that a readout outcome's pending splits have folded by M + HARD, which a
+       seam window that ends late (seam window deadline reference, above) can
+       break. The event port also waits while an erased split round finds the
+       fault register occupied. ``top_alloc_behind_wait`` runs a tile two
+       patches ahead; no test fills a queue, and no top-level test checks the
+       other tiles' windows and deadlines during such a backlog yet. The parked
+       window end is covered by assertions only.
+   * - Last merge of a tile several patches ahead
+     - The merge unit keeps one last merge per tile for a tile window that
+       ends late near a merge. A split event of a later patch replaces it as
+       soon as it arrives, also while an earlier patch of the tile still
+       waits for its outcome. Found by reading, not tested.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once
