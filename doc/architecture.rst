@@ -511,19 +511,23 @@ rules of the first build, taken from the tag instead of the layout records:
   the qubit on the seam's boundary edge;
 * the window's distance gives the masks.
 
-A rebuild gives no built pulse, so the seam store claims no word again,
-sends no raw event to the frame unit, never reads the layout table and
-changes no record. It writes the raw row only for a round that it erases.
+A rebuild gives no built pulse, so the seam store claims no word again. It
+never reads the layout table and changes no record. It writes the raw row
+only for a round that it erases, and the raw tag only for a round whose tag
+it derives again.
 
-A payload word that reads uncorrectable during a rebuild erases the round as
-the first build would: the rebuild writes the last good row into the raw slot
+A raw word that reads uncorrectable during a rebuild erases the round as the
+first build would: the rebuild writes the last good row into the raw slot
 and the tag with the erased flag into word 0, logs ``FAULT_LOG_UNCORRECTABLE``
-and builds the rest of the window from the last good row. The raw events that
-the first build sent for that round stand. A round that was already erased
-gets its fill words again without a second record. An uncorrectable raw
-header, or an uncorrectable payload word of the row before the window, leaves
-the rebuild without the layout or the reference of its rows, so it stops and
-answers failed.
+and builds the rest of the window from the last good row. A lost raw header
+is replaced by the detector header of the same round, which the rebuild then
+reads as a fourteenth word. A round that was already erased gets its fill
+words again without a second record. The tags and raw events of a newly
+erased round, and the reference that replaces a lost row before the window,
+follow the chapter "Interface specification", section Rebuilt windows. The
+rebuild sends its events through the builder's event port and holds its next
+row until they are taken. It answers failed only when both headers of one
+round are lost.
 
 The rebuild unit sits between the lane and the bank. The lane's requests go
 first, so a normal build keeps its rate: the only delay is one access when a
@@ -538,7 +542,8 @@ it may run over several rounds while the lane is busy.
 The builder also sends raw parities to the frame unit as events
 {tile, round, kind, parity}:
 
-* the product of each graph's stabilizers at the allocation round A;
+* the product of each graph's stabilizers at the allocation round A, or at
+  the first later round of the patch that is not erased;
 * the product of the seam stabilizers at S;
 * the seam readout parity at E, which is the readout of seam qubit 0, the
   qubit where the seam meets the logical of the split basis (the north row
@@ -547,6 +552,13 @@ The builder also sends raw parities to the frame unit as events
 
 An event of an erased round carries the erased flag and a parity of 0, and the
 frame unit treats the readout outcome of such a round as untrusted.
+
+The allocation event always names round A. When round A is erased, the lane
+holds the event and sends it with the first round of the patch that arrives
+intact, whose products the bottom boundary of the other type then corrects
+(chapter "Lattice and decoding rules", section Offsets). A lane that reaches
+the patch's first merge start or its readout round with the event still held
+sends it there with the erased flag, ahead of that round's own event.
 
 Each tile has a builder lane of its own, so the eight tiles build in parallel.
 A lane waits until the raw slot of its next round is Valid or Erased and the
@@ -1122,6 +1134,18 @@ splits. It takes cut parities and commit records from the tile decoders, raw
 parities from the builder and results from the seam decoders, each through a
 valid and ready handshake, and never drops one.
 
+The unit is built in three stages around the merge unit
+(``psc_frame_merge``):
+
+* ``psc_frame_intake`` registers the commit records, window ends and raw
+  events, parks what cannot take effect yet and keeps each tile's patch
+  state, readout and committed-through round.
+* ``psc_frame_state`` keeps the frame bits, offsets and untrusted flags and
+  forms the frame terms that the merge unit samples.
+* ``psc_frame_outcome`` forms the readout outcomes and fault records, the
+  words of checked commands, and holds the result FIFO
+  (``psc_result_queue``).
+
 The frame bit that a graph's cut parity updates refers to the logical on the
 tile's west column (Z graph) or north row (X graph). The same logical on the
 east column or south row differs from it by the product of all of that
@@ -1203,17 +1227,35 @@ command port, and the command port stalls while no slot is free, so a result
 is never dropped. The interface specification states the order of replies.
 
 A tile can be allocated again in the round after its readout, while the final
-window of the old patch still decodes. The frame unit therefore takes every raw
-event from the shared event port at once and keeps one pending ALLOC and one
-pending readout per tile. It applies a pending ALLOC only after the readout
-outcome of the previous patch has been formed. A FRAME reply in that gap still
-describes the old patch.
+window of the old patch still decodes, and it can complete further patches
+before that window ends. The frame unit therefore takes every raw event from
+the shared event port at once. An ALLOC or readout event that cannot take
+effect yet is parked in its tile's park queue, in the order of arrival. The
+oldest parked event takes effect as soon as it can: an ALLOC once the readout
+outcome of the previous patch has been formed, a readout once the tile holds
+no other. A FRAME reply in that gap still describes the old patch. A parked
+event waits only for its own tile's outcome, or for the fault register, so one
+tile's backlog never delays the events, windows or results of another.
+
+Each park queue holds 32 events. The final window of the live patch ends by
+its hard deadline, M + HARD, and until then the link receiver accepts rounds
+of the tile up to ``AHEAD_ROUNDS`` beyond the current round, so at most
+HARD + ``AHEAD_ROUNDS`` + 1 rounds after M are built while the outcome waits.
+Every patch takes at least two rounds and sends two events, an ALLOC and a
+readout, so no more events than rounds are parked. The ring rule of the
+interface specification (section Window deadlines) keeps HARD +
+``AHEAD_ROUNDS`` at or below 31, which gives 32. Outside that rule a full
+queue makes the event port wait, which delays every tile. The eight queues
+take about 7,700 flops (30 bits an entry).
+
+The event port also waits while an erased split round finds the fault
+register occupied, which lasts until the health unit takes the record.
 
 No record of a patch is applied before the patch's ALLOC, which would clear
 it. A tile takes commit records only while its ALLOC has been applied and its
 final window has not ended, so the commit records of a new patch wait in the
 tile decoder while the old patch waits for its readout outcome and while the
-new ALLOC still waits behind the event port. A window end that comes in either
+new ALLOC is still parked or not yet sent. A window end that comes in either
 gap belongs to the new patch. It is not held in the shared end register, where
 it would stop the ends of other tiles, but parked in the tile's end record,
 which keeps the last round of the newest parked end and whether any parked
@@ -1221,18 +1263,20 @@ end was the final window. The record is applied once the patch has started,
 after the commit records of earlier windows and before those of later ones,
 which the rounds tell apart, and it marks the frame untrusted then. The merge
 unit sees a parked end when it arrives; an aborted window's frame sample is
-lost and its merge outcome untrusted in any case.
+lost and its merge outcome untrusted in any case. One end record per tile is
+enough, because a window reaches its hard deadline only after the patch
+before its own has formed its readout outcome, so every parked end belongs to
+the tile's next patch.
 
-The event port waits only while a tile runs a whole second patch ahead of its
-outcome, that is, for a third ALLOC or readout of a tile that already has one
-of each pending. The wait delays the events of other tiles but, by the rule
-above, applies none of their records out of order, and it ends because the
-waiting tile's outcome needs only its own commit records and window ends,
-which never wait behind another tile's. The storage per tile is therefore one
-pending ALLOC, one pending readout and one parked end record, which takes any
-number of ends. Queues that never wait would have to hold every patch that fits
-in the ring while a final window decodes: 62 rounds at two rounds a patch give
-31 patches, about 54 bits each, some 13,000 flops for eight tiles.
+The allocation event names round A, and it carries the stabilizer products of
+round A, or of the first later round that arrived when A is erased (chapter
+"Lattice and decoding rules", section Offsets). The frame unit takes the
+offset from these products and sets the committed-through round to A - 1. An
+allocation event with its erased flag set carries no products. It then leaves
+the offset at 0, marks the frame untrusted and logs ``FAULT_ALLOC_ERASED``
+with the tile and A. Such an event always waits in the park queue until the
+fault register is free, and an erased split round goes first, then the lowest
+tile's erased allocation, then the lowest tile's erased readout.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits
@@ -1277,8 +1321,8 @@ Errors and recovery
      - ``FAULT_LOG_UNCORRECTABLE``
    * - uncorrectable detector ring word read by a tile decoder
      - rows of the window rebuilt from the raw ring, window decoded again
-       under its own deadlines; if the raw header of one of its rounds or the
-       row before it is also uncorrectable, the window is aborted
+       under its own deadlines; if the raw and detector headers of one of
+       its rounds are both uncorrectable, the window is aborted
      - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
        also ``FAULT_WINDOW_ABORT``, ``CNT_WINDOW_ABORT``
    * - uncorrectable raw ring word read by a rebuild

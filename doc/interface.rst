@@ -1408,6 +1408,13 @@ Any other order between words, for example between the OUTCOME words of
 different tiles that become ready in different cycles, or between an OUTCOME
 and an ERROR, is free, and a test must not rely on it.
 
+One tile's wait never delays another tile. A tile may complete further
+patches while the final window of an earlier patch still decodes, and the
+frame unit then keeps that tile's allocation and readout events until each
+can take effect, without holding back the raw events, windows or OUTCOME
+words of any other tile. This holds while HARD + ``AHEAD_ROUNDS`` stays at or
+below 31 (section Window deadlines).
+
 Frames and outcomes
 -------------------
 
@@ -1439,17 +1446,20 @@ builds the first later round of the patch that is not erased, or its first
 merge start or readout round if that comes first (chapter "Lattice and
 decoding rules", section Offsets). If the readout outcome of the tile's
 previous patch has not been formed by then, the ALLOC takes effect as soon as
-it has. It then clears the tile's frame bits, offsets and
-untrusted flag and sets the committed-through round to A - 1. A FRAME reply
-gives the frame bits through the committed-through round c in its ROUND field,
-which is the last round of the tile's last committed or aborted window, or
-A - 1 while no window of the patch has ended. The frame bits include the
-byproduct of a split at E of c or earlier only once its seam window has
-finished. To read a frame that a test can predict exactly, wait for the token
-of a FENCE on the tile, sent after the SPLIT, before you send FRAME. LIVE is 1
-from the moment the ALLOC takes effect until the readout outcome of the tile
-has been produced. While LIVE is 0 the frame bits and the round keep the values
-of the last patch, or 0 after reset.
+it has. It then clears the tile's frame bits, offsets and untrusted flag and
+sets the committed-through round to A - 1. The allocation event always names
+round A. When its erased flag is set, no stabilizer product of the other graph
+is known, so the offset stays 0, the frame is marked untrusted and
+``FAULT_ALLOC_ERASED`` is logged with the tile and A. A FRAME reply gives the
+frame bits through the committed-through round c in its ROUND field, which is
+the last round of the tile's last committed or aborted window, or A - 1 while
+no window of the patch has ended. The frame bits include the byproduct of a
+split at E of c or earlier only once its seam window has finished. To read a
+frame that a test can predict exactly, wait for the token of a FENCE on the
+tile, sent after the SPLIT, before you send FRAME. LIVE is 1 from the moment
+the ALLOC takes effect until the readout outcome of the tile has been
+produced. While LIVE is 0 the frame bits and the round keep the values of the
+last patch, or 0 after reset.
 
 Merge outcomes
 ~~~~~~~~~~~~~~
@@ -1527,6 +1537,43 @@ untrusted when the frame of one of its tiles is untrusted when the outcome is
 formed. A readout outcome is also untrusted when its round M is erased, which
 logs ``FAULT_READOUT_ERASED`` and gives the outcome the value 0, without
 marking the frame.
+
+Rebuilt windows
+~~~~~~~~~~~~~~~
+
+A tile window that reads an uncorrectable detector-ring word has its rows
+rebuilt from the raw ring (``FAULT_RING_UNCORRECTABLE``). An uncorrectable raw
+log word that the rebuild reads erases its round as in the first build. The
+rebuild logs ``FAULT_LOG_UNCORRECTABLE`` with the tile and round, writes the
+last good row and the erased tag into the raw row, and completes, so the
+window is decoded again. The rules below apply.
+
+* A lost raw header erases the round, and its tag is taken from the detector
+  header of the same round, which holds the same tag. Only when that word is
+  lost as well does the rebuild fail, and the window is aborted with
+  ``FAULT_WINDOW_ABORT``.
+* When a payload word of the row before the window is lost, the window's
+  first round that is not erased serves as the reference of the rounds after
+  it. Its raw row stands, and its detector row is written with the erased flag
+  and zero detectors, so its time-like edges weigh zero. Rounds of the window
+  before it are erased already. The lost round is logged.
+* In the first window of a patch, the rebuild derives the other type's absent
+  and BOTTOM flags again from the erased flags, with the rule for an erased
+  allocation round (chapter "Lattice and decoding rules", section Detectors
+  and defects), and writes the raw tag of every round whose tag changed.
+* A newly erased round that carried a raw event sends it again with the
+  erased flag: the readout event at M, and the seam owner's events at S and
+  E. A seam event sent again carries basis Z, which the frame unit does not
+  read.
+* When a newly erased round moves the first round of the patch that is not
+  erased, the rebuild sends the allocation event again, named A, with the
+  products of the new first round, or erased when it reaches the first merge
+  start or the readout round first. An allocation event whose new round lies
+  beyond the window's last round is sent erased when the rebuild ends.
+
+A repeated raw event of the same tile, kind and round replaces the earlier
+one in the frame unit. A rebuild sends one only for rounds that no committed
+window has passed, so the earlier one has not been used.
 
 Registers
 ---------
@@ -1998,8 +2045,8 @@ or kinds is free.
    * - 1
      - WINDOW_ABORT
      - tile window aborted at its hard deadline, to free a ring slot, or
-       because its rows could not be rebuilt; the tile and the window's first
-       round
+       because both headers of one of its rounds were lost in a rebuild; the
+       tile and the window's first round
    * - 2
      - LOG_UNCORRECTABLE
      - uncorrectable raw log word, the round is erased, also when a rebuild

@@ -19,22 +19,39 @@ Features not built yet
        having the rows of both tiles rebuilt and being decoded again, as a
        tile window is.
    * - rebuild limits
-     - A rebuild that newly erases a round (its raw row now reads
-       uncorrectable) does not send that round's raw event again and does not
-       derive the layer tags of later rounds again. A rebuild fails, and the
-       window is aborted with ``FAULT_WINDOW_ABORT``, when the raw header of
-       one of its rounds or a payload word of the row before the window reads
-       uncorrectable. No test reaches these cases, and the reference model
+     - The frame unit does not yet replace an earlier raw event by a repeated
+       one of the same tile, kind and round, so a raw event that a rebuild
+       sends again is taken as a new event. A rebuild still fails, and the
+       window is aborted, when both headers of one round read uncorrectable.
+       A rebuild derives the layer tags again only within its own window, so
+       an allocation event whose new first round lies beyond it is sent
+       erased. No test reaches these cases yet, and the reference model
        cannot predict them.
    * - seam window deadline reference
      - The scheduler counts a seam window's deadlines from the newest queued
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - erased rounds A and A + 1 together
-     - The builder then sends the allocation event erased with parity 0, the
-       frame unit sets the committed-through round to A - 2, and the offset
-       of the other graph is not known.
+   * - seam-edge rank in the tile decoder
+     - The lattice and decoding rules rank the seam edges of a tile window
+       by the facing detector when a cluster picks its root (section Tile
+       windows during a merge). The tile decoder still takes the first
+       boundary edge in canonical order, so a single error next to the seam
+       at d = 3 can still flip a determined outcome in the hardware.
+       ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
+       ``top_seam_late_owner``, ``top_backlog_short``, ``top_backlog``,
+       ``top_recovery_short_a`` and ``top_recovery_a`` hold such ties and are
+       listed as known failing until the decoder follows.
+       ``decoder_merge``, ``top_merge_back_to_back`` and ``top_seam_tie_d3``
+       were run against the new vectors and fail on the commit records, and
+       ``top_seam_late_owner`` reported a commit record mismatch before its
+       run hit the time limit. The others were not run to an end and are
+       listed because their vectors changed.
+   * - raw events sent again by a rebuild
+     - A rebuild that newly erases a round sends that round's raw event again
+       (section Rebuilt windows of the interface specification), but the
+       frame unit takes the repeated event as a new one instead of letting it
+       replace the earlier event of the same tile, kind and round.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
@@ -119,25 +136,39 @@ Weaknesses found by tests and reasoning
        ``hold_logical_clock_o``. The recovery tests allow hold in that case.
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
-   * - Raw-event port stalled by a tile two patches ahead
-     - A tile that completes a whole second patch while its first patch's
-       final window still decodes makes the frame unit's event port wait and
-       delays other tiles' raw events; their records wait and none is lost
-       (``top_alloc_behind_wait``). A long wait can push their windows past
-       the hard deadline. The parked window end of that rule is covered by
-       assertions only.
+   * - Park queues of the frame unit
+     - Each tile's park queue holds 32 ALLOC and readout events in flops, about
+       7,700 flops for the eight tiles, where a RAM behind the wrapper would be
+       smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can fill, and
+       the event port then waits and delays every tile. The depth also assumes
+       that a readout outcome's pending splits have folded by M + HARD, which a
+       seam window that ends late (seam window deadline reference, above) can
+       break. The event port also waits while an erased split round finds the
+       fault register occupied. ``top_alloc_behind_wait`` runs a tile two
+       patches ahead; no test fills a queue, and no top-level test checks the
+       other tiles' windows and deadlines during such a backlog yet. The parked
+       window end is covered by assertions only.
+   * - Last merge of a tile several patches ahead
+     - The merge unit keeps one last merge per tile for a tile window that
+       ends late near a merge. A split event of a later patch replaces it as
+       soon as it arrives, also while an earlier patch of the tile still
+       waits for its outcome. Found by reading, not tested.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once
        round A is built, about two rounds later, so hold rises late in that
        case.
    * - Single faults near a seam
-     - The reference model's sweep of every single fault at d = 3 and 5
-       (``make model-full``) gives the right outcome for all of them, but 5
-       to 18 faults per sweep leave a frame or byproduct that differs from the
-       tableau simulation: a tile defect equally far from a seam edge and a
-       boundary goes to the boundary by the canonical order, and the seam
-       window then matches the rest to the opposite boundary.
+     - ``test_seam_replay`` (run by ``make test`` as part of the model test)
+       replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
+       merge at d = 3 and 5 on the two logical qubits. Every determined
+       outcome is right, and every frame outside the merge agrees with the
+       tableau simulation up to a stabilizer of the logical state. Only one
+       geometry per edge kind exists, because the seam owner is always the
+       west or north tile. Frame states through a round from S to E - 1 are
+       not checked, because the tile frames leave out the seam window's share
+       until E, and faults more than one round before S or after E are not
+       swept.
    * - Outcomes against the simulated truth
      - Not a model fault. The tableau value of an outcome that is random in
        the logical state depends on the simulated error frame, which no
@@ -149,9 +180,12 @@ Weaknesses found by tests and reasoning
        west and the bottom time boundary (``split_chain``), a d = 3 failure
        (``merge_edges_d3``), a seam low-boundary flip counted into the owner's
        byproduct (``recovery_short_a``). Removing the one or two errors named
-       makes every outcome agree. A logical replay that takes random outcomes
-       from the model and checks the determined ones was run once by hand and
-       is not a test of the repository.
+       makes every outcome agree. The faults of the strict single-fault sweep
+       of ``make model-full`` that differ from the simulated truth are of
+       this kind, or a Z error at E + 1 next to the seam whose correction
+       enters the frame through E, which the logical replay accepts because
+       the error lies between the measurements of E and E + 1. The
+       scenarios named above were not checked with the logical replay.
    * - One seed per scenario
      - Each top-level scenario runs on one seed, and the merge scenarios in
        variant A only. Random upsets in the recovery runs are not read in

@@ -3,6 +3,7 @@ psc_pkg.sv
 psc_secded_pkg.sv
 psc_uf_pkg.sv
 psc_peel_pkg.sv
+psc_frame_pkg.sv
 psc_ram_sp.sv
 psc_reset_sync.sv
 psc_secded_enc.sv
@@ -41,9 +42,12 @@ psc_csr_counters.sv
 psc_fault_log.sv
 psc_health_csr.sv
 psc_det_readout.sv
+psc_det_row.sv
 psc_det_share.sv
 psc_det_seam.sv
+psc_det_lane_form.sv
 psc_det_lane.sv
+psc_det_rebuild_form.sv
 psc_det_rebuild.sv
 psc_det_build.sv
 psc_sched_deadline.sv
@@ -54,6 +58,9 @@ psc_seam_sched.sv
 psc_win_sched.sv
 psc_result_queue.sv
 psc_frame_merge.sv
+psc_frame_intake.sv
+psc_frame_state.sv
+psc_frame_outcome.sv
 psc_frame_out.sv
 psc_event_merge.sv
 psc_top.sv
@@ -72,6 +79,8 @@ psc_win_sched_checker.sv
 psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
 psc_frame_merge_checker.sv
+psc_frame_intake_checker.sv
+psc_frame_outcome_checker.sv
 psc_frame_out_checker.sv
 psc_top_checker.sv
 psc_event_merge_checker.sv
