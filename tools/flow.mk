@@ -22,6 +22,9 @@ POPPY_FLAGS ?= --threads 1 --timescale $(TIMESCALE)
 # model here, and a recursive make compiles it, so its compile jobs share the slots of make -j.
 VL_FLAGS ?= --main --exe --assert --timing --timescale $(TIMESCALE) \
   --x-assign unique --x-initial unique
+# Options of the model's C++ compile. -O1 halves the compile of the top-level model against the
+# default -Os, and its top-level runs were no slower.
+VL_COMPILE_FLAGS ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 # Line, branch and cover-point counts in every test build, so the CI runs also give the coverage
 VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user lint/coverage.vlt
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
@@ -121,7 +124,7 @@ $(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
 $(BUILD)/test/verilator/$(1)/sim: $(RTL_FILES) $(DV_FILES) lint/waivers.vlt lint/coverage.vlt
 	@rm -rf $$($(1)_vdir)/obj $$@
 	$$(call logged,test $(1) verilator model,$$($(1)_vdir)/build.log,$(VERILATOR) $(VL_FLAGS) $(VL_COVERAGE_FLAGS) -Mdir $$($(1)_vdir)/obj -o ../sim --top-module $$($(1)_TOP) $$($(1)_gen) lint/waivers.vlt $$($(1)_sources),$(VL_BUILD_TIMEOUT))
-	$$(call logged,test $(1) verilator compile,$$($(1)_vdir)/compile.log,$$(MAKE) --no-print-directory -C $$($(1)_vdir)/obj -f V$$($(1)_TOP).mk,$(VL_BUILD_TIMEOUT))
+	$$(call logged,test $(1) verilator compile,$$($(1)_vdir)/compile.log,$$(MAKE) --no-print-directory -C $$($(1)_vdir)/obj -f V$$($(1)_TOP).mk $(VL_COMPILE_FLAGS),$(VL_BUILD_TIMEOUT))
 
 $(BUILD)/test/verilator/$(1)/s%.ok: $$($(1)_vbin) $$($(1)_DEPS)
 	@rm -f $$($(1)_vdir)/s$$*.coverage.dat
