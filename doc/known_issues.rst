@@ -38,6 +38,28 @@ Features not built yet
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
+Failing tests
+-------------
+
+These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
+``make known`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top_alloc_erased_a``, ``top_alloc_erased_b``, ``top_alloc_erased_long``
+     - With rounds A and A + 1 (or A to A + 3) dropped, FRAME replies give a
+       committed-through round of A - 2 instead of A - 1, because the builder
+       sends the allocation event erased instead of with the products of the
+       first round that arrived.
+   * - ``top_alloc_erased_merge``
+     - With every round before the merge start dropped, the frame is not
+       marked untrusted, the merge and readout outcomes are trusted, and no
+       ``FAULT_ALLOC_ERASED`` record is logged.
+
 Weaknesses found by tests and reasoning
 ---------------------------------------
 

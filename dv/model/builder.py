@@ -107,11 +107,13 @@ def build(noise):
     tags[0] |= tag_absent(other)
     tags[1] |= tag_bottom(other)
 
-    # Move the other type's bottom boundary to A + 2 when round A is erased
-    if rounds > 2 and noise.erased[0]:
-        det[other][1] = 0
-        tags[1] ^= tag_bottom(other) | tag_absent(other)
-        tags[2] |= tag_bottom(other)
+    # Move the other type's bottom boundary past the erased rounds from A on
+    first = first_present(noise.erased)
+    if 0 < first and first + 1 < rounds:
+        det[other][1:first + 1] = 0
+        tags[1] &= ~np.uint32(tag_bottom(other))
+        tags[1:first + 1] |= tag_absent(other)
+        tags[first + 1] |= tag_bottom(other)
     if noise.readout_round is not None:
         tags[rounds - 1] |= tag_top(unmeasured)
         tags[rounds] |= tag_absent(unmeasured) | TAG_READOUT
@@ -123,6 +125,12 @@ def build(noise):
     if erasure.shape[1] != d:
         raise ValueError("erasure flags do not match the distance")
     return DetectorRows(lattice, noise.first_round, det, erasure, tags)
+
+
+def first_present(erased):
+    """Index of the first round that is not erased, or the round count when none is."""
+    present = np.flatnonzero(~np.asarray(erased, dtype=bool))
+    return int(present[0]) if len(present) else len(erased)
 
 
 def padded_row(raw, index):

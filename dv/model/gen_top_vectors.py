@@ -866,15 +866,16 @@ def hard_abort_scenario(name, variant, seed):
     return scenario, run_rounds
 
 
-def recovery_merge_scenario(name, seed, extra=None, p=0.004):
-    """Tiles 0 and 1 at d = 5 merged from S = 30 to E = 35, with the fault log checked."""
+def recovery_merge_scenario(name, seed, extra=None, p=0.004, start=30, bases="ZZ"):
+    """Tiles 0 and 1 at d = 5 merged from S = 30 (or start) to E = S + 5, with the fault log
+    checked."""
     def more(scenario, start, end):
         scenario.check_faults = True
         if extra is not None:
             extra(scenario, start, end)
         if scenario.dropped:
             scenario.expect_hold = True
-    return merge_pair_scenario(name, seed, p=p, extra=more)
+    return merge_pair_scenario(name, seed, bases=bases, p=p, start=start, extra=more)
 
 
 def soft_late(scenario):
@@ -1047,6 +1048,40 @@ RECOVERY_SLOW = {
 }
 SLOW_SCENARIOS.update(RECOVERY_SLOW)
 DEFAULT_SEEDS.update({"recovery_a": 120, "recovery_b": 121})
+
+
+# Erased allocation rounds
+
+def drop_rounds(tile, first, stop, frames=12):
+    """Drop the packets of a tile from round first to stop - 1, and send a FRAME of the tile
+    in each of the rounds from first + 1 on, while its allocation takes effect."""
+    def extra(scenario, *_):
+        scenario.dropped.extend((tile, r) for r in range(first, stop))
+        for send_round in range(first + 1, first + 1 + frames):
+            scenario.command(send_round, OP_FRAME, tile_a=tile, round=send_round)
+    return extra
+
+
+def alloc_erased_merge(scenario, start, end):
+    """Every round of tile 1, an X patch east of the seam, from A = 11 to S - 1 dropped: the
+    allocation event goes out erased when the builder builds S, and the merge outcome takes
+    the tile's Z offset as 0 plus its committed bottom flips."""
+    drop_rounds(1, 11, start, frames=start - 11 + 12)(scenario)
+
+
+ALLOC_ERASED_SCENARIOS = {
+    "alloc_erased_a": lambda seed: recovery_static_scenario(
+        "alloc_erased_a", "A", seed, extra=drop_rounds(1, 11, 13)),
+    "alloc_erased_b": lambda seed: recovery_static_scenario(
+        "alloc_erased_b", "B", seed, extra=drop_rounds(1, 11, 13)),
+    "alloc_erased_long": lambda seed: recovery_static_scenario(
+        "alloc_erased_long", "A", seed, extra=drop_rounds(2, 12, 16)),
+    "alloc_erased_merge": lambda seed: recovery_merge_scenario(
+        "alloc_erased_merge", seed, extra=alloc_erased_merge, start=20, bases="ZX"),
+}
+SCENARIOS.update(ALLOC_ERASED_SCENARIOS)
+DEFAULT_SEEDS.update({name: 150 + index
+                      for index, name in enumerate(sorted(ALLOC_ERASED_SCENARIOS))})
 
 
 # Checks and output

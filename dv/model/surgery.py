@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from builder import TAG_ERASED, build, tag_bottom
+from builder import TAG_ERASED, build, first_present, tag_bottom
 from decoder import GraphDecoder, GraphResult, Window, plan_windows
 from lattice import (EDGE_DL, EDGE_DR, EDGE_TD, EDGE_TU, EDGE_UL, EDGE_UR, FAR_BOUNDARY_HIGH,
                      FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP, FAR_OUTCOME_CUT,
@@ -1081,6 +1081,13 @@ class MergeResult:
 
 
 @dataclass
+class AllocEvent:
+    sent_round: int
+    product_round: int
+    erased: bool
+
+
+@dataclass
 class ReadoutResult:
     patch: PatchSpec
     raw_parity: int = 0
@@ -1145,6 +1152,7 @@ class SurgeryRun:
                     aborted.add(start)
             context = SeamContext(seam, owner, partner, self.store)
             self.seam_records[merge.key] = decode_seam(context, aborted)
+        self._alloc_events()
         self._frames()
 
     def pulsed(self, last_layer):
@@ -1193,11 +1201,36 @@ class SurgeryRun:
 
     # Frame unit
 
+    def _alloc_events(self):
+        """Allocation event of every patch: sent when the builder builds the first round that
+        is not erased, or erased and sent at the first merge start or the readout round when
+        every round before it is erased."""
+        self.alloc_event = {}
+        for history in self.history.tiles:
+            patch = history.patch
+            key = (patch.tile, patch.alloc_round)
+            starts = [m.start for m in self.merges if patch.tile in (m.owner, m.partner)
+                      and patch.alloc_round <= m.start <= patch.measure_round]
+            limit = min(starts + [patch.measure_round])
+            first = patch.alloc_round + first_present(history.erased)
+            if first < limit:
+                self.alloc_event[key] = AllocEvent(first, first, False)
+            elif limit == patch.measure_round:
+                raise NotImplementedError(f"tile {patch.tile}: every round of the patch at "
+                                          f"{patch.alloc_round} erased before its readout")
+            else:
+                self.alloc_event[key] = AllocEvent(limit, None, True)
+
     def _taints(self):
         """Rounds at which each patch's frame turns untrusted through an event outside its
         own windows, as {patch key: [round]}; the event comes after the windows whose last
         layer lies before that round."""
         taints = {key: [] for key in self.commits}
+
+        # Allocation events sent erased
+        for key, event in self.alloc_event.items():
+            if event.erased:
+                taints[key].append((event.sent_round, None))
         for merge in self.merges:
             keys = [self._patch_key(tile, merge.start) for tile in (merge.owner, merge.partner)]
             rounds = []
@@ -1228,17 +1261,17 @@ class SurgeryRun:
         seams = {seam.merge.key: seam for seam in self.history.seams}
         by_patch = {(h.patch.tile, h.patch.alloc_round): h for h in self.history.tiles}
 
-        # Offsets: raw product at A, or at A + 1 when A is erased, and the committed bottom
-        # flips
+        # Offsets: raw product at the first round that is not erased, and the committed
+        # bottom flips
         offsets = {}
         for key, records in self.commits.items():
             history = by_patch[key]
-            patch = history.patch
             values = [0, 0]
-            other = other_graph(basis_graph(patch.alloc_basis))
-            event = 1 if history.erased[0] else 0
-            if not history.erased[event]:
-                values[other] = int(np.bitwise_xor.reduce(history.raw[other][event].reshape(-1)))
+            other = other_graph(basis_graph(history.patch.alloc_basis))
+            event = self.alloc_event[key]
+            if not event.erased:
+                t = history.index(event.product_round)
+                values[other] = int(np.bitwise_xor.reduce(history.raw[other][t].reshape(-1)))
             for record in records:
                 values[other] ^= record.offset[other]
             offsets[key] = values

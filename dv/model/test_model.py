@@ -295,6 +295,22 @@ class BuilderTest(unittest.TestCase):
         self.assertEqual(int(rows.words[2, 0]), 0x00000001)
         self.assertFalse(rows.words[2, 1:].any())
 
+    def test_erased_allocation_rounds(self):
+        # Rounds 0 and 1 lost: the X graph has no detector through round 2, whose raw row is
+        # its reference, and its bottom boundary lies at round 3
+        noise = self.hand_noise()
+        noise.erased[0:2] = True
+        rows = build(noise)
+        x = [list(rows.det[GRAPH_X][r].reshape(-1)) for r in range(4)]
+        self.assertEqual(x, [[0, 0, 0, 0]] * 3 + [[0, 1, 0, 0]])
+        self.assertEqual(list(rows.det[GRAPH_Z][2].reshape(-1)), [0, 1, 1, 1])
+        absent = [bool(tag & tag_absent(GRAPH_X)) for tag in rows.tags[:4]]
+        bottom = [bool(tag & tag_bottom(GRAPH_X)) for tag in rows.tags[:4]]
+        self.assertEqual(absent, [True, True, True, False])
+        self.assertEqual(bottom, [False, False, False, True])
+        self.assertEqual([bool(tag & TAG_ERASED) for tag in rows.tags[:4]],
+                         [True, True, False, False])
+
     def test_erased_before_readout(self):
         # Round 3 lost: the readout closes against round 2, the last good row
         rows = build(self.hand_noise(erased_round=3))

@@ -440,6 +440,48 @@ class ErasedAllocationTest(unittest.TestCase):
             self.assertEqual(result.untrusted, 0)
 
 
+class ErasedAllocationRoundsTest(unittest.TestCase):
+    """Rounds A to F - 1 of an X tile erased before a ZZ merge on its east edge at S = 20."""
+
+    def run_merge(self, seed, stop):
+        d = 3
+        patches = [PatchSpec(0, 10, d, "X", 40, "X", 0.0, 1),
+                   PatchSpec(1, 10, d, "Z", 40, "Z", 0.0, 2)]
+        merge = MergeSpec(0, 1, 20, d)
+        run = SurgeryRun(patches, [merge], seed, dropped=[(0, r) for r in range(10, stop)])
+        return run, merge
+
+    def test_event_at_the_first_round_that_arrived(self):
+        for seed in range(4):
+            run, merge = self.run_merge(seed, 14)
+            event = run.alloc_event[(0, 10)]
+            self.assertEqual((event.sent_round, event.product_round, event.erased),
+                             (14, 14, False))
+            history = [h for h in run.history.tiles if h.patch.tile == 0][0]
+            raw = int(np.bitwise_xor.reduce(history.raw[GRAPH_Z][4].reshape(-1)))
+            self.assertEqual(run.offsets[(0, 10)][GRAPH_Z], raw)
+            rows = run.rows[(0, 10)]
+            bottom = [bool(tag & tag_bottom(GRAPH_Z)) for tag in rows.tags[:6]]
+            self.assertEqual(bottom, [False] * 5 + [True])
+            result = run.merge_results[merge.key]
+            self.assertEqual(result.value, CircuitCheck(run).outcome[merge.key])
+            self.assertEqual(result.value, result.truth)
+            self.assertEqual(result.untrusted, 0)
+            self.assertEqual(run.readouts[(0, 10)].untrusted, 0)
+
+    def test_every_round_before_the_merge_erased(self):
+        run, merge = self.run_merge(0, 20)
+        event = run.alloc_event[(0, 10)]
+        self.assertEqual((event.sent_round, event.erased), (20, True))
+        self.assertEqual(run.merge_results[merge.key].untrusted, 1)
+        self.assertEqual(run.readouts[(0, 10)].untrusted, 1)
+        self.assertEqual(run.readouts[(1, 10)].untrusted, 0)
+        flags = [state.untrusted for state in run.frame_states[(0, 10)]]
+        self.assertEqual(flags, sorted(flags))
+        self.assertEqual(flags[-1], 1)
+        self.assertFalse(any(state.untrusted for state in run.frame_states[(1, 10)]))
+
+
 class AbortTest(unittest.TestCase):
     """Windows aborted by a hard deadline of one round around a merge of d = 5."""
 

@@ -662,7 +662,9 @@ class GeneratorTest(unittest.TestCase):
                 "review_r7", "review_r10", "review_r11", "merge_east_edge", "split_chain",
                 "seam_abort_pending", "backlog_short", "tile_abort_in_merge",
                 "erased_alloc_merge", "upset_merge", "seam_double", "split_erased",
-                "merge_no_split", "seam_late_owner", "restart_split", "restart_peel") + tuple(
+                "merge_no_split", "seam_late_owner", "restart_split", "restart_peel",
+                "alloc_erased_a", "alloc_erased_b", "alloc_erased_long",
+                "alloc_erased_merge") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
@@ -758,7 +760,7 @@ class GeneratorTest(unittest.TestCase):
                 self.assertEqual(len(fields), 1)
             elif kind == "fault":
                 self.assertEqual(len(fields), 4)
-                self.assertIn(int(fields[1]), range(1, 8))
+                self.assertIn(int(fields[1]), range(1, 9))
                 self.assertTrue(fields[3] == "any" or fields[3].isdigit())
             elif kind in ("counter", "counter_min"):
                 self.assertEqual(len(fields), 3)

@@ -874,6 +874,9 @@ class TopModel:
             if not self.surgery.readouts[(result.patch.tile, result.patch.alloc_round)].erased:
                 continue
             records.append((FAULT_READOUT_ERASED, result.patch.tile, result.patch.measure_round))
+        for (tile, alloc_round), event in self.surgery.alloc_event.items():
+            if event.erased:
+                records.append((FAULT_ALLOC_ERASED, tile, alloc_round))
         for merge in self.merges:
             result = self.surgery.merge_results[merge.key]
             if result.seam_aborted:

@@ -685,8 +685,8 @@ package psc_tb_top_pkg;
         end
         "fault": begin
           fault_expect_t record;
-          if (fields.size() != 4 || !read_decimals(fields, 1, 2, value) || value[0] > 7 ||
-              value[1] >= NUM_TILES) begin
+          if (fields.size() != 4 || !read_decimals(fields, 1, 2, value) ||
+              value[0] > FAULT_ALLOC_ERASED || value[1] >= NUM_TILES) begin
             bad_line(number, line, "expected 'fault kind tile round|any'");
             return;
           end

@@ -13,9 +13,10 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
   readout_erased_$(v) soft_late_$(v) hard_abort_$(v) upset_base_$(v) raw_double_$(v) \
   detector_double_$(v) node_double_$(v) recovery_short_$(v)) upset_merge seam_double split_erased \
   restart_split restart_peel
+TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
-  recovery_a recovery_b
+  $(TOP_ALLOC_ERASED_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -215,6 +216,19 @@ $(eval $(call top_test,top_restart_split,1,$(call top_vec,restart_split),,1))
 # E peels a tree there: that window decodes again
 $(eval $(call top_test,top_restart_peel,1,$(call top_vec,restart_peel),,1))
 
+# Erased allocation rounds. Rounds A and A + 1 of tile 1 dropped in both variants, and rounds A
+# to A + 3 of tile 2: the allocation event carries the products of the first round that
+# arrived. Every round of tile 1 before a merge start dropped: the event goes out erased at S,
+# the frame and both outcomes are untrusted and FAULT_ALLOC_ERASED names the tile and A
+$(eval $(call top_test,top_alloc_erased_a,1,$(call top_vec,alloc_erased_a),,1))
+$(eval $(call top_test,top_alloc_erased_b,0,$(call top_vec,alloc_erased_b),,1))
+$(eval $(call top_test,top_alloc_erased_long,1,$(call top_vec,alloc_erased_long),,1))
+$(eval $(call top_test,top_alloc_erased_merge,1,$(call top_vec,alloc_erased_merge),,1))
+TOP_ALLOC_ERASED_TESTS := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
+  top_alloc_erased_merge
+$(foreach t,$(filter-out %_b,$(TOP_ALLOC_ERASED_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
+top_alloc_erased_b_VL_BUILD := top_static_b
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -247,11 +261,13 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
-  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS)
+  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS)
 
-# Tests that fail because the design is not finished; they stay out of the test gate. None
-# fails at present.
-TOP_KNOWN_FAILING :=
+# Tests that fail because the design is not finished; they stay out of the test gate
+# top_alloc_erased_*: the builder does not yet send the allocation event at the first round
+# that arrived, nor erased at S with FAULT_ALLOC_ERASED
+TOP_KNOWN_FAILING := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
+  top_alloc_erased_merge
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
