@@ -1084,6 +1084,56 @@ DEFAULT_SEEDS.update({name: 150 + index
                       for index, name in enumerate(sorted(ALLOC_ERASED_SCENARIOS))})
 
 
+# Link receiver live range across a patch change
+
+CNT_PKT_STRAY = 2
+CNT_PKT_LATE = 4
+
+
+def live_change_scenario(name, seed, lost):
+    """Tiles 0 and 1 read out at M and allocated again at M + 1 with another distance and
+    basis, while tile 2 runs throughout. lost(scenario, tile, M) damages packet M, so that
+    the new patch's first packets arrive before the builder has built M; they must be
+    accepted, so no packet counts as stray or late."""
+    scenario = Scenario(name, "A", seed)
+    chains = {
+        0: ((10, 5, "Z", 40), (41, 3, "X", 70)),
+        1: ((11, 3, "X", 30), (31, 5, "Z", 71)),
+        2: ((12, 7, "Z", 72),),
+    }
+    for tile, chain in chains.items():
+        for alloc_round, distance, basis, measure_round in chain:
+            scenario.patch(tile, alloc_round, distance, basis, measure_round, 0.003,
+                           alloc_send=alloc_round - 8, measure_send=measure_round - 8)
+    lost(scenario, 0, 40)
+    lost(scenario, 1, 30)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    scenario.counters[CNT_PKT_STRAY] = 0
+    scenario.counters[CNT_PKT_LATE] = 0
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 5, [0, 1, 2], [0, 1, 2])
+    return scenario, run_rounds
+
+
+def lose_corrupted(scenario, tile, round_number):
+    """Tile 0's readout recovered by a replay, tile 1's erased with every replay corrupted."""
+    if tile == 0:
+        scenario.corrupted.append((tile, round_number))
+    else:
+        scenario.corrupted_all.append((tile, round_number))
+
+
+LIVE_CHANGE_SCENARIOS = {
+    "live_change_drop": lambda seed: live_change_scenario(
+        "live_change_drop", seed, lambda s, tile, r: s.dropped.append((tile, r))),
+    "live_change_corrupt": lambda seed: live_change_scenario(
+        "live_change_corrupt", seed, lose_corrupted),
+}
+SCENARIOS.update(LIVE_CHANGE_SCENARIOS)
+DEFAULT_SEEDS.update({"live_change_drop": 160, "live_change_corrupt": 161})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

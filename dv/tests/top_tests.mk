@@ -14,9 +14,10 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
   detector_double_$(v) node_double_$(v) recovery_short_$(v)) upset_merge seam_double split_erased \
   restart_split restart_peel
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
+TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
-  $(TOP_ALLOC_ERASED_SCENARIOS) recovery_a recovery_b
+  $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -229,6 +230,15 @@ TOP_ALLOC_ERASED_TESTS := top_alloc_erased_a top_alloc_erased_b top_alloc_erased
 $(foreach t,$(filter-out %_b,$(TOP_ALLOC_ERASED_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
 top_alloc_erased_b_VL_BUILD := top_static_b
 
+# Readouts at M and a new patch of the same tile from M + 1: packet M dropped on two tiles, or
+# corrupted once and replayed on tile 0 and corrupted in every transmission on tile 1. The new
+# patch's packets that arrive before M is built are accepted: no stray or late packet, no
+# further erased round
+$(eval $(call top_test,top_live_change_drop,1,$(call top_vec,live_change_drop),,1))
+$(eval $(call top_test,top_live_change_corrupt,1,$(call top_vec,live_change_corrupt),,1))
+TOP_LIVE_CHANGE_TESTS := top_live_change_drop top_live_change_corrupt
+$(foreach t,$(TOP_LIVE_CHANGE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -261,13 +271,15 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
-  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS)
+  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS)
 
 # Tests that fail because the design is not finished; they stay out of the test gate
 # top_alloc_erased_*: the builder does not yet send the allocation event at the first round
 # that arrived, nor erased at S with FAULT_ALLOC_ERASED
+# top_live_change_*: packets of a new patch that arrive before the old readout round M is built
+# are dropped as stray and erased
 TOP_KNOWN_FAILING := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
-  top_alloc_erased_merge
+  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
