@@ -65,6 +65,11 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
        M is built count as stray (9 and 5) and their rounds are erased (6 and
        3 erased rounds where 2 and 1 are expected). This is the link receiver
        live range issue below.
+   * - ``top_late_unstarted``
+     - A two-round patch from A = 28 whose packet A is dropped, with
+       ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
+       hold stays low until round A is erased and built (1,363 cycles seen
+       low while a window was late). This is the late flag issue below.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------

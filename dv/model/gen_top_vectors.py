@@ -1134,6 +1134,60 @@ SCENARIOS.update(LIVE_CHANGE_SCENARIOS)
 DEFAULT_SEEDS.update({"live_change_drop": 160, "live_change_corrupt": 161})
 
 
+# One tile never delays another
+
+def wait_others_scenario(name, seed):
+    """The tile 0 chain of alloc_behind_wait, whose third ALLOC would make the raw-event port
+    wait from about round 44 to 54, beside tiles that need the port in that time: tiles 2 and
+    3 merged from S = 45 to E = 48 and tiles 6 and 7 from S = 49 to E = 52 (d = 3), whose
+    reaction times the bench checks against the requirement, tile 5 allocated at 44, and
+    tile 4 read out at 47 and allocated again at 48. These tiles start at 38, after the
+    deadline pulse that aborts tile 0's first window; each of their windows has the default
+    hard deadline of 8 rounds, and the model expects none aborted."""
+    scenario = Scenario(name, "A", seed)
+    chain = ((10, 13, "Z", 40, 0.013), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
+    for alloc_round, distance, basis, measure_round, p in chain:
+        scenario.patch(0, alloc_round, distance, basis, measure_round, p,
+                       alloc_send=alloc_round - 8, measure_send=measure_round - 8)
+    scenario.patch(5, 44, 3, "X", 80, 0.01, alloc_send=36, measure_send=70)
+    for tile in (2, 3, 6, 7):
+        scenario.patch(tile, 38, 3, "Z", 80, 0.003, measure_send=70)
+    scenario.merge(2, 3, 45, 3)
+    scenario.merge(6, 7, 49, 3)
+    scenario.patch(4, 38, 3, "X", 47, 0.003, measure_send=39)
+    scenario.patch(4, 48, 3, "Z", 80, 0.003, alloc_send=40, measure_send=70)
+    scenario.deadline_pulse(36, 37)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [5, 0, 2, 4, 7], [0, 5, 3, 6])
+    return scenario, run_rounds
+
+
+SCENARIOS["wait_others"] = lambda seed: wait_others_scenario("wait_others", seed)
+DEFAULT_SEEDS["wait_others"] = DEFAULT_SEEDS["alloc_behind_wait"]
+
+
+# Late flag of a patch not yet started
+
+def late_unstarted_scenario(name, seed):
+    """A two-round patch of tile 5 from A = 28 to M = 30 whose packet A is dropped, with
+    SOFT_DEADLINE at one round from round 20 to 40: its one window, last layer 30, is late
+    from round 31, while round A waits for its erasure at 34, and hold must be high from
+    then on. Tile 0 runs beside it at d = 3."""
+    scenario = Scenario(name, "A", seed)
+    scenario.patch(0, 10, 3, "Z", 60, 0.003, measure_send=40)
+    scenario.patch(5, 28, 3, "X", 30, 0.003, alloc_send=19, measure_send=21)
+    scenario.dropped.append((5, 28))
+    scenario.check_faults = True
+    soft_late(scenario)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 7, [0, 5], [0, 5])
+    return scenario, run_rounds
+
+
+SCENARIOS["late_unstarted"] = lambda seed: late_unstarted_scenario("late_unstarted", seed)
+DEFAULT_SEEDS["late_unstarted"] = 180
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

@@ -15,9 +15,11 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
   restart_split restart_peel
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
+TOP_BLOCKER_SCENARIOS := wait_others late_unstarted
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
-  $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) recovery_a recovery_b
+  $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
+  $(TOP_BLOCKER_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -239,6 +241,20 @@ $(eval $(call top_test,top_live_change_corrupt,1,$(call top_vec,live_change_corr
 TOP_LIVE_CHANGE_TESTS := top_live_change_drop top_live_change_corrupt
 $(foreach t,$(TOP_LIVE_CHANGE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
+# The tile 0 chain of top_alloc_behind_wait beside tiles that need the raw-event port while
+# tile 0 runs ahead: two merges whose reaction times are checked against the requirement, an
+# ALLOC and a readout with a new patch after it, each window at the default hard deadline of
+# 8 rounds and none aborted
+$(eval $(call top_test,top_wait_others,1,$(call top_vec,wait_others),$(TOP_REACTION),1))
+
+# SOFT_DEADLINE of one round from round 20 to 40 and a two-round patch from A = 28 whose packet
+# A is dropped: hold is checked high from round 31, when its window turns late, although the
+# patch has not started
+$(eval $(call top_test,top_late_unstarted,1,$(call top_vec,late_unstarted),,1))
+
+TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted
+$(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -271,15 +287,18 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
-  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS)
+  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
+  $(TOP_BLOCKER_TESTS)
 
 # Tests that fail because the design is not finished; they stay out of the test gate
 # top_alloc_erased_*: the builder does not yet send the allocation event at the first round
 # that arrived, nor erased at S with FAULT_ALLOC_ERASED
 # top_live_change_*: packets of a new patch that arrive before the old readout round M is built
 # are dropped as stray and erased
+# top_late_unstarted: hold rises only once round A of a patch is built, not when its window
+# turns late
 TOP_KNOWN_FAILING := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
-  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt
+  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt top_late_unstarted
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
