@@ -21,6 +21,8 @@
 #     seam window, in the order the seam windows end (last layer, then owner); an aborted
 #     window has none
 #   merge id owner partner vertical S E: one per merge of the run
+#   seam_deadline owner first_round layer: one per seam window, the last layer of the later
+#     tile window that commits its last round, which its deadlines count from
 #   byproduct owner E z x: what the split at E folds into the owner's frame; a frame
 #     state with through >= E lists it folded in, and a FRAME reply sent before the seam
 #     record of that merge has been seen may still lack it
@@ -1188,6 +1190,27 @@ SCENARIOS["late_unstarted"] = lambda seed: late_unstarted_scenario("late_unstart
 DEFAULT_SEEDS["late_unstarted"] = 180
 
 
+# Seam window deadlines
+
+def seam_soft_scenario(name, seed):
+    """The merges of seam_late_owner, whose eight ZZ seam windows still queue on the two seam
+    decoders after the tile windows that commit their last rounds, with SOFT_DEADLINE at one
+    round from round 60 to 74. The bench checks hold against every seam window too: late one
+    round after the last layer of the later tile window that commits its last round, which
+    is earlier than the newest tile window queued meanwhile, until its commit record."""
+    scenario, run_rounds = seam_late_owner_scenario(name, seed)
+    scenario.csr(60, CSR_DEADLINES, 1)
+    scenario.csr(74, CSR_DEADLINES, 0)
+    scenario.expect_hold = True
+    scenario.counters_min[CNT_WINDOW_LATE] = 1
+    scenario.check_faults = True
+    return scenario, run_rounds
+
+
+SCENARIOS["seam_soft"] = lambda seed: seam_soft_scenario("seam_soft", seed)
+DEFAULT_SEEDS["seam_soft"] = DEFAULT_SEEDS["seam_late_owner"]
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1326,6 +1349,9 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         for record in model.seam_records():
             lines.append(f"seam {record.tile} {record.first_round} {record.commit_layers} "
                          f"{int(record.final)} {record.outcome_cut} {record.byproduct}")
+        for (key, first), layer in sorted(model.surgery.seam_deadline_layer.items()):
+            owner = [m.owner for m in model.merges if m.key == key][0]
+            lines.append(f"seam_deadline {owner} {first} {layer}")
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "

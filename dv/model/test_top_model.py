@@ -665,7 +665,7 @@ class GeneratorTest(unittest.TestCase):
                 "merge_no_split", "seam_late_owner", "restart_split", "restart_peel",
                 "alloc_erased_a", "alloc_erased_b", "alloc_erased_long",
                 "alloc_erased_merge", "live_change_drop", "live_change_corrupt",
-                "wait_others", "late_unstarted") + tuple(
+                "wait_others", "late_unstarted", "seam_soft") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
@@ -747,6 +747,8 @@ class GeneratorTest(unittest.TestCase):
                 commits.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             elif kind == "seam":
                 self.assertEqual(len(fields), 7)
+            elif kind == "seam_deadline":
+                self.assertEqual(len(fields), 4)
             elif kind == "merge":
                 self.assertEqual(len(fields), 7)
                 self.assertEqual(int(fields[3]) - int(fields[2]), 4 if fields[4] == "1" else 1)

@@ -70,6 +70,12 @@ package psc_tb_top_pkg;
     bit final_window;
   } window_rec_t;
 
+  // Seam window and the last layer that its deadlines count from
+  typedef struct {
+    round_t first_round;
+    round_t deadline_layer;
+  } seam_deadline_t;
+
   // Seam window commit record: owner, rounds, and the two parities that the frame unit takes
   typedef struct {
     int unsigned owner;
@@ -296,6 +302,7 @@ package psc_tb_top_pkg;
     longint counters[int];
     longint counters_min[int];
     window_rec_t window_plan[NUM_TILES][$];
+    seam_deadline_t seam_deadlines[NUM_TILES][$];
     int unsigned windows;
     csr_rec_t csrs[$];
     int expect_aborts;
@@ -729,6 +736,17 @@ package psc_tb_top_pkg;
           record.final_window = value[4][0];
           window_plan[value[0]].push_back(record);
           windows++;
+        end
+        "seam_deadline": begin
+          seam_deadline_t record;
+          if (fields.size() != 4 || !read_decimals(fields, 1, 3, value) ||
+              value[0] >= NUM_TILES) begin
+            bad_line(number, line, "expected 'seam_deadline owner first_round layer'");
+            return;
+          end
+          record.first_round = round_t'(value[1]);
+          record.deadline_layer = round_t'(value[2]);
+          seam_deadlines[value[0]].push_back(record);
         end
         default: bad_line(number, line, "unknown record");
       endcase

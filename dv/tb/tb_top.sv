@@ -314,6 +314,17 @@ module tb_top;
     return -1;
   endfunction
 
+  // Cycle at which owner t committed the seam window that starts at a round; -1 if not yet,
+  // -2 if the scenario expects no commit record of it
+  function automatic longint seam_commit_cycle(int t, round_t first);
+    for (int k = 0; k < sb.sc.seams[t].size(); k++) begin
+      if (sb.sc.seams[t][k].first_round == first) begin
+        return k < sb.seam_cycles[t].size() ? sb.seam_cycles[t][k] : -1;
+      end
+    end
+    return -2;
+  endfunction
+
   // Hold must be high once a window is surely late and low once none can be
   always @(posedge clk) begin
     longint boundary;
@@ -330,6 +341,26 @@ module tb_top;
                                     longint'(sb.sc.window_plan[t][j].layers)) *
               longint'(RoundCycles);
           committed = window_commit_cycle(t, sb.sc.window_plan[t][j].first_round);
+          if (cycle >= boundary + BoundarySpread + HoldDelay &&
+              (committed < 0 || committed > cycle + CommitSpread)) begin
+            sure_late = 1'b1;
+          end
+          if (cycle >= boundary &&
+              (committed < 0 || committed + CommitSpread + HoldDelay > cycle)) begin
+            maybe_late = 1'b1;
+          end
+        end
+      end
+
+      // Check seam windows against the last layer that their deadlines count from
+      for (int t = 0; t < NUM_TILES; t++) begin
+        for (int j = 0; j < sb.sc.seam_deadlines[t].size(); j++) begin
+          committed = seam_commit_cycle(t, sb.sc.seam_deadlines[t][j].first_round);
+          if (committed == -2) begin
+            continue;
+          end
+          boundary = start_cycle + (longint'(sb.sc.seam_deadlines[t][j].deadline_layer) + 1) *
+              longint'(RoundCycles);
           if (cycle >= boundary + BoundarySpread + HoldDelay &&
               (committed < 0 || committed > cycle + CommitSpread)) begin
             sure_late = 1'b1;

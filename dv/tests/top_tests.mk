@@ -15,7 +15,7 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
   restart_split restart_peel
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
-TOP_BLOCKER_SCENARIOS := wait_others late_unstarted
+TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -252,7 +252,11 @@ $(eval $(call top_test,top_wait_others,1,$(call top_vec,wait_others),$(TOP_REACT
 # patch has not started
 $(eval $(call top_test,top_late_unstarted,1,$(call top_vec,late_unstarted),,1))
 
-TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted
+# The merges of top_seam_late_owner with SOFT_DEADLINE of one round while their seam windows
+# queue: hold is checked against each seam window's deadline, counted from the later tile
+# window that commits its last round
+$(eval $(call top_test,top_seam_soft,1,$(call top_vec,seam_soft),,1))
+TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
