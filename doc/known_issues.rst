@@ -70,6 +70,22 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
        ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
        hold stays low until round A is erased and built (1,363 cycles seen
        low while a window was late). This is the late flag issue below.
+   * - ``top_rebuild_header``, ``top_rebuild_before``
+     - Tile 2's window 19..32 restarts for a double-bit upset in a detector
+       row header, and its rebuild meets a lost raw header of round 28 or a
+       lost payload word of round 18. The rebuild fails and the window is
+       aborted (``FAULT_WINDOW_ABORT``), and so is the next window, which
+       restarts on the same header, instead of the window being decoded again
+       with ``FAULT_LOG_UNCORRECTABLE``. This is the rebuild limits item
+       above.
+   * - ``top_seam_rebuild``
+     - A double-bit upset in the detector row header of tile 1 round S,
+       placed after its tile windows have read it, aborts the seam window
+       (``FAULT_SEAM_ABORT``) instead of a rebuild and a second decode. This is
+       the seam window rebuild item above. The test expects the record
+       ``FAULT_RING_UNCORRECTABLE`` to name tile 1, whose word was lost, and
+       the seam window's first round; the specification does not yet say
+       which tile a seam window's record names.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------

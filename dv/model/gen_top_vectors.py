@@ -48,7 +48,7 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
                        SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
                        result_word)
-from surgery import Planted
+from surgery import REBUILD_BEFORE, REBUILD_HEADER, Planted, Rebuild
 
 # Rounds between a command's send round and the round it names
 SEND_LEAD = 9
@@ -102,6 +102,7 @@ class Scenario:
         self.counters = {}
         self.counters_min = {}
         self.check_faults = False
+        self.rebuilds = []
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -1211,6 +1212,64 @@ SCENARIOS["seam_soft"] = lambda seed: seam_soft_scenario("seam_soft", seed)
 DEFAULT_SEEDS["seam_soft"] = DEFAULT_SEEDS["seam_late_owner"]
 
 
+# Rebuild limits
+
+def upset_now(scenario, tile, address, bits, cycle, why):
+    scenario.upsets.append((f"bank:{tile}:{address}:{bits:x}:{cycle}:now", why))
+
+
+def rebuild_limit(kind):
+    """Tile 2 (d = 7) restarts its window 19..32 for a double-bit upset in the detector row
+    header of round 32, and the rebuild meets a second double-bit upset placed at round 31.5,
+    after the builder has read the raw row and before the window is decoded: the raw header
+    of round 28 (erased from the rebuild on), or payload word 2 of round 18, the row before
+    the window (round 19 becomes the reference and its detectors are erased). The window is
+    decoded again, not aborted."""
+    def extra(scenario):
+        scenario.expect_hold = True
+        upset_detector_header(scenario, 2, 32, 0x6)
+        cycle = 31 * ROUND_CYCLES + ROUND_CYCLES // 2
+        if kind == REBUILD_HEADER:
+            upset_now(scenario, 2, bank_address(RAW_RING, 28, 0), 0x6, cycle,
+                      "raw header of tile 2 round 28, after the builder has built the round")
+            scenario.rebuilds.append(Rebuild(2, 19, REBUILD_HEADER, 28))
+        else:
+            upset_now(scenario, 2, bank_address(RAW_RING, 18, 2), 0x6, cycle,
+                      "raw payload word 2 of tile 2 round 18, after the builder has built "
+                      "the round")
+            scenario.rebuilds.append(Rebuild(2, 19, REBUILD_BEFORE, 18))
+        scenario.counters[CNT_WINDOW_RESTART] = 1
+    return extra
+
+
+REBUILD_SCENARIOS = {
+    "rebuild_header": lambda seed: recovery_static_scenario(
+        "rebuild_header", "A", seed, extra=rebuild_limit(REBUILD_HEADER)),
+    "rebuild_before": lambda seed: recovery_static_scenario(
+        "rebuild_before", "A", seed, extra=rebuild_limit(REBUILD_BEFORE)),
+}
+SCENARIOS.update(REBUILD_SCENARIOS)
+DEFAULT_SEEDS.update({"rebuild_header": 200, "rebuild_before": 201})
+
+
+def seam_rebuild(scenario, start, end):
+    """A double-bit upset in the detector row header of tile 1 round 30 = S, placed at round
+    38.5: the tile windows 21..30 and 26..35 of the model's plan have read it by then, and the
+    seam window 30..35, which reads the headers of both tiles' rows, waits for the tile
+    windows 30..40 and 31..40 to commit. Its rows are rebuilt and it is decoded again, so
+    every result and record is as without the upset."""
+    upset_now(scenario, 1, bank_address(DETECTOR_RING, start, 0), UPSET_BITS_3_17,
+              38 * ROUND_CYCLES + ROUND_CYCLES // 2,
+              "detector row header of tile 1 round S, after its tile windows have read it")
+    scenario.faults.append((FAULT_RING_UNCORRECTABLE, 1, start))
+
+
+RECOVERY_SCENARIOS["seam_rebuild"] = lambda seed: recovery_merge_scenario(
+    "seam_rebuild", seed, extra=seam_rebuild)
+SCENARIOS["seam_rebuild"] = RECOVERY_SCENARIOS["seam_rebuild"]
+DEFAULT_SEEDS["seam_rebuild"] = 210
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1315,6 +1374,11 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         lines.append(f"corrupt_all {tile} {round_number}")
     for tile, round_number in scenario.upset_erased:
         lines.append(f"erase {tile} {round_number}")
+    for rebuild in scenario.rebuilds:
+        if rebuild.kind == REBUILD_HEADER:
+            lines.append(f"# rebuild of tile {rebuild.tile} window {rebuild.window} erases "
+                         f"round {rebuild.round}")
+            lines.append(f"erase {rebuild.tile} {rebuild.round}")
     for text, why in scenario.upsets:
         lines.append(f"# {why}")
         lines.append(f"upset {text}")
@@ -1405,7 +1469,7 @@ def generate(name, folder, seed=None):
                      planted=scenario.planted, dropped=scenario.dropped,
                      deadline_pulses=scenario.deadline_pulses,
                      erased=scenario.corrupted_all + scenario.upset_erased,
-                     seam_aborts=scenario.seam_aborts)
+                     seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

@@ -1,5 +1,6 @@
 # Lattice surgery model: merged histories, rows, windows and frames
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -1080,6 +1081,22 @@ class MergeResult:
     seam_records: list = field(default_factory=list)
 
 
+# Raw words that a rebuild meets lost: the raw header of a round of the window, or a payload
+# word of the row before the window
+REBUILD_HEADER = "header"
+REBUILD_BEFORE = "before"
+
+
+@dataclass(frozen=True)
+class Rebuild:
+    """A tile window restarted for an uncorrectable detector-ring word, whose rebuild meets
+    the raw word of a round lost."""
+    tile: int
+    window: int
+    kind: str
+    round: int
+
+
 @dataclass
 class AllocEvent:
     sent_round: int
@@ -1116,8 +1133,9 @@ class SurgeryRun:
     """
 
     def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=(),
-                 seam_aborts=()):
+                 seam_aborts=(), rebuilds=()):
         self.patches = list(patches)
+        self.rebuilds = list(rebuilds)
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
@@ -1135,7 +1153,8 @@ class SurgeryRun:
             splits = [g.merge.end for g in rows.merges]
             self.windows[key] = plan_patch_windows(patch.alloc_round, patch.distance, splits,
                                                    patch.measure_round)
-            self.commits[key] = self._decode_patch(patch, rows, self.windows[key])
+            rebuilt = self._rebuilt_rows(history, rows, self.windows[key])
+            self.commits[key] = self._decode_patch(patch, rows, self.windows[key], rebuilt)
         self.seam_records = {}
         self.seam_deadline_layer = {}
         for seam in self.history.seams:
@@ -1178,12 +1197,53 @@ class SurgeryRun:
                 return start, start + layers - 1
         raise ValueError(f"no window of tile {tile} commits round {round_number}")
 
-    def _decode_patch(self, patch, rows, windows):
+    def _rebuilt_rows(self, history, rows, windows):
+        """(first round, rows) of the window whose rebuild meets a lost raw word, and of every
+        later window, which read the rebuilt rows; None without such a rebuild."""
+        patch = history.patch
+        found = None
+        for rebuild in self.rebuilds:
+            if (rebuild.tile != patch.tile
+                    or not patch.alloc_round <= rebuild.window < patch.measure_round):
+                continue
+            if found is not None:
+                raise NotImplementedError(f"tile {patch.tile}: two rebuilds in one patch")
+            plan = [w for w in windows if w[0] == rebuild.window]
+            if not plan or plan[0][0] == patch.alloc_round or rows.merges:
+                raise NotImplementedError(f"tile {patch.tile}: rebuild of window "
+                                          f"{rebuild.window} not modelled")
+            start, layers = plan[0][0], plan[0][1]
+            if rebuild.kind == REBUILD_HEADER:
+                if not start <= rebuild.round < rebuild.round + 1 < start + layers:
+                    raise ValueError(f"round {rebuild.round} and the next are not in window "
+                                     f"{start}")
+                erased = copy.copy(history)
+                erased.erased = history.erased.copy()
+                erased.erased[history.index(rebuild.round)] = True
+                found = (start, MergedRows(erased, self.history.seams))
+            elif rebuild.kind == REBUILD_BEFORE:
+                if rebuild.round != start - 1 or history.erased[history.index(start)]:
+                    raise NotImplementedError(f"tile {patch.tile}: lost row {rebuild.round} "
+                                              f"before window {start} not modelled")
+                lost = copy.deepcopy(rows)
+                t = start - rows.first_round
+                for g in range(NUM_GRAPHS):
+                    lost.rows.det[g][t] = 0
+                lost.rows.erasure[t] = False
+                lost.tags[t] |= TAG_ERASED
+                found = (start, lost)
+            else:
+                raise ValueError(f"unknown rebuild kind {rebuild.kind}")
+        return found
+
+    def _decode_patch(self, patch, rows, windows, rebuilt=None):
         lattice = rows.lattice
         zero = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
         carry = zero
         records = []
+        original = rows
         for start, layers, commit, final in windows:
+            rows = rebuilt[1] if rebuilt is not None and start >= rebuilt[0] else original
             if self.pulsed(start + layers - 1):
                 record = tile_record(rows, patch.tile, start, layers, commit, final)
                 record.aborted = True

@@ -15,7 +15,8 @@ from builder import TAG_ERASED, tag_absent, tag_bottom
 from circuit import CircuitCheck, framed_outcome, tile_frame_through
 from decoder import plan_windows
 from lattice import (EDGE_TU, FAR_OPEN_TOP, FAR_SEAM, GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice)
-from surgery import (MergeGraphDecoder, MergeSpec, PatchSpec, Planted, SeamGeometry,
+from surgery import (REBUILD_BEFORE, REBUILD_HEADER, MergeGraphDecoder, MergeSpec, PatchSpec,
+                     Planted, Rebuild, SeamGeometry,
                      SurgeryRun, plan_patch_windows)
 from tableau import Tableau, pauli_on
 
@@ -480,6 +481,50 @@ class ErasedAllocationRoundsTest(unittest.TestCase):
         self.assertEqual(flags, sorted(flags))
         self.assertEqual(flags[-1], 1)
         self.assertFalse(any(state.untrusted for state in run.frame_states[(1, 10)]))
+
+
+class RebuildLimitTest(unittest.TestCase):
+    """A d = 5 tile whose window 15..24 is rebuilt, meeting a lost raw word."""
+
+    def run_tile(self, rebuilds=()):
+        patch = PatchSpec(0, 10, 5, "Z", 50, "Z", 0.01, 3)
+        return SurgeryRun([patch], [], 1, rebuilds=rebuilds)
+
+    def window_rows(self, run):
+        return run._rebuilt_rows(run.history.tiles[0], run.rows[(0, 10)], run.windows[(0, 10)])
+
+    def test_lost_header_erases_the_round_from_the_window_on(self):
+        plain = self.run_tile()
+        rebuilt = self.run_tile([Rebuild(0, 15, REBUILD_HEADER, 20)])
+        start, rows = self.window_rows(rebuilt)
+        self.assertEqual(start, 15)
+        self.assertTrue(rows.erased(20))
+        self.assertFalse(plain.rows[(0, 10)].erased(20))
+        history = rebuilt.history.tiles[0]
+        for g in range(NUM_GRAPHS):
+            self.assertFalse(rows.det(g, 20).any())
+            expected = history.raw[g][11] ^ history.raw[g][9]
+            self.assertTrue((rows.det(g, 21) == expected).all())
+        # Windows before the rebuilt one keep the rows they were decoded with
+        before = [r.fields() for r in plain.commits[(0, 10)] if r.first_round < 15]
+        self.assertEqual(before, [r.fields() for r in rebuilt.commits[(0, 10)]
+                                  if r.first_round < 15])
+
+    def test_lost_row_before_the_window(self):
+        plain = self.run_tile()
+        rebuilt = self.run_tile([Rebuild(0, 15, REBUILD_BEFORE, 14)])
+        start, rows = self.window_rows(rebuilt)
+        self.assertTrue(rows.erased(15))
+        for g in range(NUM_GRAPHS):
+            self.assertFalse(rows.det(g, 15).any())
+            self.assertTrue((rows.det(g, 16) == plain.rows[(0, 10)].det(g, 16)).all())
+        self.assertFalse(plain.rows[(0, 10)].erased(15))
+
+    def test_unmodelled_rebuilds_are_refused(self):
+        with self.assertRaises(NotImplementedError):
+            self.run_tile([Rebuild(0, 10, REBUILD_HEADER, 12)])
+        with self.assertRaises(NotImplementedError):
+            self.run_tile([Rebuild(0, 15, REBUILD_BEFORE, 13)])
 
 
 class AbortTest(unittest.TestCase):

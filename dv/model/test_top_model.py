@@ -665,7 +665,8 @@ class GeneratorTest(unittest.TestCase):
                 "merge_no_split", "seam_late_owner", "restart_split", "restart_peel",
                 "alloc_erased_a", "alloc_erased_b", "alloc_erased_long",
                 "alloc_erased_merge", "live_change_drop", "live_change_corrupt",
-                "wait_others", "late_unstarted", "seam_soft") + tuple(
+                "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
+                "rebuild_before", "seam_rebuild") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

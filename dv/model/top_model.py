@@ -623,7 +623,9 @@ class TopModel:
     corrupted or the raw row is lost to an uncorrectable word. noise entries may carry a third
     value, the heralded erasure probability of the patch, which only runs of static patches
     without erased rounds, planted errors or deadline pulses model. seam_aborts lists seam
-    windows (owner, S, first round) aborted for an uncorrectable seam store word.
+    windows (owner, S, first round) aborted for an uncorrectable seam store word. rebuilds
+    lists surgery.Rebuild entries: tile windows restarted for an uncorrectable detector-ring
+    word whose rebuild meets a raw word lost, and which it still completes.
     """
 
     # Spread of the block's round against the sender's, and of the builder behind it
@@ -631,8 +633,10 @@ class TopModel:
     BUILDER_LAG = (0, 3)
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
-                 planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=()):
+                 planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
+                 rebuilds=()):
         self.seed = seed
+        self.rebuilds = tuple(rebuilds)
         self.seam_aborts = tuple(seam_aborts)
         self.planted = tuple(planted)
         self.dropped = tuple(dropped)
@@ -744,14 +748,16 @@ class TopModel:
                 raise ValueError(f"tile {tile}: patch at {alloc.command.round} is not measured")
         self.surgery = None
         erasure = {key: value[2] for key, value in self.noise.items() if len(value) > 2}
-        if self.merges or self.dropped or self.erased or self.planted or self.deadline_pulses:
+        if (self.merges or self.dropped or self.erased or self.planted or self.deadline_pulses
+                or self.rebuilds):
             if self.hard_deadline == 1:
                 raise NotImplementedError("merges with every window aborted are not modelled")
             if any(erasure.values()):
                 raise NotImplementedError("heralded erasures are modelled in static runs only")
             self.surgery = SurgeryRun(
                 self.patches, self.merges, self.seed, self.planted,
-                self.dropped + self.erased, self.deadline_pulses, self.seam_aborts)
+                self.dropped + self.erased, self.deadline_pulses, self.seam_aborts,
+                self.rebuilds)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:
@@ -874,6 +880,9 @@ class TopModel:
             if not self.surgery.readouts[(result.patch.tile, result.patch.alloc_round)].erased:
                 continue
             records.append((FAULT_READOUT_ERASED, result.patch.tile, result.patch.measure_round))
+        for rebuild in self.rebuilds:
+            records.append((FAULT_RING_UNCORRECTABLE, rebuild.tile, rebuild.window))
+            records.append((FAULT_LOG_UNCORRECTABLE, rebuild.tile, rebuild.round))
         for (tile, alloc_round), event in self.surgery.alloc_event.items():
             if event.erased:
                 records.append((FAULT_ALLOC_ERASED, tile, alloc_round))

@@ -15,7 +15,8 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
   restart_split restart_peel
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
-TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft
+TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
+  seam_rebuild
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -256,7 +257,20 @@ $(eval $(call top_test,top_late_unstarted,1,$(call top_vec,late_unstarted),,1))
 # queue: hold is checked against each seam window's deadline, counted from the later tile
 # window that commits its last round
 $(eval $(call top_test,top_seam_soft,1,$(call top_vec,seam_soft),,1))
-TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft
+
+# Rebuild limits: tile 2's window 19..32 restarts for a double-bit upset in the detector row
+# header of round 32, and its rebuild meets a lost raw header of round 28 in the window, or a
+# lost payload word of round 18 before it. The window is decoded again with the round erased
+# or with round 19 as the reference, FAULT_RING_UNCORRECTABLE and FAULT_LOG_UNCORRECTABLE
+$(eval $(call top_test,top_rebuild_header,1,$(call top_vec,rebuild_header),,1))
+$(eval $(call top_test,top_rebuild_before,1,$(call top_vec,rebuild_before),,1))
+
+# Double-bit upset in the detector row header of tile 1 round S = 30, placed after the tile
+# windows that hold it have read it: the seam window meets it, both tiles' rows are rebuilt and
+# the seam window is decoded again, with results and records as without the upset
+$(eval $(call top_test,top_seam_rebuild,1,$(call top_vec,seam_rebuild),,1))
+TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuild_header \
+  top_rebuild_before top_seam_rebuild
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
@@ -301,8 +315,12 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
 # are dropped as stray and erased
 # top_late_unstarted: hold rises only once round A of a patch is built, not when its window
 # turns late
+# top_rebuild_*: a rebuild that meets a lost raw header or a lost row before the window fails
+# and the window is aborted
+# top_seam_rebuild: a seam window that reads an uncorrectable detector-ring word is aborted
 TOP_KNOWN_FAILING := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
-  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt top_late_unstarted
+  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt top_late_unstarted \
+  top_rebuild_header top_rebuild_before top_seam_rebuild
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
