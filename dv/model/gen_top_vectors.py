@@ -1223,8 +1223,8 @@ def rebuild_limit(kind):
     header of round 32, and the rebuild meets a second double-bit upset placed at round 31.5,
     after the builder has read the raw row and before the window is decoded: the raw header
     of round 28 (erased from the rebuild on), or payload word 2 of round 18, the row before
-    the window (round 19 becomes the reference and its detectors are erased). The window is
-    decoded again, not aborted."""
+    the window (round 18 is erased and logged, and round 19 becomes the reference with its
+    detectors erased). The window is decoded again, not aborted."""
     def extra(scenario):
         scenario.expect_hold = True
         upset_detector_header(scenario, 2, 32, 0x6)
@@ -1375,10 +1375,9 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
     for tile, round_number in scenario.upset_erased:
         lines.append(f"erase {tile} {round_number}")
     for rebuild in scenario.rebuilds:
-        if rebuild.kind == REBUILD_HEADER:
-            lines.append(f"# rebuild of tile {rebuild.tile} window {rebuild.window} erases "
-                         f"round {rebuild.round}")
-            lines.append(f"erase {rebuild.tile} {rebuild.round}")
+        lines.append(f"# rebuild of tile {rebuild.tile} window {rebuild.window} erases round "
+                     f"{rebuild.round}")
+        lines.append(f"erase {rebuild.tile} {rebuild.round}")
     for text, why in scenario.upsets:
         lines.append(f"# {why}")
         lines.append(f"upset {text}")
