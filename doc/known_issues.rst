@@ -182,6 +182,14 @@ Weaknesses found by tests and reasoning
        (``top_alloc_behind_wait``). A long wait can push their windows past
        the hard deadline. The parked window end of that rule is covered by
        assertions only.
+   * - Tests that pass before their fix
+     - ``top_wait_others`` and ``top_seam_soft`` pass on this design, so
+       they do not show the port wait or the seam deadline reference above.
+       In ``top_wait_others`` the merges' reaction times are 694 and 133
+       cycles against the requirement of 3,840, because the port wait ends
+       within about two rounds of their events, and no window of the other
+       tiles comes near its hard deadline. In ``top_seam_soft`` hold is high
+       whenever a seam window is late by the specified rule.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once
