@@ -186,10 +186,10 @@ Weaknesses found by tests and reasoning
      - ``top_wait_others`` and ``top_seam_soft`` pass on this design, so
        they do not show the port wait or the seam deadline reference above.
        In ``top_wait_others`` the merges' reaction times are 694 and 133
-       cycles against the requirement of 3,840, because the port wait ends
-       within about two rounds of their events, and no window of the other
-       tiles comes near its hard deadline. In ``top_seam_soft`` hold is high
-       whenever a seam window is late by the specified rule.
+       cycles against the requirement of 3,840, so the wait delayed their
+       outcomes by about 1.5 rounds at most, and no window but tile 0's
+       first one was aborted. In ``top_seam_soft`` hold was high whenever a
+       seam window was late by the specified rule.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once
