@@ -70,6 +70,12 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
        ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
        hold stays low until round A is erased and built (1,363 cycles seen
        low while a window was late). This is the late flag issue below.
+   * - ``top_wait_others``
+     - While tile 0's third ALLOC holds the raw-event port, windows of
+       tiles 1, 2, 4, 5 and 6 from about round 44 on give no commit record
+       (the next record seen starts 3 to 8 rounds later), where every window
+       should commit. The run stops at 30 failures, so the abort counter was
+       not read. This is the raw-event port item below.
    * - ``top_rebuild_header``, ``top_rebuild_before``
      - Tile 2's window 19..32 restarts for a double-bit upset in a detector
        row header, and its rebuild meets a lost raw header of round 28 or a
@@ -182,14 +188,10 @@ Weaknesses found by tests and reasoning
        (``top_alloc_behind_wait``). A long wait can push their windows past
        the hard deadline. The parked window end of that rule is covered by
        assertions only.
-   * - Tests that pass before their fix
-     - ``top_wait_others`` and ``top_seam_soft`` pass on this design, so
-       they do not show the port wait or the seam deadline reference above.
-       In ``top_wait_others`` the merges' reaction times are 694 and 133
-       cycles against the requirement of 3,840, so the wait delayed their
-       outcomes by about 1.5 rounds at most, and no window but tile 0's
-       first one was aborted. In ``top_seam_soft`` hold was high whenever a
-       seam window was late by the specified rule.
+   * - Test that passes before its fix
+     - ``top_seam_soft`` passes on this design, so it does not show the seam
+       deadline reference above: hold was high whenever a seam window was
+       late by the specified rule.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once

@@ -1140,19 +1140,23 @@ DEFAULT_SEEDS.update({"live_change_drop": 160, "live_change_corrupt": 161})
 # One tile never delays another
 
 def wait_others_scenario(name, seed):
-    """The tile 0 chain of alloc_behind_wait, whose third ALLOC would make the raw-event port
-    wait from about round 44 to 54, beside tiles that need the port in that time: tiles 2 and
-    3 merged from S = 45 to E = 48 and tiles 6 and 7 from S = 49 to E = 52 (d = 3), whose
-    reaction times the bench checks against the requirement, tile 5 allocated at 44, and
-    tile 4 read out at 47 and allocated again at 48. These tiles start at 38, after the
-    deadline pulse that aborts tile 0's first window; each of their windows has the default
-    hard deadline of 8 rounds, and the model expects none aborted."""
+    """The tile 0 chain of alloc_behind_wait with its first patch at a noise rate of 2 %, so
+    that the final window 23..40 decodes for longer and the third ALLOC would make the
+    raw-event port wait from about round 44 for several rounds, beside tiles that need the
+    port in that time: tiles 2 and 3 merged from S = 45 to E = 48 and tiles 6 and 7 from
+    S = 49 to E = 52 (d = 3), whose reaction times the bench checks against the requirement,
+    tile 5 allocated at 44, tile 1 with a two-round patch from 44 and a new patch from 47,
+    and tile 4 read out at 47 and allocated again at 48. These tiles start at 38 or later,
+    after the deadline pulse that aborts tile 0's first window; each of their windows has
+    the default hard deadline of 8 rounds, and the model expects none aborted."""
     scenario = Scenario(name, "A", seed)
-    chain = ((10, 13, "Z", 40, 0.013), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
+    chain = ((10, 13, "Z", 40, 0.02), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
     for alloc_round, distance, basis, measure_round, p in chain:
         scenario.patch(0, alloc_round, distance, basis, measure_round, p,
                        alloc_send=alloc_round - 8, measure_send=measure_round - 8)
     scenario.patch(5, 44, 3, "X", 80, 0.01, alloc_send=36, measure_send=70)
+    scenario.patch(1, 44, 3, "Z", 46, 0.003, alloc_send=36, measure_send=37)
+    scenario.patch(1, 47, 3, "X", 80, 0.003, alloc_send=38, measure_send=70)
     for tile in (2, 3, 6, 7):
         scenario.patch(tile, 38, 3, "Z", 80, 0.003, measure_send=70)
     scenario.merge(2, 3, 45, 3)

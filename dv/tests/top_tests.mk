@@ -242,10 +242,10 @@ $(eval $(call top_test,top_live_change_corrupt,1,$(call top_vec,live_change_corr
 TOP_LIVE_CHANGE_TESTS := top_live_change_drop top_live_change_corrupt
 $(foreach t,$(TOP_LIVE_CHANGE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
-# The tile 0 chain of top_alloc_behind_wait beside tiles that need the raw-event port while
-# tile 0 runs ahead: two merges whose reaction times are checked against the requirement, an
-# ALLOC and a readout with a new patch after it, each window at the default hard deadline of
-# 8 rounds and none aborted
+# The tile 0 chain of top_alloc_behind_wait, with a slower final window of its first patch,
+# beside tiles that need the raw-event port while tile 0 runs ahead: two merges whose reaction
+# times are checked against the requirement, ALLOCs, a two-round patch and a readout with a new
+# patch after it, each window at the default hard deadline of 8 rounds and none aborted
 $(eval $(call top_test,top_wait_others,1,$(call top_vec,wait_others),$(TOP_REACTION),1))
 
 # SOFT_DEADLINE of one round from round 20 to 40 and a two-round patch from A = 28 whose packet
@@ -318,9 +318,11 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
 # top_rebuild_*: a rebuild that meets a lost raw header or a lost row before the window fails
 # and the window is aborted
 # top_seam_rebuild: a seam window that reads an uncorrectable detector-ring word is aborted
+# top_wait_others: other tiles' windows are aborted while tile 0's third ALLOC holds the
+# raw-event port
 TOP_KNOWN_FAILING := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
   top_alloc_erased_merge top_live_change_drop top_live_change_corrupt top_late_unstarted \
-  top_rebuild_header top_rebuild_before top_seam_rebuild
+  top_rebuild_header top_rebuild_before top_seam_rebuild top_wait_others
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
