@@ -19,22 +19,37 @@ Features not built yet
        having the rows of both tiles rebuilt and being decoded again, as a
        tile window is.
    * - rebuild limits
-     - A rebuild that newly erases a round (its raw row now reads
-       uncorrectable) does not send that round's raw event again and does not
-       derive the layer tags of later rounds again. A rebuild fails, and the
-       window is aborted with ``FAULT_WINDOW_ABORT``, when the raw header of
-       one of its rounds or a payload word of the row before the window reads
-       uncorrectable. No test reaches these cases, and the reference model
+     - The frame unit does not yet replace an earlier raw event by a repeated
+       one of the same tile, kind and round, so a raw event that a rebuild
+       sends again is taken as a new event. A rebuild still fails, and the
+       window is aborted, when both headers of one round read uncorrectable.
+       A rebuild derives the layer tags again only within its own window, so
+       an allocation event whose new first round lies beyond it is sent
+       erased. No test reaches these cases yet, and the reference model
        cannot predict them.
    * - seam window deadline reference
      - The scheduler counts a seam window's deadlines from the newest queued
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - erased rounds A and A + 1 together
-     - The builder then sends the allocation event erased with parity 0, the
-       frame unit sets the committed-through round to A - 2, and the offset
-       of the other graph is not known.
+   * - seam-edge rank in the tile decoder
+     - The lattice and decoding rules rank the seam edges of a tile window
+       by the facing detector when a cluster picks its root (section Tile
+       windows during a merge). The tile decoder still takes the first
+       boundary edge in canonical order, so a single error next to the seam
+       at d = 3 can still flip a determined outcome in the hardware.
+       ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
+       ``top_seam_late_owner``, ``top_backlog_short``, ``top_backlog``,
+       ``top_recovery_short_a`` and ``top_recovery_a`` hold such ties and are
+       listed as known failing until the decoder follows.
+       ``decoder_merge``, ``top_merge_back_to_back`` and ``top_seam_tie_d3``
+       were run against the new vectors and fail on the commit records, and
+       ``top_seam_late_owner`` reported a commit record mismatch before its
+       run hit the time limit. The others were not run to an end and are
+       listed because their vectors changed.
+   * - erased allocation event
+     - The frame unit does not log ``FAULT_ALLOC_ERASED`` or mark the frame
+       untrusted when the allocation event arrives erased.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
@@ -50,15 +65,12 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
 
    * - test
      - reason
-   * - ``top_alloc_erased_a``, ``top_alloc_erased_b``, ``top_alloc_erased_long``
-     - With rounds A and A + 1 (or A to A + 3) dropped, FRAME replies give a
-       committed-through round of A - 2 instead of A - 1, because the builder
-       sends the allocation event erased instead of with the products of the
-       first round that arrived.
    * - ``top_alloc_erased_merge``
-     - With every round before the merge start dropped, the frame is not
+     - With every round before the merge start dropped, FRAME replies give a
+       committed-through round of A - 2 instead of A - 1, the frame is not
        marked untrusted, the merge and readout outcomes are trusted, and no
-       ``FAULT_ALLOC_ERASED`` record is logged.
+       ``FAULT_ALLOC_ERASED`` record is logged. This is the erased allocation
+       event item above.
    * - ``top_live_change_drop``, ``top_live_change_corrupt``
      - With packet M of a tile's readout dropped or corrupted and the tile
        allocated again at M + 1, the new patch's packets that arrive before
@@ -70,25 +82,11 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
        ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
        hold stays low until round A is erased and built (1,363 cycles seen
        low while a window was late). This is the late flag issue below.
-   * - ``top_wait_others``
-     - While tile 0's third ALLOC holds the raw-event port, windows of
-       tiles 1, 2, 4, 5 and 6 from about round 44 on give no commit record
-       (the next record seen starts 3 to 8 rounds later), where every window
-       should commit. The run stops at 30 failures, so the abort counter was
-       not read. This is the raw-event port item below.
-   * - ``top_rebuild_header``, ``top_rebuild_before``
-     - Tile 2's window 19..32 restarts for a double-bit upset in a detector
-       row header, and its rebuild meets a lost raw header of round 28 or a
-       lost payload word of round 18. The rebuild fails and the window is
-       aborted (``FAULT_WINDOW_ABORT``), and so is the next window, which
-       restarts on the same header, instead of the window being decoded again
-       with ``FAULT_LOG_UNCORRECTABLE``. This is the rebuild limits item
-       above.
    * - ``top_seam_rebuild``
      - A double-bit upset in the detector row header of tile 1 round S,
        placed after its tile windows have read it, aborts the seam window
        (``FAULT_SEAM_ABORT``) instead of a rebuild and a second decode. This is
-       the seam window rebuild item above. The test expects the record
+       the rebuild for a seam window above. The test expects the record
        ``FAULT_RING_UNCORRECTABLE`` to name tile 1, whose word was lost, and
        the seam window's first round; the specification does not yet say
        which tile a seam window's record names.
@@ -188,22 +186,37 @@ Weaknesses found by tests and reasoning
        (``top_alloc_behind_wait``). A long wait can push their windows past
        the hard deadline. The parked window end of that rule is covered by
        assertions only.
-   * - Test that passes before its fix
-     - ``top_seam_soft`` passes on this design, so it does not show the seam
-       deadline reference above: hold was high whenever a seam window was
-       late by the specified rule.
+   * - Port wait test
+     - ``top_wait_others`` passes on this design, so it does not show the
+       raw-event port item below: the merges' reaction times stay far below
+       the requirement and no window of the other tiles is aborted. With the
+       first patch of tile 0 at a noise rate of 1.8 % or 2 % instead of 1.6 %,
+       windows of tiles 1, 2, 4, 5 and 6 from about round 44 on give no
+       commit record on this design, but tile 0's decoder is then slow enough
+       that the window of its second patch can miss its own deadline, which
+       the model does not predict, so those rates are not used.
+   * - Seam deadline test
+     - ``top_seam_soft`` holds the merges of ``top_seam_late_owner`` and fails
+       on the same seam-edge ties (see the seam-edge rank item above). Its
+       hold check passed: hold was high whenever a seam window was late by
+       the specified rule, so the test does not show the seam deadline
+       reference above.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once
        round A is built, about two rounds later, so hold rises late in that
        case.
    * - Single faults near a seam
-     - The reference model's sweep of every single fault at d = 3 and 5
-       (``make model-full``) gives the right outcome for all of them, but 5
-       to 18 faults per sweep leave a frame or byproduct that differs from the
-       tableau simulation: a tile defect equally far from a seam edge and a
-       boundary goes to the boundary by the canonical order, and the seam
-       window then matches the rest to the opposite boundary.
+     - ``test_seam_replay`` (run by ``make test`` as part of the model test)
+       replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
+       merge at d = 3 and 5 on the two logical qubits. Every determined
+       outcome is right, and every frame outside the merge agrees with the
+       tableau simulation up to a stabilizer of the logical state. Only one
+       geometry per edge kind exists, because the seam owner is always the
+       west or north tile. Frame states through a round from S to E - 1 are
+       not checked, because the tile frames leave out the seam window's share
+       until E, and faults more than one round before S or after E are not
+       swept.
    * - Outcomes against the simulated truth
      - Not a model fault. The tableau value of an outcome that is random in
        the logical state depends on the simulated error frame, which no
@@ -215,9 +228,12 @@ Weaknesses found by tests and reasoning
        west and the bottom time boundary (``split_chain``), a d = 3 failure
        (``merge_edges_d3``), a seam low-boundary flip counted into the owner's
        byproduct (``recovery_short_a``). Removing the one or two errors named
-       makes every outcome agree. A logical replay that takes random outcomes
-       from the model and checks the determined ones was run once by hand and
-       is not a test of the repository.
+       makes every outcome agree. The faults of the strict single-fault sweep
+       of ``make model-full`` that differ from the simulated truth are of
+       this kind, or a Z error at E + 1 next to the seam whose correction
+       enters the frame through E, which the logical replay accepts because
+       the error lies between the measurements of E and E + 1. The
+       scenarios named above were not checked with the logical replay.
    * - One seed per scenario
      - Each top-level scenario runs on one seed, and the merge scenarios in
        variant A only. Random upsets in the recovery runs are not read in

@@ -33,6 +33,11 @@ module psc_det_rebuild
     input  logic [     WORD_W-1:0] store_build_rsp_data_i,
     input  logic                   store_build_rsp_uncorrectable_i,
 
+    // Raw parity event of a newly erased round
+    output logic       rebuild_share_event_valid_o,
+    input  logic       share_rebuild_event_taken_i,
+    output raw_event_t rebuild_share_event_o,
+
     // Fault record
     output logic          rebuild_share_fault_valid_o,
     input  logic          share_rebuild_fault_taken_i,
@@ -42,7 +47,6 @@ module psc_det_rebuild
   localparam int unsigned PayloadBits = SURGERY_EN ? PAY_SYNDROME_USED : PAY_READOUT_USED;
   localparam int unsigned PayloadWords = (PayloadBits + WORD_W - 1) / WORD_W;
   localparam int unsigned RawFillBits = RAW_PAYLOAD_WORDS * WORD_W;
-  localparam int unsigned ErasureBits = ERASURE_WORDS * WORD_W;
   localparam int unsigned StepW = 5;
   localparam int unsigned RspCountW = 4;
   localparam int unsigned OwnerDepth = 8;
@@ -55,16 +59,20 @@ module psc_det_rebuild
   localparam logic [StepW-1:0] StepDetFirst = StepW'(RAW_PAYLOAD_WORDS + 1);
   localparam logic [StepW-1:0] StepDetHeader = StepW'(RAW_PAYLOAD_WORDS + ROW_WORDS);
 
-  // Read steps: the raw header, then the payload words
+  // Read steps: the raw header, then the payload words, and the detector header in place of a
+  // lost raw header
   localparam logic [StepW-1:0] StepReadLast = StepW'(RAW_PAYLOAD_WORDS);
+  localparam logic [StepW-1:0] StepReadDet = StepW'(RAW_PAYLOAD_WORDS + 1);
   localparam logic [RspCountW-1:0] RspLast = RspCountW'(RAW_PAYLOAD_WORDS);
 
   typedef enum logic [2:0] {
     REBUILD_IDLE  = 3'd0,
     REBUILD_READ  = 3'd1,
-    REBUILD_FORM  = 3'd2,
-    REBUILD_SUM   = 3'd3,
-    REBUILD_WRITE = 3'd4
+    REBUILD_TAG   = 3'd2,
+    REBUILD_FORM  = 3'd3,
+    REBUILD_SUM   = 3'd4,
+    REBUILD_WRITE = 3'd5,
+    REBUILD_DRAIN = 3'd6
   } rebuild_state_e;
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
@@ -112,41 +120,28 @@ module psc_det_rebuild
   logic fetch_done;
   layer_tag_t tag_q;
   logic tag_bad_q;
+  logic tag_lost_q;
   logic payload_bad_q;
   logic [PayloadBits-1:0] payload_q;
 
-  // Form
-  logic newly_erased;
-  logic form_stall;
+  // Form stage
+  logic form_start;
   logic form_row;
   logic prior_take;
   logic finish;
   logic finish_failed;
-  layer_tag_t tag;
-  logic erased;
-  logic readout;
-  logic seam_start;
-  stab_t closing;
-  stab_t stab;
-  logic [DATA_QUBITS-1:0] erasure;
-  logic [DATA_QUBITS-1:0] qubit_mask;
-  logic [STAB_BITS-1:0] stab_mask;
-  logic [DATA_QUBITS-1:0] readout_masked;
+  logic drained;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word;
-  logic [ROW_WORDS-1:1][WORD_W-1:0] det_word_q;
-  logic [ROW_WORDS-1:1] summary_q;
-  layer_tag_t tag_out_q;
-  logic erase_row_q;
-  logic [WORD_W-1:0] seam_word;
-  logic [SEAM_STAB_BITS-1:0] fill_seam;
+  logic [ROW_WORDS-1:1] summary;
+  layer_tag_t tag_out;
+  layer_tag_t raw_tag;
+  logic raw_tag_write;
+  logic erase_row;
   logic [RawFillBits-1:0] fill_row;
-  stab_t last_good_q;
 
   // Outputs
   logic rebuilt_valid_q;
   logic rebuilt_failed_q;
-  logic fault_valid_q;
-  fault_record_t fault_q;
 
   // ---------------------------------------------------------------------------
   // Bank port
@@ -203,15 +198,8 @@ module psc_det_rebuild
 
   assign fetch_done = rebuild_rsp && (rsp_count_q == RspLast);
   assign row_written = rebuild_taken && req_last_q;
-
-  // A lost prior row leaves no reference and a lost raw tag no layout, so either ends the
-  // rebuild as failed
-  assign newly_erased = payload_bad_q && !tag_q.erased;
-  assign form_stall = newly_erased && fault_valid_q;
-  assign prior_take = (state_q == REBUILD_FORM) && prior_q && !payload_bad_q;
-  assign form_row = (state_q == REBUILD_FORM) && !prior_q && !tag_bad_q && !form_stall;
-  assign finish_failed = (state_q == REBUILD_FORM) && (prior_q ? payload_bad_q : tag_bad_q);
-  assign finish = finish_failed || (row_written && (rows_left_q == LAYER_COUNT_W'(1)));
+  assign form_start = (state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i;
+  assign finish = finish_failed || drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +228,11 @@ module psc_det_rebuild
         end
         REBUILD_READ: begin
           if (fetch_done) begin
+            state_q <= (tag_bad_q && !prior_q) ? REBUILD_TAG : REBUILD_FORM;
+          end
+        end
+        REBUILD_TAG: begin
+          if (rebuild_rsp) begin
             state_q <= REBUILD_FORM;
           end
         end
@@ -258,13 +251,20 @@ module psc_det_rebuild
           state_q <= REBUILD_WRITE;
         end
         REBUILD_WRITE: begin
+          if (row_written) begin
+            if (rows_left_q == LAYER_COUNT_W'(1)) begin
+              state_q <= REBUILD_DRAIN;
+            end else begin
+              state_q <= REBUILD_READ;
+              round_q <= round_q + round_t'(1);
+              rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
+              starting_q <= 1'b0;
+            end
+          end
+        end
+        REBUILD_DRAIN: begin
           if (finish) begin
             state_q <= REBUILD_IDLE;
-          end else if (row_written) begin
-            state_q <= REBUILD_READ;
-            round_q <= round_q + round_t'(1);
-            rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
-            starting_q <= 1'b0;
           end
         end
         default: begin
@@ -277,11 +277,11 @@ module psc_det_rebuild
   // Take the masks of the window's distance
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      distance_q <= '0;
-      row_mask_q <= '0;
-      hcol_mask_q <= '0;
+      distance_q   <= '0;
+      row_mask_q   <= '0;
+      hcol_mask_q  <= '0;
       qubit_mask_q <= '0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
+    end else if (form_start) begin
       distance_q <= sched_build_rebuild_i.distance;
       for (int row = 0; row < MAX_ROWS; row++) begin
         row_mask_q[row] <= ((DIST_W + 1)'(row) <= {1'b0, sched_build_rebuild_i.distance});
@@ -300,17 +300,25 @@ module psc_det_rebuild
   // ---------------------------------------------------------------------------
 
   // Start the reads of a row when it is entered, its writes after the summary
+  // A row whose tag changed but whose data stands rewrites its raw tag and detector words.
   always_comb begin
     issue_start = 1'b0;
     issue_start_write = 1'b0;
     issue_start_step = '0;
-    if (((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) || prior_take
-        || (row_written && !finish)) begin
+    if (form_start || prior_take || (row_written && (rows_left_q != LAYER_COUNT_W'(1)))) begin
       issue_start = 1'b1;
+    end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q && !prior_q) begin
+      issue_start = 1'b1;
+      issue_start_step = StepReadDet;
     end else if (state_q == REBUILD_SUM) begin
       issue_start = 1'b1;
       issue_start_write = 1'b1;
-      issue_start_step = erase_row_q ? StepFill : StepDetFirst;
+      issue_start_step = StepDetFirst;
+      if (erase_row) begin
+        issue_start_step = StepFill;
+      end else if (raw_tag_write) begin
+        issue_start_step = StepRawTag;
+      end
     end
   end
 
@@ -328,7 +336,8 @@ module psc_det_rebuild
         issue_write_q <= issue_start_write;
         step_q <= issue_start_step;
       end else if (req_load) begin
-        issue_active_q <= (step_q != (issue_write_q ? StepDetHeader : StepReadLast));
+        issue_active_q <= issue_write_q ? (step_q != StepDetHeader)
+            : ((step_q != StepReadLast) && (step_q != StepReadDet));
         step_q <= step_q + StepW'(1);
       end
       if (req_load) begin
@@ -339,30 +348,23 @@ module psc_det_rebuild
     end
   end
 
-  // Fill an erased round's raw words with the history
-  // An erased round leaves the history as the lane filled it, so the fill reads the history
-  // after its update in form.
-  always_comb begin
-    fill_row = RawFillBits'(last_good_q);
-    if (SURGERY_EN) begin
-      fill_row[PAY_SEAM_LSB+:SEAM_STAB_BITS] = fill_seam;
-    end
-  end
-
   always_comb begin
     write_word = '0;
     for (int w = 0; w < RAW_PAYLOAD_WORDS; w++) begin
       write_word[StepFill+StepW'(w)] = fill_row[w*WORD_W+:WORD_W];
     end
-    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, tag_out_q};
+    write_word[StepRawTag] = {{(WORD_W - $bits(layer_tag_t)) {1'b0}}, raw_tag};
     for (int w = 1; w < ROW_WORDS; w++) begin
-      write_word[StepDetFirst+StepW'(w-1)] = det_word_q[w];
+      write_word[StepDetFirst+StepW'(w-1)] = det_word[w];
     end
-    write_word[StepDetHeader] = {summary_q, 1'b0, tag_out_q};
+    write_word[StepDetHeader] = {summary, 1'b0, tag_out};
   end
 
   always_comb begin
     step_addr = bank_addr(RING_RAW, round_q[SLOT_W-1:0], ROW_WORD_W'(step_q));
+    if (!issue_write_q && (step_q == StepReadDet)) begin
+      step_addr = bank_addr(RING_DET, round_q[SLOT_W-1:0], ROW_WORD_W'(ROW_WORD_HEADER));
+    end
     if (issue_write_q) begin
       if (step_q < StepRawTag) begin
         step_addr = bank_addr(RING_RAW, round_q[SLOT_W-1:0], ROW_WORD_W'(step_q + StepW'(1)));
@@ -400,15 +402,22 @@ module psc_det_rebuild
       rsp_count_q <= '0;
       tag_q <= '0;
       tag_bad_q <= 1'b0;
+      tag_lost_q <= 1'b0;
       payload_bad_q <= 1'b0;
     end else begin
-      if (state_q != REBUILD_READ) begin
+      if (state_q == REBUILD_TAG) begin
+        if (rebuild_rsp) begin
+          tag_q <= layer_tag_t'(store_build_rsp_data_i[$bits(layer_tag_t)-1:0]);
+          tag_lost_q <= store_build_rsp_uncorrectable_i;
+        end
+      end else if (state_q != REBUILD_READ) begin
         rsp_count_q <= '0;
       end else if (rebuild_rsp) begin
         rsp_count_q <= rsp_count_q + RspCountW'(1);
         if (rsp_count_q == '0) begin
           tag_q <= layer_tag_t'(store_build_rsp_data_i[$bits(layer_tag_t)-1:0]);
           tag_bad_q <= store_build_rsp_uncorrectable_i;
+          tag_lost_q <= 1'b0;
           payload_bad_q <= 1'b0;
         end else begin
           payload_bad_q <= payload_bad_q || store_build_rsp_uncorrectable_i;
@@ -435,222 +444,51 @@ module psc_det_rebuild
   // Form
   // ---------------------------------------------------------------------------
 
-  // Take the layout of the round from its raw tag; a lost payload word erases the round
-  always_comb begin
-    tag = tag_q;
-    tag.erased = tag_q.erased || payload_bad_q;
-  end
-
-  assign erased = tag.erased && !prior_q;
-  assign readout = tag.readout;
-  assign seam_start = (tag.seam_phase == SEAM_FIRST);
-
-  always_comb begin
-    for (int i = 0; i < MAX_DISTANCE; i++) begin
-      for (int j = 0; j < MAX_DISTANCE; j++) begin
-        qubit_mask[i*MAX_DISTANCE+j] = qubit_mask_q[i] && qubit_mask_q[j];
-      end
-    end
-    for (int row = 0; row < MAX_ROWS; row++) begin
-      for (int h = 0; h < PKT_STAB_STRIDE; h++) begin
-        stab_mask[row*PKT_STAB_STRIDE+h] = row_mask_q[row] && hcol_mask_q[h];
-      end
-    end
-  end
-
-  // Close the stabilizers with the data readouts
-  assign readout_masked = payload_q[PAY_READOUT_LSB+:DATA_QUBITS] & qubit_mask;
-
-  psc_det_readout u_readout (
-      .readout_i(readout_masked),
-      .stab_o   (closing)
+  psc_det_rebuild_form #(
+      .SURGERY_EN  (SURGERY_EN),
+      .TILE        (TILE),
+      .PAYLOAD_BITS(PayloadBits)
+  ) u_form (
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .rebuild_form_start_i        (form_start),
+      .rebuild_form_first_round_i  (sched_build_rebuild_i.first_round),
+      .rebuild_form_patch_first_i  (sched_build_rebuild_i.patch_first),
+      .rebuild_form_ready_i        (state_q == REBUILD_FORM),
+      .rebuild_form_sum_i          (state_q == REBUILD_SUM),
+      .rebuild_form_drain_i        (state_q == REBUILD_DRAIN),
+      .rebuild_form_round_i        (round_q),
+      .rebuild_form_prior_i        (prior_q),
+      .rebuild_form_starting_i     (starting_q),
+      .rebuild_form_tag_i          (tag_q),
+      .rebuild_form_tag_bad_i      (tag_bad_q),
+      .rebuild_form_tag_lost_i     (tag_lost_q),
+      .rebuild_form_payload_bad_i  (payload_bad_q),
+      .rebuild_form_payload_i      (payload_q),
+      .rebuild_form_distance_i     (distance_q),
+      .rebuild_form_row_mask_i     (row_mask_q),
+      .rebuild_form_hcol_mask_i    (hcol_mask_q),
+      .rebuild_form_qubit_mask_i   (qubit_mask_q),
+      .form_rebuild_row_o          (form_row),
+      .form_rebuild_prior_take_o   (prior_take),
+      .form_rebuild_failed_o       (finish_failed),
+      .form_rebuild_drained_o      (drained),
+      .form_rebuild_det_word_o     (det_word),
+      .form_rebuild_summary_o      (summary),
+      .form_rebuild_tag_o          (tag_out),
+      .form_rebuild_raw_tag_o      (raw_tag),
+      .form_rebuild_raw_tag_write_o(raw_tag_write),
+      .form_rebuild_erase_row_o    (erase_row),
+      .form_rebuild_fill_o         (fill_row),
+      .rebuild_share_event_valid_o (rebuild_share_event_valid_o),
+      .share_rebuild_event_taken_i (share_rebuild_event_taken_i),
+      .rebuild_share_event_o       (rebuild_share_event_o),
+      .rebuild_share_fault_valid_o (rebuild_share_fault_valid_o),
+      .share_rebuild_fault_taken_i (share_rebuild_fault_taken_i),
+      .rebuild_share_fault_o       (rebuild_share_fault_o)
   );
 
-  // Select the stabilizer source
-  always_comb begin
-    if (readout && !prior_q) begin
-      stab = closing;
-      erasure = payload_q[PAY_READOUT_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
-    end else begin
-      stab = payload_q[PAY_STAB_Z_LSB+:NUM_GRAPHS*STAB_BITS];
-      erasure = payload_q[PAY_ERASURE_LSB+:DATA_QUBITS] & qubit_mask;
-    end
-  end
-
-  // Compare with the last good row and place the row words
-  always_comb begin
-    logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] det;
-    logic [ErasureBits-1:0] erasure_field;
-    for (int g = 0; g < NUM_GRAPHS; g++) begin
-      det[g] = stab[g] & stab_mask;
-      if (!starting_q) begin
-        det[g] = det[g] ^ (last_good_q[g] & stab_mask);
-      end
-      if (tag.absent[g] || erased) begin
-        det[g] = '0;
-      end
-    end
-    erasure_field = ErasureBits'(erasure);
-    if (erased) begin
-      erasure_field = '0;
-    end
-    det_word = '0;
-    for (int g = 0; g < NUM_GRAPHS; g++) begin
-      for (int row = 0; row < MAX_ROWS; row++) begin
-        for (int h = 0; h < PKT_STAB_STRIDE; h++) begin
-          det_word[ROW_WORD_DET_Z+DET_WORDS*g+row/4][DET_STRIDE*(row%4)+h] =
-              det[g][row*PKT_STAB_STRIDE+h];
-        end
-      end
-    end
-    for (int w = 0; w < ERASURE_WORDS; w++) begin
-      det_word[ROW_WORD_ERASURE+w] = erasure_field[w*WORD_W+:WORD_W];
-    end
-    det_word[ROW_WORD_SEAM] = seam_word;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      det_word_q <= '0;
-      tag_out_q <= '0;
-      erase_row_q <= 1'b0;
-    end else if (form_row) begin
-      det_word_q <= det_word;
-      tag_out_q <= tag;
-      erase_row_q <= payload_bad_q;
-    end
-  end
-
-  // Summary bits of the header
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      summary_q <= '0;
-    end else if (state_q == REBUILD_SUM) begin
-      for (int w = 1; w < ROW_WORDS; w++) begin
-        summary_q[w] <= |det_word_q[w];
-      end
-    end
-  end
-
-  // Keep the last good row: the prior row's payload, then the rules of the lane
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_good_q <= '0;
-    end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-      last_good_q <= '0;
-    end else if (prior_take) begin
-      last_good_q <= stab;
-    end else if (form_row) begin
-      if (starting_q) begin
-        last_good_q <= erased ? '0 : stab;
-      end else if (!erased && !readout) begin
-        last_good_q <= stab;
-      end
-    end
-  end
-
-  // Seam word and seam history of a merge
-  if (SURGERY_EN) begin : g_seam
-    logic [SEAM_STAB_BITS-1:0] last_seam_q;
-    logic [SEAM_STAB_BITS-1:0] field;
-    logic [ROW_W-1:0] edge_row;
-    logic [ROW_W-1:0] edge_col;
-    logic [MAX_DISTANCE-1:0] edge_qubits;
-    logic edge_erased;
-
-    assign field = payload_q[PAY_SEAM_LSB+:SEAM_STAB_BITS];
-
-    // Select the qubit on the seam's boundary edge, as the lane does
-    always_comb begin
-      edge_row = '0;
-      edge_col = '0;
-      if (tag.merged_side inside {SIDE_WEST, SIDE_SOUTH}) begin
-        edge_row = ROW_W'(distance_q - distance_t'(1));
-      end
-      if (tag.merged_side inside {SIDE_EAST, SIDE_SOUTH}) begin
-        edge_col = ROW_W'(distance_q - distance_t'(1));
-      end
-      edge_qubits = '0;
-      for (int i = 0; i < MAX_DISTANCE; i++) begin
-        if (edge_row == ROW_W'(i)) begin
-          edge_qubits = erasure[i*MAX_DISTANCE+:MAX_DISTANCE];
-        end
-      end
-      edge_erased = 1'b0;
-      for (int j = 0; j < MAX_DISTANCE; j++) begin
-        if (edge_col == ROW_W'(j)) begin
-          edge_erased = edge_qubits[j];
-        end
-      end
-    end
-
-    always_comb begin
-      seam_word = '0;
-      if (!erased && (tag.seam_phase != SEAM_NONE)) begin
-        if (tag.seam_owner && (tag.seam_phase == SEAM_MERGED)) begin
-          seam_word[SEAM_ROW_DET+:SEAM_STAB_BITS] = (field ^ last_seam_q) & row_mask_q;
-        end
-        if (tag.seam_owner && (tag.seam_phase == SEAM_SPLIT)) begin
-          seam_word[SEAM_ROW_DET+:SEAM_QUBITS] = field[SEAM_QUBITS-1:0] & qubit_mask_q;
-        end
-        if (tag.seam_owner) begin
-          seam_word[SEAM_ROW_ERASURE+:SEAM_QUBITS] =
-              payload_q[PAY_SEAM_ERASURE_LSB+:SEAM_QUBITS] & qubit_mask_q;
-        end
-        seam_word[SEAM_ROW_EDGE_ERASURE] = edge_erased;
-      end
-    end
-
-    // Keep the last good seam field; the seam stabilizers have no reference at S
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        last_seam_q <= '0;
-      end else if ((state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i) begin
-        last_seam_q <= '0;
-      end else if (prior_take) begin
-        last_seam_q <= field;
-      end else if (form_row) begin
-        if (starting_q || seam_start) begin
-          last_seam_q <= erased ? '0 : field;
-        end else if (!erased && !readout) begin
-          last_seam_q <= field;
-        end
-      end
-    end
-
-    assign fill_seam = last_seam_q;
-  end else begin : g_no_seam
-    logic unused_seam;
-    assign unused_seam = ^{seam_start, distance_q};
-    assign seam_word = '0;
-    assign fill_seam = '0;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
-
-  // Log a round that a lost payload word erases, as its first build would; an erased round
-  // only gets its fill words again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_valid_q <= 1'b0;
-      fault_q <= '0;
-    end else begin
-      if (form_row && newly_erased) begin
-        fault_valid_q <= 1'b1;
-        fault_q.kind  <= FAULT_LOG_UNCORRECTABLE;
-        fault_q.tile  <= TILE_FIELD_W'(TILE);
-        fault_q.round <= round_q;
-      end else if (share_rebuild_fault_taken_i) begin
-        fault_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign build_sched_rebuilt_valid_o = rebuilt_valid_q;
+  assign build_sched_rebuilt_valid_o  = rebuilt_valid_q;
   assign build_sched_rebuilt_failed_o = rebuilt_failed_q;
-  assign rebuild_share_fault_valid_o = fault_valid_q;
-  assign rebuild_share_fault_o = fault_q;
 
 endmodule

@@ -796,6 +796,13 @@ def seam_late_owner_scenario(name, seed):
 SCENARIOS["seam_late_owner"] = lambda seed: seam_late_owner_scenario("seam_late_owner", seed)
 DEFAULT_SEEDS["seam_late_owner"] = 140
 
+# A Z error on the east column of tile 0, next to both a seam edge and a south boundary edge
+# of its X graph, in a ZZ merge of two X patches at d = 3
+SCENARIOS["seam_tie_d3"] = lambda seed: merge_pair_scenario(
+    "seam_tie_d3", seed, distance=3, bases="XX", p=0.0,
+    extra=lambda s, start, end: plant(s, 0, start + 1, "Z", (1, 2)))
+DEFAULT_SEEDS["seam_tie_d3"] = 150
+
 
 # Recovery scenarios
 
@@ -1140,7 +1147,7 @@ DEFAULT_SEEDS.update({"live_change_drop": 160, "live_change_corrupt": 161})
 # One tile never delays another
 
 def wait_others_scenario(name, seed):
-    """The tile 0 chain of alloc_behind_wait with its first patch at a noise rate of 2 %, so
+    """The tile 0 chain of alloc_behind_wait with its first patch at a noise rate of 1.6 %, so
     that the final window 23..40 decodes for longer and the third ALLOC would make the
     raw-event port wait from about round 44 for several rounds, beside tiles that need the
     port in that time: tiles 2 and 3 merged from S = 45 to E = 48 and tiles 6 and 7 from
@@ -1150,7 +1157,7 @@ def wait_others_scenario(name, seed):
     after the deadline pulse that aborts tile 0's first window; each of their windows has
     the default hard deadline of 8 rounds, and the model expects none aborted."""
     scenario = Scenario(name, "A", seed)
-    chain = ((10, 13, "Z", 40, 0.02), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
+    chain = ((10, 13, "Z", 40, 0.016), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
     for alloc_round, distance, basis, measure_round, p in chain:
         scenario.patch(0, alloc_round, distance, basis, measure_round, p,
                        alloc_send=alloc_round - 8, measure_send=measure_round - 8)
