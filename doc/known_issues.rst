@@ -188,8 +188,10 @@ Weaknesses found by tests and reasoning
        assertions only.
    * - Port wait test
      - ``top_wait_others`` passes on this design, so it does not show the
-       raw-event port item below: the merges' reaction times stay far below
-       the requirement and no window of the other tiles is aborted. With the
+       raw-event port item below as a failure. The wait shows in the first
+       merge's reaction time of 3,382 cycles (1,424 for the second), which
+       still meets the requirement of 3,840, and no window of the other tiles
+       is aborted. With the
        first patch of tile 0 at a noise rate of 1.8 % or 2 % instead of 1.6 %,
        windows of tiles 1, 2, 4, 5 and 6 from about round 44 on give no
        commit record on this design, but tile 0's decoder is then slow enough
