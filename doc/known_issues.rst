@@ -55,6 +55,44 @@ Features not built yet
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
+Failing tests
+-------------
+
+These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
+``make known`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top_alloc_erased_merge``
+     - With every round before the merge start dropped, FRAME replies give a
+       committed-through round of A - 2 instead of A - 1, the frame is not
+       marked untrusted, the merge and readout outcomes are trusted, and no
+       ``FAULT_ALLOC_ERASED`` record is logged. This is the erased allocation
+       event item above.
+   * - ``top_live_change_drop``, ``top_live_change_corrupt``
+     - With packet M of a tile's readout dropped or corrupted and the tile
+       allocated again at M + 1, the new patch's packets that arrive before
+       M is built count as stray (9 and 5) and their rounds are erased (6 and
+       3 erased rounds where 2 and 1 are expected). This is the link receiver
+       live range issue below.
+   * - ``top_late_unstarted``
+     - A two-round patch from A = 28 whose packet A is dropped, with
+       ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
+       hold stays low until round A is erased and built (1,363 cycles seen
+       low while a window was late). This is the late flag issue below.
+   * - ``top_seam_rebuild``
+     - A double-bit upset in the detector row header of tile 1 round S,
+       placed after its tile windows have read it, aborts the seam window
+       (``FAULT_SEAM_ABORT``) instead of a rebuild and a second decode. This is
+       the rebuild for a seam window above. The test expects the record
+       ``FAULT_RING_UNCORRECTABLE`` to name tile 1, whose word was lost, and
+       the seam window's first round; the specification does not yet say
+       which tile a seam window's record names.
+
 Weaknesses found by tests and reasoning
 ---------------------------------------
 
@@ -160,6 +198,24 @@ Weaknesses found by tests and reasoning
        ends late near a merge. A split event of a later patch replaces it as
        soon as it arrives, also while an earlier patch of the tile still
        waits for its outcome. Found by reading, not tested.
+   * - Port wait test
+     - ``top_wait_others`` passed also on the design before the frame unit's
+       park queues, so it does not show that port wait as a failure. The wait
+       showed there in the first
+       merge's reaction time of 3,382 cycles (1,424 for the second), which
+       still meets the requirement of 3,840, and no window of the other tiles
+       is aborted. With the
+       first patch of tile 0 at a noise rate of 1.8 % or 2 % instead of 1.6 %,
+       windows of tiles 1, 2, 4, 5 and 6 from about round 44 on give no
+       commit record on this design, but tile 0's decoder is then slow enough
+       that the window of its second patch can miss its own deadline, which
+       the model does not predict, so those rates are not used.
+   * - Seam deadline test
+     - ``top_seam_soft`` holds the merges of ``top_seam_late_owner`` and fails
+       on the same seam-edge ties (see the seam-edge rank item above). Its
+       hold check passed: hold was high whenever a seam window was late by
+       the specified rule, so the test does not show the seam deadline
+       reference above.
    * - Late flag of a patch not yet started
      - A window of a two-round patch whose ALLOC round waits until it is
        erased is late from A + 4 but is known to the scheduler only once

@@ -21,6 +21,8 @@
 #     seam window, in the order the seam windows end (last layer, then owner); an aborted
 #     window has none
 #   merge id owner partner vertical S E: one per merge of the run
+#   seam_deadline owner first_round layer: one per seam window, the last layer of the later
+#     tile window that commits its last round, which its deadlines count from
 #   byproduct owner E z x: what the split at E folds into the owner's frame; a frame
 #     state with through >= E lists it folded in, and a FRAME reply sent before the seam
 #     record of that merge has been seen may still lack it
@@ -46,7 +48,7 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
                        SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
                        result_word)
-from surgery import Planted
+from surgery import REBUILD_BEFORE, REBUILD_HEADER, Planted, Rebuild
 
 # Rounds between a command's send round and the round it names
 SEND_LEAD = 9
@@ -100,6 +102,7 @@ class Scenario:
         self.counters = {}
         self.counters_min = {}
         self.check_faults = False
+        self.rebuilds = []
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -873,15 +876,16 @@ def hard_abort_scenario(name, variant, seed):
     return scenario, run_rounds
 
 
-def recovery_merge_scenario(name, seed, extra=None, p=0.004):
-    """Tiles 0 and 1 at d = 5 merged from S = 30 to E = 35, with the fault log checked."""
+def recovery_merge_scenario(name, seed, extra=None, p=0.004, start=30, bases="ZZ"):
+    """Tiles 0 and 1 at d = 5 merged from S = 30 (or start) to E = S + 5, with the fault log
+    checked."""
     def more(scenario, start, end):
         scenario.check_faults = True
         if extra is not None:
             extra(scenario, start, end)
         if scenario.dropped:
             scenario.expect_hold = True
-    return merge_pair_scenario(name, seed, p=p, extra=more)
+    return merge_pair_scenario(name, seed, bases=bases, p=p, start=start, extra=more)
 
 
 def soft_late(scenario):
@@ -1056,6 +1060,227 @@ SLOW_SCENARIOS.update(RECOVERY_SLOW)
 DEFAULT_SEEDS.update({"recovery_a": 120, "recovery_b": 121})
 
 
+# Erased allocation rounds
+
+def drop_rounds(tile, first, stop, frames=12):
+    """Drop the packets of a tile from round first to stop - 1, and send a FRAME of the tile
+    in each of the rounds from first + 1 on, while its allocation takes effect."""
+    def extra(scenario, *_):
+        scenario.dropped.extend((tile, r) for r in range(first, stop))
+        for send_round in range(first + 1, first + 1 + frames):
+            scenario.command(send_round, OP_FRAME, tile_a=tile, round=send_round)
+    return extra
+
+
+def alloc_erased_merge(scenario, start, end):
+    """Every round of tile 1, an X patch east of the seam, from A = 11 to S - 1 dropped: the
+    allocation event goes out erased when the builder builds S, and the merge outcome takes
+    the tile's Z offset as 0 plus its committed bottom flips."""
+    drop_rounds(1, 11, start, frames=start - 11 + 12)(scenario)
+
+
+ALLOC_ERASED_SCENARIOS = {
+    "alloc_erased_a": lambda seed: recovery_static_scenario(
+        "alloc_erased_a", "A", seed, extra=drop_rounds(1, 11, 13)),
+    "alloc_erased_b": lambda seed: recovery_static_scenario(
+        "alloc_erased_b", "B", seed, extra=drop_rounds(1, 11, 13)),
+    "alloc_erased_long": lambda seed: recovery_static_scenario(
+        "alloc_erased_long", "A", seed, extra=drop_rounds(2, 12, 16)),
+    "alloc_erased_merge": lambda seed: recovery_merge_scenario(
+        "alloc_erased_merge", seed, extra=alloc_erased_merge, start=20, bases="ZX"),
+}
+SCENARIOS.update(ALLOC_ERASED_SCENARIOS)
+DEFAULT_SEEDS.update({name: 150 + index
+                      for index, name in enumerate(sorted(ALLOC_ERASED_SCENARIOS))})
+
+
+# Link receiver live range across a patch change
+
+CNT_PKT_STRAY = 2
+CNT_PKT_LATE = 4
+
+
+def live_change_scenario(name, seed, lost):
+    """Tiles 0 and 1 read out at M and allocated again at M + 1 with another distance and
+    basis, while tile 2 runs throughout. lost(scenario, tile, M) damages packet M, so that
+    the new patch's first packets arrive before the builder has built M; they must be
+    accepted, so no packet counts as stray or late."""
+    scenario = Scenario(name, "A", seed)
+    chains = {
+        0: ((10, 5, "Z", 40), (41, 3, "X", 70)),
+        1: ((11, 3, "X", 30), (31, 5, "Z", 71)),
+        2: ((12, 7, "Z", 72),),
+    }
+    for tile, chain in chains.items():
+        for alloc_round, distance, basis, measure_round in chain:
+            scenario.patch(tile, alloc_round, distance, basis, measure_round, 0.003,
+                           alloc_send=alloc_round - 8, measure_send=measure_round - 8)
+    lost(scenario, 0, 40)
+    lost(scenario, 1, 30)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    scenario.counters[CNT_PKT_STRAY] = 0
+    scenario.counters[CNT_PKT_LATE] = 0
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 5, [0, 1, 2], [0, 1, 2])
+    return scenario, run_rounds
+
+
+def lose_corrupted(scenario, tile, round_number):
+    """Tile 0's readout recovered by a replay, tile 1's erased with every replay corrupted."""
+    if tile == 0:
+        scenario.corrupted.append((tile, round_number))
+    else:
+        scenario.corrupted_all.append((tile, round_number))
+
+
+LIVE_CHANGE_SCENARIOS = {
+    "live_change_drop": lambda seed: live_change_scenario(
+        "live_change_drop", seed, lambda s, tile, r: s.dropped.append((tile, r))),
+    "live_change_corrupt": lambda seed: live_change_scenario(
+        "live_change_corrupt", seed, lose_corrupted),
+}
+SCENARIOS.update(LIVE_CHANGE_SCENARIOS)
+DEFAULT_SEEDS.update({"live_change_drop": 160, "live_change_corrupt": 161})
+
+
+# One tile never delays another
+
+def wait_others_scenario(name, seed):
+    """The tile 0 chain of alloc_behind_wait with its first patch at a noise rate of 1.6 %, so
+    that the final window 23..40 decodes for longer and the third ALLOC would make the
+    raw-event port wait from about round 44 for several rounds, beside tiles that need the
+    port in that time: tiles 2 and 3 merged from S = 45 to E = 48 and tiles 6 and 7 from
+    S = 49 to E = 52 (d = 3), whose reaction times the bench checks against the requirement,
+    tile 5 allocated at 44, tile 1 with a two-round patch from 44 and a new patch from 47,
+    and tile 4 read out at 47 and allocated again at 48. These tiles start at 38 or later,
+    after the deadline pulse that aborts tile 0's first window; each of their windows has
+    the default hard deadline of 8 rounds, and the model expects none aborted."""
+    scenario = Scenario(name, "A", seed)
+    chain = ((10, 13, "Z", 40, 0.016), (41, 13, "X", 42, 0.004), (43, 13, "Z", 80, 0.004))
+    for alloc_round, distance, basis, measure_round, p in chain:
+        scenario.patch(0, alloc_round, distance, basis, measure_round, p,
+                       alloc_send=alloc_round - 8, measure_send=measure_round - 8)
+    scenario.patch(5, 44, 3, "X", 80, 0.01, alloc_send=36, measure_send=70)
+    scenario.patch(1, 44, 3, "Z", 46, 0.003, alloc_send=36, measure_send=37)
+    scenario.patch(1, 47, 3, "X", 80, 0.003, alloc_send=38, measure_send=70)
+    for tile in (2, 3, 6, 7):
+        scenario.patch(tile, 38, 3, "Z", 80, 0.003, measure_send=70)
+    scenario.merge(2, 3, 45, 3)
+    scenario.merge(6, 7, 49, 3)
+    scenario.patch(4, 38, 3, "X", 47, 0.003, measure_send=39)
+    scenario.patch(4, 48, 3, "Z", 80, 0.003, alloc_send=40, measure_send=70)
+    scenario.deadline_pulse(36, 37)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [5, 0, 2, 4, 7], [0, 5, 3, 6])
+    return scenario, run_rounds
+
+
+SCENARIOS["wait_others"] = lambda seed: wait_others_scenario("wait_others", seed)
+DEFAULT_SEEDS["wait_others"] = DEFAULT_SEEDS["alloc_behind_wait"]
+
+
+# Late flag of a patch not yet started
+
+def late_unstarted_scenario(name, seed):
+    """A two-round patch of tile 5 from A = 28 to M = 30 whose packet A is dropped, with
+    SOFT_DEADLINE at one round from round 20 to 40: its one window, last layer 30, is late
+    from round 31, while round A waits for its erasure at 34, and hold must be high from
+    then on. Tile 0 runs beside it at d = 3."""
+    scenario = Scenario(name, "A", seed)
+    scenario.patch(0, 10, 3, "Z", 60, 0.003, measure_send=40)
+    scenario.patch(5, 28, 3, "X", 30, 0.003, alloc_send=19, measure_send=21)
+    scenario.dropped.append((5, 28))
+    scenario.check_faults = True
+    soft_late(scenario)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 7, [0, 5], [0, 5])
+    return scenario, run_rounds
+
+
+SCENARIOS["late_unstarted"] = lambda seed: late_unstarted_scenario("late_unstarted", seed)
+DEFAULT_SEEDS["late_unstarted"] = 180
+
+
+# Seam window deadlines
+
+def seam_soft_scenario(name, seed):
+    """The merges of seam_late_owner, whose eight ZZ seam windows still queue on the two seam
+    decoders after the tile windows that commit their last rounds, with SOFT_DEADLINE at one
+    round from round 60 to 74. The bench checks hold against every seam window too: late one
+    round after the last layer of the later tile window that commits its last round, which
+    is earlier than the newest tile window queued meanwhile, until its commit record."""
+    scenario, run_rounds = seam_late_owner_scenario(name, seed)
+    scenario.csr(60, CSR_DEADLINES, 1)
+    scenario.csr(74, CSR_DEADLINES, 0)
+    scenario.expect_hold = True
+    scenario.counters_min[CNT_WINDOW_LATE] = 1
+    scenario.check_faults = True
+    return scenario, run_rounds
+
+
+SCENARIOS["seam_soft"] = lambda seed: seam_soft_scenario("seam_soft", seed)
+DEFAULT_SEEDS["seam_soft"] = DEFAULT_SEEDS["seam_late_owner"]
+
+
+# Rebuild limits
+
+def upset_now(scenario, tile, address, bits, cycle, why):
+    scenario.upsets.append((f"bank:{tile}:{address}:{bits:x}:{cycle}:now", why))
+
+
+def rebuild_limit(kind):
+    """Tile 2 (d = 7) restarts its window 19..32 for a double-bit upset in the detector row
+    header of round 32, and the rebuild meets a second double-bit upset placed at round 31.5,
+    after the builder has read the raw row and before the window is decoded: the raw header
+    of round 28 (erased from the rebuild on), or payload word 2 of round 18, the row before
+    the window (round 18 is erased and logged, and round 19 becomes the reference with its
+    detectors erased). The window is decoded again, not aborted."""
+    def extra(scenario):
+        scenario.expect_hold = True
+        upset_detector_header(scenario, 2, 32, 0x6)
+        cycle = 31 * ROUND_CYCLES + ROUND_CYCLES // 2
+        if kind == REBUILD_HEADER:
+            upset_now(scenario, 2, bank_address(RAW_RING, 28, 0), 0x6, cycle,
+                      "raw header of tile 2 round 28, after the builder has built the round")
+            scenario.rebuilds.append(Rebuild(2, 19, REBUILD_HEADER, 28))
+        else:
+            upset_now(scenario, 2, bank_address(RAW_RING, 18, 2), 0x6, cycle,
+                      "raw payload word 2 of tile 2 round 18, after the builder has built "
+                      "the round")
+            scenario.rebuilds.append(Rebuild(2, 19, REBUILD_BEFORE, 18))
+        scenario.counters[CNT_WINDOW_RESTART] = 1
+    return extra
+
+
+REBUILD_SCENARIOS = {
+    "rebuild_header": lambda seed: recovery_static_scenario(
+        "rebuild_header", "A", seed, extra=rebuild_limit(REBUILD_HEADER)),
+    "rebuild_before": lambda seed: recovery_static_scenario(
+        "rebuild_before", "A", seed, extra=rebuild_limit(REBUILD_BEFORE)),
+}
+SCENARIOS.update(REBUILD_SCENARIOS)
+DEFAULT_SEEDS.update({"rebuild_header": 200, "rebuild_before": 201})
+
+
+def seam_rebuild(scenario, start, end):
+    """A double-bit upset in the detector row header of tile 1 round 30 = S, placed at round
+    38.5: the tile windows 21..30 and 26..35 of the model's plan have read it by then, and the
+    seam window 30..35, which reads the headers of both tiles' rows, waits for the tile
+    windows 30..40 and 31..40 to commit. Its rows are rebuilt and it is decoded again, so
+    every result and record is as without the upset."""
+    upset_now(scenario, 1, bank_address(DETECTOR_RING, start, 0), UPSET_BITS_3_17,
+              38 * ROUND_CYCLES + ROUND_CYCLES // 2,
+              "detector row header of tile 1 round S, after its tile windows have read it")
+    scenario.faults.append((FAULT_RING_UNCORRECTABLE, 1, start))
+
+
+RECOVERY_SCENARIOS["seam_rebuild"] = lambda seed: recovery_merge_scenario(
+    "seam_rebuild", seed, extra=seam_rebuild)
+SCENARIOS["seam_rebuild"] = RECOVERY_SCENARIOS["seam_rebuild"]
+DEFAULT_SEEDS["seam_rebuild"] = 210
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1160,6 +1385,10 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         lines.append(f"corrupt_all {tile} {round_number}")
     for tile, round_number in scenario.upset_erased:
         lines.append(f"erase {tile} {round_number}")
+    for rebuild in scenario.rebuilds:
+        lines.append(f"# rebuild of tile {rebuild.tile} window {rebuild.window} erases round "
+                     f"{rebuild.round}")
+        lines.append(f"erase {rebuild.tile} {rebuild.round}")
     for text, why in scenario.upsets:
         lines.append(f"# {why}")
         lines.append(f"upset {text}")
@@ -1194,6 +1423,9 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         for record in model.seam_records():
             lines.append(f"seam {record.tile} {record.first_round} {record.commit_layers} "
                          f"{int(record.final)} {record.outcome_cut} {record.byproduct}")
+        for (key, first), layer in sorted(model.surgery.seam_deadline_layer.items()):
+            owner = [m.owner for m in model.merges if m.key == key][0]
+            lines.append(f"seam_deadline {owner} {first} {layer}")
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "
@@ -1247,7 +1479,7 @@ def generate(name, folder, seed=None):
                      planted=scenario.planted, dropped=scenario.dropped,
                      deadline_pulses=scenario.deadline_pulses,
                      erased=scenario.corrupted_all + scenario.upset_erased,
-                     seam_aborts=scenario.seam_aborts)
+                     seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):
