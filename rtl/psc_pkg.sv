@@ -1,12 +1,23 @@
 // Pescara-QEC shared definitions
 
+// Product sizes, which the formal build overrides with a small configuration
+`ifndef PSC_NUM_TILES
+`define PSC_NUM_TILES 8
+`endif
+`ifndef PSC_MAX_DISTANCE
+`define PSC_MAX_DISTANCE 13
+`endif
+`ifndef PSC_MAX_LAYERS
+`define PSC_MAX_LAYERS 32
+`endif
+
 package psc_pkg;
 
   // Grid and lattice sizes
-  localparam int unsigned NUM_TILES = 8;
-  localparam int unsigned TILE_W = 3;
+  localparam int unsigned NUM_TILES = `PSC_NUM_TILES;
+  localparam int unsigned TILE_W = $clog2(NUM_TILES);
   localparam int unsigned TILE_FIELD_W = 4;
-  localparam int unsigned MAX_DISTANCE = 13;
+  localparam int unsigned MAX_DISTANCE = `PSC_MAX_DISTANCE;
   localparam int unsigned MIN_DISTANCE = 3;
   localparam int unsigned DIST_W = 4;
   localparam int unsigned NUM_GRAPHS = 2;
@@ -19,15 +30,15 @@ package psc_pkg;
   localparam int unsigned CYCLE_W = 16;
 
   // Node addressing {layer, plaquette row, half-column}
-  localparam int unsigned LAYER_W = 5;
-  localparam int unsigned MAX_LAYERS = 32;
-  localparam int unsigned LAYER_COUNT_W = 6;
-  localparam int unsigned ROW_W = 4;
-  localparam int unsigned HCOL_W = 3;
-  localparam int unsigned NODE_ADDR_W = LAYER_W + ROW_W + HCOL_W;
-  localparam int unsigned NODE_COUNT = 1 << NODE_ADDR_W;
+  localparam int unsigned MAX_LAYERS = `PSC_MAX_LAYERS;
+  localparam int unsigned LAYER_W = $clog2(MAX_LAYERS);
+  localparam int unsigned LAYER_COUNT_W = LAYER_W + 1;
   localparam int unsigned MAX_ROWS = MAX_DISTANCE + 1;
   localparam int unsigned MAX_HCOLS = (MAX_DISTANCE - 1) / 2;
+  localparam int unsigned ROW_W = $clog2(MAX_ROWS);
+  localparam int unsigned HCOL_W = (MAX_HCOLS > 1) ? $clog2(MAX_HCOLS) : 1;
+  localparam int unsigned NODE_ADDR_W = LAYER_W + ROW_W + HCOL_W;
+  localparam int unsigned NODE_COUNT = 1 << NODE_ADDR_W;
   localparam int unsigned NODE_EDGES = 6;
   localparam int unsigned EDGE_IDX_W = 3;
 

@@ -17,15 +17,16 @@ package psc_uf_pkg;
   };
 
   // Work queue
-  localparam int unsigned QUEUE_WORDS = 2048;
-  localparam int unsigned QUEUE_ADDR_W = 11;
+  localparam int unsigned QUEUE_WORDS = NODE_COUNT / 2;
+  localparam int unsigned QUEUE_ADDR_W = NODE_ADDR_W - 1;
   localparam int unsigned QUEUE_PUSH_DEPTH = 8;
   localparam int unsigned QUEUE_POP_DEPTH = 4;
   localparam int unsigned QUEUE_SPACE_W = 4;
 
   // Touched list and fused-edge buffer
-  localparam int unsigned TOUCHED_DEPTH = 315;
-  localparam int unsigned TOUCHED_ADDR_W = 9;
+  // A table of fewer than 630 nodes lists half of them
+  localparam int unsigned TOUCHED_DEPTH = (NODE_COUNT / 2 > 315) ? 315 : NODE_COUNT / 2;
+  localparam int unsigned TOUCHED_ADDR_W = $clog2(TOUCHED_DEPTH);
   localparam int unsigned FUSED_DEPTH = 8;
   localparam int unsigned FUSED_SPACE_W = 4;
 
@@ -69,8 +70,8 @@ package psc_uf_pkg;
     PH_STOPPED = 4'd10
   } phase_e;
 
-  // Longest parent chain that union by size allows in a table of 4,096 nodes
-  localparam int unsigned MAX_CHAIN = 12;
+  // Longest parent chain that union by size allows, one step per doubling of the table
+  localparam int unsigned MAX_CHAIN = NODE_ADDR_W;
 
   typedef struct packed {
     logic odd;
