@@ -50,7 +50,9 @@ module psc_cmd_ctrl_checker
 
     // Promote handshake and records
     input logic        [NUM_TILES-1:0] build_cmd_promote_i,
+    input round_t      [NUM_TILES-1:0] build_cmd_promote_round_i,
     input logic        [NUM_TILES-1:0] cmd_build_promote_done_o,
+    input logic        [NUM_TILES-1:0] cmd_build_promoted_o,
     input layout_rec_t [NUM_TILES-1:0] cmd_build_shadow_o,
     input layout_rec_t [NUM_TILES-1:0] cmd_build_active_o
 );
@@ -75,6 +77,12 @@ module psc_cmd_ctrl_checker
     round_t diff;
     diff = r - x;
     return (diff != '0) && !diff[RoundMsb];
+  endfunction
+
+  function automatic logic round_reached(input round_t r, input round_t x);
+    round_t diff;
+    diff = x - r;
+    return !diff[RoundMsb];
   endfunction
 
   // Command stream rules of the sender, checked so that a bench fault shows at once
@@ -233,6 +241,28 @@ module psc_cmd_ctrl_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       pop[t] |=> (cmd_build_active_o[t] == shadow_q));
 
+    // Layout changes only at a round boundary: the builder sees a new active record only in the
+    // cycle that ends its promote, and the command was due at the round that it asked for
+    round_t request_round_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        request_round_q <= '0;
+      end else if (build_cmd_promote_i[t]) begin
+        request_round_q <= build_cmd_promote_round_i[t];
+      end
+    end
+
+    assert_active_at_boundary :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      !cmd_build_promoted_o[t] |-> (cmd_build_active_o[t] == active_q));
+
+    assert_promote_due :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      cmd_build_promoted_o[t] && cmd_build_active_o[t].valid |-> round_reached(
+        cmd_build_active_o[t].round, request_round_q
+    ));
+
     // The shadow record changes only on a promote or a push into an empty queue
     assert_shadow_on_promote :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -285,7 +315,9 @@ bind psc_cmd_ctrl psc_cmd_ctrl_checker u_checker (
     .stale_open_tiles(stale_open_tiles),
     .stale_closed(stale_closed),
     .build_cmd_promote_i(build_cmd_promote_i),
+    .build_cmd_promote_round_i(build_cmd_promote_round_i),
     .cmd_build_promote_done_o(cmd_build_promote_done_o),
+    .cmd_build_promoted_o(cmd_build_promoted_o),
     .cmd_build_shadow_o(cmd_build_shadow_o),
     .cmd_build_active_o(cmd_build_active_o)
 );
