@@ -291,8 +291,36 @@ module psc_uf_engine_checker
     else $error("graph %0d: %0d odd clusters, counter says %0d", g, odd, expected_odd);
   endfunction
 
+  // Chains within the bound, or with parity_check root parities equal to their members' defects
+  function automatic logic cluster_check(input logic g, input logic parity_check);
+    logic [1:0] checks;
+    bit parity[NODE_COUNT];
+    int steps;
+    node_addr_t root;
+    checks = 2'b11;
+    for (int a = 0; a < NODE_COUNT; a++) begin
+      parity[a] = 1'b0;
+    end
+    for (int a = 0; a < NODE_COUNT; a++) begin
+      root = chain_root(g, NODE_ADDR_W'(a), steps);
+      if (steps > int'(MAX_CHAIN)) begin
+        checks[1] = 1'b0;
+      end
+      if (shadow[g][a] != CLEAN_WORD) begin
+        parity[root] ^= shadow[g][a].defect;
+      end
+    end
+    for (int a = 0; a < NODE_COUNT; a++) begin
+      if (shadow[g][a].is_root && (shadow[g][a].parity != parity[a])) begin
+        checks[0] = 1'b0;
+      end
+    end
+    return parity_check ? checks[0] : checks[1];
+  endfunction
+
   for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_shadow
     phase_e phase_q;
+    logic   step_end;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -365,6 +393,20 @@ module psc_uf_engine_checker
         end
       end
     end
+
+    // Parent chains and cluster parities at the end of every growth step
+    assign step_end = (phase_q == PH_SETTLE) && (phase[g] != PH_SETTLE)
+        && (phase[g] != PH_STOPPED) && swept[g];
+
+    assert_chain_bound :
+    assert property (@(posedge clk_i) disable iff (!checks_on) step_end |-> cluster_check(
+        1'(g), 1'b0
+    ));
+
+    assert_cluster_parity :
+    assert property (@(posedge clk_i) disable iff (!checks_on) step_end |-> cluster_check(
+        1'(g), 1'b1
+    ));
 
     // Finds end within the chain bound
     assert_find_chain :
