@@ -70,6 +70,7 @@ psc_decode_bind.sv
 psc_det_build_checker.sv
 psc_win_sched_checker.sv
 psc_sched_span_checker.sv
+psc_sched_tile_checker.sv
 psc_seam_sched_checker.sv
 psc_frame_merge_checker.sv
 psc_frame_out_checker.sv

@@ -9,4 +9,5 @@ psc_seam_sched.sv
 psc_win_sched.sv
 psc_win_sched_checker.sv
 psc_sched_span_checker.sv
+psc_sched_tile_checker.sv
 psc_seam_sched_checker.sv
