@@ -25,6 +25,7 @@ MUTANT_JOBS ?= 2
 
 include dv/tests.mk
 include tools/flow.mk
+include dv/formal/formal.mk
 
 # Record a finished CI target, refusing one that had nothing to check
 define ci_done
