@@ -1,7 +1,7 @@
 # Formal proofs of the small configuration
 
 SBY ?= sby
-FORMAL_PROOFS ?= layout commit frame
+FORMAL_PROOFS ?= layout commit frame uf
 FORMAL_TIMEOUT ?= 900
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sv dv/formal/*.sby)
@@ -31,7 +31,7 @@ $(FORMAL_DIR)/%.ok: $(RTL_FILES) $(FORMAL_FILES)
 $(foreach p,$(FORMAL_PROOFS),$(eval formal-$(p): $(FORMAL_DIR)/$(p).ok))
 
 # Proofs that fail or do not finish for a listed known issue run alone and stay out of the gate
-FORMAL_KNOWN_FAILING ?=
+FORMAL_KNOWN_FAILING ?= uf
 FORMAL_GATE := $(filter-out $(FORMAL_KNOWN_FAILING),$(FORMAL_PROOFS))
 
 formal: $(foreach p,$(FORMAL_GATE),$(FORMAL_DIR)/$(p).ok)
