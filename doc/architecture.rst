@@ -30,12 +30,13 @@ parameters.
    * - ``GRID_ROWS`` x ``GRID_COLS``
      - 2 x 4
      - 2 x 4
-     - tile grid (formal runs use 1 x 2)
+     - tile grid
 
 In variant B, generate blocks remove the seam decoders, the seam store and the
 merge state, and the command controller rejects MERGE and SPLIT with
 ``UNSUPPORTED``. ``MAX_DISTANCE`` is a package constant of 13 that sizes every
-table. The run-time distance of a tile is set by its ALLOC command and is odd
+table. The formal proofs build a small configuration of the package, which
+the section "Formal proofs" describes. The run-time distance of a tile is set by its ALLOC command and is odd
 between 3 and 13.
 
 Units
@@ -1300,6 +1301,172 @@ Errors and recovery
 
 The fault log is a FIFO of records {kind, tile, round} that software reads
 through the CSR port. It has an overflow flag.
+
+Formal proofs
+-------------
+
+Five properties are checked with SymbiYosys on a small configuration of the
+package. Commit order, layout timing and frame updates are proved for every
+cycle. The chain bound and the cluster parity of the union-find engine are
+checked from reset only, and that check does not finish. ``make formal`` runs
+every proof but the known failing ones, prints each result as it ends and
+fails on any failed, undecided or timed-out proof. ``make formal-NAME`` runs
+one proof, and the logs and counterexample traces are kept under
+``$(BUILD)/formal``. The proofs need ``sby``, ``yosys`` with ``read_slang``,
+``yices-smt2`` and ``yosys-abc`` on the path.
+
+Small configuration
+~~~~~~~~~~~~~~~~~~~
+
+The package takes its sizes from three macros, and every width follows from
+them. Without the macros the package keeps the product sizes, so the product
+build is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - product
+     - formal
+     - sets
+   * - ``PSC_NUM_TILES``
+     - 8
+     - 2
+     - ``NUM_TILES``, ``TILE_W``
+   * - ``PSC_MAX_DISTANCE``
+     - 13
+     - 3
+     - ``MAX_DISTANCE``, ``ROW_W``, ``HCOL_W`` and the stabilizer fields
+   * - ``PSC_MAX_LAYERS``
+     - 32
+     - 4
+     - ``MAX_LAYERS``, ``LAYER_W``, ``LAYER_COUNT_W``
+
+At distance 3 with four layers a node table holds 32 words, the work queues
+16, the touched list 16 (a table of fewer than 630 nodes lists half of its
+nodes) and the chain bound ``MAX_CHAIN`` is 5, one link per doubling of the
+table. The small configuration leaves out tiles 2 to 7, every distance above
+3, windows of more than four layers and the product sizes of the queues and
+the touched list. The payload offsets of the syndrome packets also follow
+``MAX_DISTANCE``, so the link receiver and the builder do not match the packet
+format of the interface specification in it, and no proof uses them. The
+round counters keep their 24 bits.
+
+Properties
+~~~~~~~~~~
+
+Each proof instantiates one unit in a harness module (``dv/formal``) that
+drives its inputs freely within the assumptions below. A checker module bound
+into the unit holds the proof's assertions. Each assertion is a clocked
+``assert property`` of one expression, which is the form that the synthesis
+reader of the proofs takes. The same properties are concurrent assertions in
+the units' own checkers, so every simulation test checks them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - engine and strength
+     - make target
+   * - every tile-round commits once and in order: a retired window that
+       does not open a patch starts at the round after the last committed
+       round
+     - ``psc_sched_tile`` with two window slots
+     - k-induction with yices, proved at depth 6
+     - ``formal-commit``
+   * - layout changes only at round boundaries: the active record that the
+       builder reads changes only in the cycle that ends its promote, the
+       promoted command was due at the requested round, and a promote is
+       answered two cycles after its request
+     - ``psc_layout_table``, both tiles
+     - k-induction with yices, proved at depth 6
+     - ``formal-layout``
+   * - frame updates are neither lost nor duplicated: each commit record
+       that the unit takes is applied once, none is taken over a record not
+       yet applied, and each frame bit is the XOR of the cut parities of the
+       records applied since the tile's ALLOC
+     - ``psc_frame_out`` in variant B, both tiles
+     - k-induction with yices, proved at depth 4
+     - ``formal-frame``
+   * - parent chains reach a root within ``MAX_CHAIN`` links, and the
+       parity of every root is the XOR of its members' defects, at the end
+       of every growth step
+     - ``psc_uf_engine``, both graphs
+     - bounded model check with ABC ``bmc3`` from reset to 80 cycles, which
+       does not finish (see below and the known issues)
+     - ``formal-uf``
+
+The commit, layout and frame proofs add lemmas to the bound checker so that
+induction can start from any state that meets them: the queue contents follow
+each other, the shadow record names the head entry, and the held commit
+record is the one that was taken. The lemmas are proved with the property.
+
+Assumptions
+~~~~~~~~~~~
+
+Every harness holds reset in the first cycle. The other assumptions restate
+the protocol of the unit's neighbours, each of which the neighbour's own
+checker asserts in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - assumption
+     - reason
+   * - commit
+     - the decoder answers only a job that it holds
+     - a tile decoder sends one done per job taken
+   * - commit
+     - the scheduler retires a window only when the tile offers it
+     - the window scheduler grants a retire only on the tile's request
+   * - layout
+     - the builder keeps one promote in flight, with no request in the two
+       cycles after one
+     - the builder lane waits for the promote's done pulse
+   * - layout
+     - the controller pushes only ALLOC, MERGE, SPLIT and MEASURE, and only
+       into a queue with room
+     - the command checks queue only timed commands and reject a command
+       whose queue is full
+   * - frame
+     - none beyond reset
+     -
+   * - uf
+     - jobs of distance 3 with one to four layers and a commit region within
+       the window; row reads answered in order and only after their request,
+       with no uncorrectable word; the peel units neither read nor write the
+       tables; reset stays released after the first cycle
+     - the scheduler sends only such jobs, and the window store answers every
+       read in order; the peeling phase comes after the growth steps that
+       the proof checks
+
+The frame proof leaves out variant A, whose merge unit folds split byproducts
+and closure parities into the frames. The commit proof says nothing about the
+first window of a patch, whose first round comes from the builder.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run once against a copy of the RTL with one deliberate test
+fault, and each proof then failed with a counterexample in bounded mode: a
+promote that ignores the head command's round (layout, 4 cycles), a plan that
+skips one round between windows (commit, 6 cycles), a commit record that stays
+valid after it is applied (frame, 7 cycles) and a record taken over a held one
+(frame, 6 cycles). The union-find check had no planted fault, because it does
+not reach a state after a union.
+
+The union-find check follows, at the end of every growth step, the parent
+chain of one node that the solver picks and the members of one root that it
+picks. The first growth step of the first window ends 48 cycles after reset,
+behind the sweep of both tables, and no trace of 55 cycles or fewer ends a
+growth step after a union. The check did not get past 50 cycles within
+several minutes, so it never reaches a state with a joined cluster and is
+listed as failing (``FORMAL_KNOWN_FAILING``). In simulation the engine checker
+asserts both properties on the product configuration at every step end
+(``assert_chain_bound``, ``assert_cluster_parity``) and the chain bound on
+every find (``assert_find_chain``).
 
 Budgets at d = 13
 -----------------

@@ -35,7 +35,7 @@ Features not built yet
      - The builder then sends the allocation event erased with parity 0, the
        frame unit sets the committed-through round to A - 2, and the offset
        of the other graph is not known.
-   * - SymbiYosys proofs, the pnr and coverage targets
+   * - the pnr and coverage targets
      - Not written.
 
 Weaknesses found by tests and reasoning
@@ -47,6 +47,21 @@ Weaknesses found by tests and reasoning
 
    * - item
      - reason
+   * - Scope of the formal proofs
+     - The proofs run on the small configuration of two tiles, distance 3
+       and four layers. The frame proof covers variant B only, so the
+       byproduct and closure folds of variant A are checked only by
+       simulation. The commit-order proof says nothing about the first window
+       of a patch, whose first round comes from the builder. The chain-bound
+       and cluster-parity check of the union-find engine is bounded, not a
+       proof, as the next line says.
+   * - Union-find formal check
+     - ``make formal-uf`` is a bounded model check of the engine from reset
+       and does not finish. It did not get past 50 cycles within several
+       minutes, and a growth step after a union needs more than 55, so it
+       checks no state with a joined cluster. It stays out of ``make formal``
+       through ``FORMAL_KNOWN_FAILING``. The chain bound and the cluster
+       parities are checked in simulation only.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125

@@ -118,8 +118,8 @@ reference model has tests of its own (`model`).
 ## Build and test
 
 You need Verilator 5.052, slang, Python 3 with NumPy, the team simulator and
-the synthesis tool on the `PATH`; `tools/README.rst` lists the versions and
-which tool runs each step.
+the synthesis tool on the `PATH`, and SymbiYosys with Yosys, yices and ABC for
+the proofs; `tools/README.rst` lists the versions and which tool runs each step.
 
 ```
 make ci            # lint, test, elab and mutants: the test command of CI
@@ -128,6 +128,7 @@ make test-top      # the top-level tests alone
 make lint          # Verilator -Wall and slang, variants A and B
 make elab          # synthesis read: no latch, loop, undriven or multiply driven net
 make mutants       # planted one-line faults, each applied to a copy of rtl/
+make formal        # SymbiYosys proofs on the small configuration (outside CI)
 make perf-decoder  # engine time at d = 13, p = 0.1 % (outside CI)
 make ler           # logical failure rates of the reference decoders (outside CI)
 make model         # Murphi models of the replay protocol (outside CI, needs rumur)
