@@ -1434,39 +1434,44 @@ checker asserts in simulation.
      - none beyond reset
      -
    * - uf
-     - jobs of distance 3 with one to four layers and a commit region within
-       the window; row reads answered in order and only after their request,
-       with no uncorrectable word; the peel units neither read nor write the
-       tables; reset stays released after the first cycle
-     - the scheduler sends only such jobs, and the window store answers every
-       read in order; the peeling phase comes after the growth steps that
-       the proof checks
+     - Jobs have distance 3, one to four layers and a commit region within
+       the window. Row reads are answered in order, only after their request
+       and without an uncorrectable word. The peel units neither read nor
+       write the tables, and reset stays released after the first cycle.
+     - The scheduler sends only such jobs, and the window store answers
+       every read in order. Peeling comes after the growth steps that the
+       check reads.
 
 The frame proof leaves out variant A, whose merge unit folds split byproducts
 and closure parities into the frames. The commit proof says nothing about the
 first window of a patch, whose first round comes from the builder.
 
-Planted faults
-~~~~~~~~~~~~~~
-
-Each proof was run once against a copy of the RTL with one deliberate test
-fault, and each proof then failed with a counterexample in bounded mode: a
-promote that ignores the head command's round (layout, 4 cycles), a plan that
-skips one round between windows (commit, 6 cycles), a commit record that stays
-valid after it is applied (frame, 7 cycles) and a record taken over a held one
-(frame, 6 cycles). The union-find check had no planted fault, because it does
-not reach a state after a union.
+Union-find check
+~~~~~~~~~~~~~~~~
 
 The union-find check follows, at the end of every growth step, the parent
 chain of one node that the solver picks and the members of one root that it
 picks. The first growth step of the first window ends 48 cycles after reset,
-behind the sweep of both tables, and no trace of 55 cycles or fewer ends a
+behind the sweep of both tables, and no trace of 59 cycles or fewer ends a
 growth step after a union. The check did not get past 50 cycles within
-several minutes, so it never reaches a state with a joined cluster and is
-listed as failing (``FORMAL_KNOWN_FAILING``). In simulation the engine checker
-asserts both properties on the product configuration at every step end
-(``assert_chain_bound``, ``assert_cluster_parity``) and the chain bound on
-every find (``assert_find_chain``).
+several minutes, nor past 52 when narrowed to one fixed two-layer job, so it
+never reaches a state with a joined cluster. It is listed as failing and
+stays out of ``make formal`` (``FORMAL_KNOWN_FAILING``). In simulation the
+engine checker asserts both properties on the product configuration at every
+step end (``assert_chain_bound``, ``assert_cluster_parity``) and the chain
+bound on every find (``assert_find_chain``).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each of the three proofs was run once against a copy of the RTL with one
+deliberate test fault per fault below, and each run failed with a
+counterexample in bounded mode: a promote that ignores the head command's
+round (layout, 4 cycles), a plan that skips one round between windows
+(commit, 6 cycles), a commit record that stays valid after it is applied
+(frame, 7 cycles) and a record taken over a held one (frame, 6 cycles). The
+union-find check had no planted fault, because it does not reach a state
+after a union.
 
 Budgets at d = 13
 -----------------

@@ -58,7 +58,7 @@ Weaknesses found by tests and reasoning
    * - Union-find formal check
      - ``make formal-uf`` is a bounded model check of the engine from reset
        and does not finish. It did not get past 50 cycles within several
-       minutes, and a growth step after a union needs more than 55, so it
+       minutes, and a growth step after a union needs more than 59, so it
        checks no state with a joined cluster. It stays out of ``make formal``
        through ``FORMAL_KNOWN_FAILING``. The chain bound and the cluster
        parities are checked in simulation only.
