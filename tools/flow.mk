@@ -45,8 +45,10 @@ DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2> /dev/null)
 # Tool presence and versions
 .PHONY: tools
 tools:
-	@for tool in $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN); do \
+	@for tool in $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) sby yosys yices-smt2 yosys-abc; do \
 	  command -v $$tool > /dev/null || { echo "$$tool not found on PATH: install it before this flow runs"; exit 1; }; \
+	done
+	@for tool in $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) sby yosys yices-smt2; do \
 	  $$tool --version 2>&1 | sed -n 1p; \
 	done
 
