@@ -23,6 +23,7 @@ top_flist = $(firstword $(FLIST_$(1)) $(wildcard rtl/$(1).f) $(DESIGN_F))
 
 include dv/tests.mk
 include tools/flow.mk
+include dv/formal/formal.mk
 
 # Record a finished CI target, refusing one that had nothing to check
 define ci_done
