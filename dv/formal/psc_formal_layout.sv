@@ -27,15 +27,16 @@ module psc_formal_layout
 
   localparam int unsigned RoundMsb = ROUND_W - 1;
 
-  logic        [NUM_TILES-1:0] table_ctrl_full;
-  logic        [NUM_TILES-1:0] cmd_build_promote_done;
-  logic        [NUM_TILES-1:0] cmd_build_promoted;
-  layout_rec_t [NUM_TILES-1:0] cmd_build_shadow;
-  layout_rec_t [NUM_TILES-1:0] cmd_build_active;
-  logic        [NUM_TILES-1:0] layout_link_live;
-  round_t      [NUM_TILES-1:0] layout_link_alloc_round;
-  logic        [NUM_TILES-1:0] layout_link_measure_valid;
-  round_t      [NUM_TILES-1:0] layout_link_measure_round;
+  logic        [NUM_TILES-1:0]                    table_ctrl_full;
+  logic        [NUM_TILES-1:0]                    cmd_build_promote_done;
+  logic        [NUM_TILES-1:0]                    cmd_build_promoted;
+  layout_rec_t [NUM_TILES-1:0]                    cmd_build_shadow;
+  layout_rec_t [NUM_TILES-1:0]                    cmd_build_active;
+  logic        [NUM_TILES-1:0]                    layout_link_live;
+  round_t      [NUM_TILES-1:0]                    layout_link_alloc_round;
+  logic        [NUM_TILES-1:0]                    layout_link_measure_valid;
+  round_t      [NUM_TILES-1:0]                    layout_link_measure_round;
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_link_later;
 
   psc_layout_table #(
       .SURGERY_EN(1'b1)
@@ -64,7 +65,8 @@ module psc_formal_layout
       .layout_link_live_o         (layout_link_live),
       .layout_link_alloc_round_o  (layout_link_alloc_round),
       .layout_link_measure_valid_o(layout_link_measure_valid),
-      .layout_link_measure_round_o(layout_link_measure_round)
+      .layout_link_measure_round_o(layout_link_measure_round),
+      .layout_link_later_o        (layout_link_later)
   );
 
   // Start from reset
