@@ -302,7 +302,8 @@ cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
      - target miss
      - The layout table gives the receiver the ranges of the queued patches
        too, so the rounds of the new patch are live from its ALLOC round on.
-     - ``link_directed`` (case ``patch_change``); no top-level test yet
+     - ``top_live_change_drop``, ``top_live_change_corrupt``, and
+       ``link_directed`` (case ``patch_change``)
    * - P6
      - A FRAME command between the build of a new ALLOC round and the
        previous patch's readout outcome returned the old patch's flags while

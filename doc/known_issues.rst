@@ -73,12 +73,6 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
        marked untrusted, the merge and readout outcomes are trusted, and no
        ``FAULT_ALLOC_ERASED`` record is logged. This is the erased allocation
        event item above.
-   * - ``top_live_change_drop``, ``top_live_change_corrupt``
-     - With packet M of a tile's readout dropped or corrupted and the tile
-       allocated again at M + 1, the new patch's packets that arrive before
-       M is built count as stray (9 and 5) and their rounds are erased (6 and
-       3 erased rounds where 2 and 1 are expected). This is the link receiver
-       live range issue below.
    * - ``top_late_unstarted``
      - A two-round patch from A = 28 whose packet A is dropped, with
        ``SOFT_DEADLINE`` at one round: its window is late from round 31, but

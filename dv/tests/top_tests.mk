@@ -317,15 +317,12 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
 # model ranks the seam edges by the facing detector, so every scenario with such a tie fails
 # top_seam_soft: the merges of top_seam_late_owner, with its seam-edge ties
 # top_alloc_erased_merge: the frame unit does not yet take an erased allocation event
-# top_live_change_*: packets of a new patch that arrive before the old readout round M is built
-# are dropped as stray and erased
 # top_late_unstarted: hold rises only once round A of a patch is built, not when its window
 # turns late
 # top_seam_rebuild: a seam window that reads an uncorrectable detector-ring word is aborted
 TOP_KNOWN_FAILING := top_seam_tie_d3 top_merge_back_to_back top_seam_late_owner \
   top_backlog_short top_backlog top_recovery_short_a top_recovery_a top_seam_soft \
-  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt top_late_unstarted \
-  top_seam_rebuild
+  top_alloc_erased_merge top_late_unstarted top_seam_rebuild
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
