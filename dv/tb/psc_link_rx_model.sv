@@ -56,7 +56,7 @@ package psc_link_rx_model_pkg;
   typedef logic [RING_SLOTS-1:0] slot_bits_t;
 
   // Stimulus and block outputs seen at one clock edge
-  class sample_c;
+  typedef struct {
     longint cycle;
     bit in_reset;
     bit init_done;
@@ -96,7 +96,7 @@ package psc_link_rx_model_pkg;
     bit replay_request;
     bit replay_drop;
     bit round_erased;
-  endclass
+  } sample_t;
 
   // One packet as the block sees it on the stream
   class rx_packet_c;
@@ -501,7 +501,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Advance the model by one clock edge
-    function void step(input sample_c s);
+    function void step(input sample_t s);
       cycle = s.cycle;
       if (s.in_reset) begin
         reset();
@@ -538,7 +538,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Rebuild packets from the stream and apply the framing rule
-    function void monitor_step(input sample_c s);
+    function void monitor_step(input sample_t s);
       if (!s.syn_fire) begin
         return;
       end
@@ -736,7 +736,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Follow every timer state that the rules allow and keep those that match the block
-    function void timer_step(input sample_c s);
+    function void timer_step(input sample_t s);
       timer_state_t next[$];
       timer_state_t work[$];
       if (s.running && !prev_running) begin
@@ -992,7 +992,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Compare the verdict pulses with the packets that end
-    function void verdict_step(input sample_c s);
+    function void verdict_step(input sample_t s);
       verdict_e seen;
       int unsigned pulses;
       pulses = $countones({s.pkt_good, s.pkt_crc, s.pkt_stray, s.pkt_duplicate, s.pkt_late});
@@ -1175,7 +1175,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Compare raw log writes, in acceptance order per tile
-    function void write_step(input sample_c s);
+    function void write_step(input sample_t s);
       for (int t = 0; t < NUM_TILES; t++) begin
         if (s.write_fire[t]) begin
           write_t write;
@@ -1228,7 +1228,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Follow the valid and erased bitmaps of the builder
-    function void bitmap_step(input sample_c s);
+    function void bitmap_step(input sample_t s);
       for (int t = 0; t < NUM_TILES; t++) begin
         slot_bits_t rise_valid;
         slot_bits_t fall_valid;
@@ -1365,7 +1365,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // Check replay requests, drops and words
-    function void replay_step(input sample_c s);
+    function void replay_step(input sample_t s);
       int occupancy;
       occupancy = int'(request_pulses) - int'(words_out);
       if ((s.replay_request || s.replay_drop || s.round_erased)
@@ -1523,7 +1523,7 @@ package psc_link_rx_model_pkg;
     endfunction
 
     // The ring abort request names the round that must be released
-    function void abort_step(input sample_c s);
+    function void abort_step(input sample_t s);
       for (int t = 0; t < NUM_TILES; t++) begin
         if (s.abort[t] && expect_no_abort) begin
           fail($sformatf(

@@ -74,7 +74,7 @@ module tb_link_rx;
   longint cycle;
   frontend_c frontend;
   link_model_c model;
-  sample_c sample;
+  sample_t sample;
   packet_c tx_packet;
   int unsigned tx_beat;
 
@@ -1668,7 +1668,6 @@ module tb_link_rx;
     watchdog_fired = 1'b0;
     test_name = "setup";
     model = new(ReplayQueueDepth);
-    sample = new();
     defaults();
     if (!$value$plusargs("verbose_from=%d", verbose_from)) begin
       verbose_from = -1;
