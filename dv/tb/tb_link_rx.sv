@@ -52,6 +52,22 @@ module tb_link_rx;
   logic [NUM_TILES-1:0] sched_abort;
   round_t [NUM_TILES-1:0] sched_abort_round;
 
+  // Settings as the block sees them
+  typedef struct packed {
+    logic init_done;
+    logic start;
+    logic [15:0] round_period;
+    logic [3:0] miss_rounds;
+    logic [3:0] retry_rounds;
+    logic [7:0] replay_deadline;
+    logic [3:0] ahead_rounds;
+    logic [NUM_TILES-1:0] live;
+    round_t [NUM_TILES-1:0] alloc_round;
+    logic [NUM_TILES-1:0] measure_valid;
+    round_t [NUM_TILES-1:0] measure_round;
+  } drive_t;
+  drive_t drive_q;
+
   // Raw log
   logic [NUM_TILES-1:0] write_valid;
   logic [NUM_TILES-1:0] write_ready;
@@ -114,7 +130,7 @@ module tb_link_rx;
   ) u_dut (
       .clk_i                       (clk),
       .rst_ni                      (rst_n),
-      .init_done_i                 (init_done),
+      .init_done_i                 (drive_q.init_done),
       .syn_tvalid_i                (syn_tvalid),
       .syn_tready_o                (syn_tready),
       .syn_tdata_i                 (syn_tdata),
@@ -122,19 +138,19 @@ module tb_link_rx;
       .replay_tvalid_o             (replay_tvalid),
       .replay_tready_i             (replay_tready),
       .replay_tdata_o              (replay_tdata),
-      .csr_link_start_i            (csr_start),
-      .csr_link_round_period_i     (csr_round_period),
-      .csr_link_miss_rounds_i      (csr_miss_rounds),
-      .csr_link_retry_rounds_i     (csr_retry_rounds),
-      .csr_link_replay_deadline_i  (csr_replay_deadline),
-      .csr_link_ahead_rounds_i     (csr_ahead_rounds),
+      .csr_link_start_i            (drive_q.start),
+      .csr_link_round_period_i     (drive_q.round_period),
+      .csr_link_miss_rounds_i      (drive_q.miss_rounds),
+      .csr_link_retry_rounds_i     (drive_q.retry_rounds),
+      .csr_link_replay_deadline_i  (drive_q.replay_deadline),
+      .csr_link_ahead_rounds_i     (drive_q.ahead_rounds),
       .link_round_o                (link_round),
       .link_round_tick_o           (link_round_tick),
       .link_running_o              (link_running),
-      .layout_link_live_i          (layout_live),
-      .layout_link_alloc_round_i   (layout_alloc_round),
-      .layout_link_measure_valid_i (layout_measure_valid),
-      .layout_link_measure_round_i (layout_measure_round),
+      .layout_link_live_i          (drive_q.live),
+      .layout_link_alloc_round_i   (drive_q.alloc_round),
+      .layout_link_measure_valid_i (drive_q.measure_valid),
+      .layout_link_measure_round_i (drive_q.measure_round),
       .build_link_released_round_i (build_released),
       .sched_link_released_round_i (sched_released),
       .link_sched_abort_o          (sched_abort),
@@ -194,6 +210,26 @@ module tb_link_rx;
     cycle <= cycle + 1;
   end
 
+  // Register the settings at the rising edge
+  // The test thread writes the settings at the falling edge. A flop between them and the block
+  // keeps the block's combinational logic out of the simulator's active region, where Verilator
+  // would evaluate it again at every resume of the test thread.
+  always @(posedge clk) begin
+    drive_q <= '{
+        init_done: init_done,
+        start: csr_start,
+        round_period: csr_round_period,
+        miss_rounds: csr_miss_rounds,
+        retry_rounds: csr_retry_rounds,
+        replay_deadline: csr_replay_deadline,
+        ahead_rounds: csr_ahead_rounds,
+        live: layout_live,
+        alloc_round: layout_alloc_round,
+        measure_valid: layout_measure_valid,
+        measure_round: layout_measure_round
+    };
+  end
+
   // Round arithmetic modulo 2^24
   function automatic bit newer(input round_t a, input round_t b);
     return link_model_c::newer(a, b);
@@ -205,10 +241,10 @@ module tb_link_rx;
 
   // Tile live in a round as the layout inputs state it
   function automatic bit chip_live(input int unsigned tile, input round_t round);
-    if (!layout_live[tile] || !reached(layout_alloc_round[tile], round)) begin
+    if (!drive_q.live[tile] || !reached(drive_q.alloc_round[tile], round)) begin
       return 1'b0;
     end
-    return !layout_measure_valid[tile] || reached(round, layout_measure_round[tile]);
+    return !drive_q.measure_valid[tile] || reached(round, drive_q.measure_round[tile]);
   endfunction
 
   function automatic void tb_check(input bit condition, input string message);
@@ -223,7 +259,7 @@ module tb_link_rx;
   always @(posedge clk) begin
     sample.cycle = cycle;
     sample.in_reset = !rst_n;
-    sample.init_done = init_done;
+    sample.init_done = drive_q.init_done;
     sample.syn_fire = syn_tvalid && syn_tready;
     sample.syn_data = syn_tdata;
     sample.syn_last = syn_tlast;
@@ -233,16 +269,16 @@ module tb_link_rx;
     sample.round = link_round;
     sample.tick = link_round_tick;
     sample.running = link_running;
-    sample.period = int'(csr_round_period);
-    sample.miss_rounds = int'(csr_miss_rounds);
-    sample.retry_rounds = int'(csr_retry_rounds);
-    sample.replay_deadline = int'(csr_replay_deadline);
-    sample.ahead_rounds = int'(csr_ahead_rounds);
+    sample.period = int'(drive_q.round_period);
+    sample.miss_rounds = int'(drive_q.miss_rounds);
+    sample.retry_rounds = int'(drive_q.retry_rounds);
+    sample.replay_deadline = int'(drive_q.replay_deadline);
+    sample.ahead_rounds = int'(drive_q.ahead_rounds);
     for (int t = 0; t < NUM_TILES; t++) begin
-      sample.live[t] = layout_live[t];
-      sample.alloc_round[t] = layout_alloc_round[t];
-      sample.measure_valid[t] = layout_measure_valid[t];
-      sample.measure_round[t] = layout_measure_round[t];
+      sample.live[t] = drive_q.live[t];
+      sample.alloc_round[t] = drive_q.alloc_round[t];
+      sample.measure_valid[t] = drive_q.measure_valid[t];
+      sample.measure_round[t] = drive_q.measure_round[t];
       sample.released[t] = newer(sched_released[t], build_released[t]) ? build_released[t] :
           sched_released[t];
       sample.abort[t] = sched_abort[t];
@@ -267,7 +303,7 @@ module tb_link_rx;
     model.step(sample);
 
     // A correct stream is never stalled after the sweep
-    if (rst_n && require_ready && init_done && cycle >= ready_from_cycle) begin
+    if (rst_n && require_ready && drive_q.init_done && cycle >= ready_from_cycle) begin
       tb_checks++;
       if (!syn_tready) begin
         tb_check(1'b0, "syn_tready_o low on a correct stream");
