@@ -1234,6 +1234,7 @@ package psc_link_rx_model_pkg;
         slot_bits_t fall_valid;
         slot_bits_t rise_erased;
         slot_bits_t fall_erased;
+        slot_bits_t active;
         rise_valid  = s.build_valid[t] & ~prev_valid[t];
         fall_valid  = prev_valid[t] & ~s.build_valid[t];
         rise_erased = s.build_erased[t] & ~prev_erased[t];
@@ -1243,8 +1244,15 @@ package psc_link_rx_model_pkg;
                "tile %0d slots %h both valid and erased", t, s.build_valid[t] & s.build_erased[t]));
         end
 
-        // Valid rises in the cycle after the last word
+        // Visit the slots set now or at the last edge
+        // Every other slot has no edge and already has no clear pending.
+        active = s.build_valid[t] | s.build_erased[t] | prev_valid[t] | prev_erased[t];
         for (int slot = 0; slot < RING_SLOTS; slot++) begin
+          if (!active[slot]) begin
+            continue;
+          end
+
+          // Valid rises in the cycle after the last word
           if (rise_valid[slot]) begin
             checks++;
             valid_rises++;
