@@ -743,10 +743,11 @@ fails if any model finds a violation, runs past five minutes or cannot run.
 The figures below come from two runs of its script on 8 threads, except
 those of the messages and drift models, which come from runs after the
 coasting rule of the timer was added, on a machine shared with other jobs.
-There the messages model took 140 s in a run in which the pipeline model
-took 78 s. Under a heavier load it ran past the limit: 304 s when run
-alone, and cut off at 300 s in a run in which the pipeline model took
-178 s. Most of the messages model's time goes to its liveness check.
+The messages model's figures come from ``make model`` after the state
+reduction described below, on a machine with a load average of about 40 on
+8 cores. Before that reduction it had 5,661,066 states and took 140 s in a
+lightly loaded run and 304 s under a heavy load, past the limit.
+Most of its time goes to its liveness check.
 
 .. list-table::
    :header-rows: 1
@@ -762,8 +763,8 @@ alone, and cut off at 300 s in a run in which the pipeline model took
        the timer with the anchor, coasting, holds and clock drift, ring
        slots and reuse
      - 2 tiles, 5 rounds, ring of 4, at most 2 faults
-     - 5,661,066
-     - 140 s
+     - 1,475,718
+     - 127 s
    * - Pipeline
      - Cycle by cycle: header and payload stages, valid bitmap, raw log,
        detector ring, builder with substitution, windows, engine reads,
@@ -810,6 +811,17 @@ which a reuse meets a held slot without meeting an unresolved round. The
 pipeline model uses the same values, a hard deadline of 4 rounds and
 windows of one commit and one buffer round. The drift model keeps the
 reset values.
+
+The messages model merges states that differ only in values that no rule
+reads again. A released round's received, erased and good-first marks are
+cleared, a received round's good-first mark is cleared, a corrupted packet
+in flight keeps only its CRC flag, and once the front end has idled to its
+last step the drift and the free ticks stay at zero. Because none of these
+values is read again, the merge leaves no behaviour out and the list below
+is unchanged by it. The check that a live round is resolved past its
+deadline, and the liveness property, now apply to the rounds not yet
+released. A release of a live round that is neither received nor erased is
+an error, so a released round was resolved when it left.
 
 What the models leave out:
 

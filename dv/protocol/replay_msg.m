@@ -17,6 +17,11 @@
 -- even from outside the window, and an older one holds the timer (the
 -- phase restarts at the packet and the next cur - (r + 1) period ends do
 -- not tick), which here sets the drift as an anchor does but keeps cur.
+--
+-- State that no rule reads again is reset or left undefined, so that states
+-- which differ only there are one: the history of a released round, the
+-- good-first mark of a received round, all but the CRC of a corrupted packet,
+-- and the drift and free ticks once the front end has idled to its end.
 
 const
   TILES: 2;
@@ -110,7 +115,7 @@ var count: 0..NET_SLOTS;
 begin
   count := 0;
   for i: net_index_t do
-    if !isundefined(net[i].tile) then count := count + 1; end;
+    if !isundefined(net[i].crc_good) then count := count + 1; end;
   end;
   return count;
 end;
@@ -122,12 +127,16 @@ var placed: boolean;
 begin
   placed := false;
   for i: net_index_t do
-    if !placed & isundefined(net[i].tile) then
-      net[i].tile := tile;
-      net[i].round := round;
-      net[i].replay := replay;
+    if !placed & isundefined(net[i].crc_good) then
+      -- Only the CRC of a corrupted packet is ever read, so the rest stays
+      -- undefined and corrupted packets in flight are alike
       net[i].crc_good := crc_good;
-      net[i].on_time := on_time;
+      if crc_good then
+        net[i].tile := tile;
+        net[i].round := round;
+        net[i].replay := replay;
+        net[i].on_time := on_time;
+      end;
       placed := true;
     end;
   end;
@@ -155,9 +164,12 @@ end;
 -- Test that every on-time first transmission has arrived
 function on_time_delivered(): boolean;
 begin
-  return !exists i: net_index_t do
-    !isundefined(net[i].tile) & net[i].on_time & net[i].round < fe_next
+  for i: net_index_t do
+    if !isundefined(net[i].tile) then
+      if net[i].on_time & net[i].round < fe_next then return false; end;
+    end;
   end;
+  return true;
 end;
 
 function fault_cost(fault: fault_t): 0..1;
@@ -174,6 +186,25 @@ begin
   end;
 end;
 
+-- Release the oldest round of a tile and forget its history
+-- The history of a released round is never read again, since a copy of it is
+-- dropped as late and the deadline skips it. Resetting it merges states that
+-- differ only in how an old round was resolved.
+procedure release_oldest(tile: tile_t);
+var round: round_t;
+begin
+  round := release_base[tile];
+  if live(tile, round) & !(received[tile][round] | erased[tile][round]) then
+    error "round released while unresolved";
+  end;
+  undefine ring[tile][round % RING];
+  ring[tile][round % RING].state := SLOT_EMPTY;
+  received[tile][round] := false;
+  erased[tile][round] := false;
+  good_first[tile][round] := false;
+  release_base[tile] := release_base[tile] + 1;
+end;
+
 -- Abort the oldest windows of a tile up to a round
 procedure abort_through(tile: tile_t; round: round_t);
 begin
@@ -183,9 +214,7 @@ begin
       error "abort releases a round that is neither received nor erased";
     end;
     cover "slot reuse aborts the oldest window" true;
-    undefine ring[tile][release_base[tile] % RING];
-    ring[tile][release_base[tile] % RING].state := SLOT_EMPTY;
-    release_base[tile] := release_base[tile] + 1;
+    release_oldest(tile);
   end;
 end;
 
@@ -237,6 +266,17 @@ begin
   end;
 end;
 
+-- Realign the drift to an anchor
+-- Once the front end has idled to its end, nothing reads the drift or the free
+-- ticks, so both stay at zero and states that differ only there merge.
+procedure set_drift(drift: drift_t);
+begin
+  if fe_next < FE_MAX then
+    timer_drift := drift;
+  end;
+  free_ticks := 0;
+end;
+
 -- Receive one packet
 procedure receive(packet: packet_t);
 var slot: slot_t;
@@ -245,11 +285,10 @@ var tile: tile_t;
 var in_step: boolean;
 var coasting: boolean;
 begin
-  tile := packet.tile;
-  round := packet.round;
-
   -- Drop on a bad CRC or a tile that is not live
   if !packet.crc_good then return; end;
+  tile := packet.tile;
+  round := packet.round;
   if !live(tile, round) then return; end;
 
   -- Anchor the timer once per value of cur, from the window or while coasting
@@ -258,8 +297,7 @@ begin
   coasting := coast_ticks = COAST_TICKS;
   if !packet.replay & (in_step | coasting) then
     if round + 1 > cur | (round + 1 = cur & !timer_anchored) then
-      timer_drift := round + 1 - fe_next;
-      free_ticks := 0;
+      set_drift(round + 1 - fe_next);
       coast_ticks := 0;
       if ring[tile][round % RING].state != SLOT_EMPTY
          & ring[tile][round % RING].owner = round then
@@ -276,8 +314,7 @@ begin
       timer_anchored := true;
     elsif round + 1 < cur & coasting then
       cover "older first transmission holds the coasting timer" true;
-      timer_drift := round + 1 - fe_next;
-      free_ticks := 0;
+      set_drift(round + 1 - fe_next);
     end;
   end;
 
@@ -314,6 +351,7 @@ begin
     ring[tile][slot].state := SLOT_VALID;
     ring[tile][slot].owner := round;
     received[tile][round] := true;
+    good_first[tile][round] := false;
     if packet.replay then cover "replayed packet fills a round" true; end;
 
   end;
@@ -370,6 +408,10 @@ rule "front end idles"
 ==>
 begin
   fe_next := fe_next + 1;
+  if fe_next = FE_MAX then
+    timer_drift := 0;
+    free_ticks := 0;
+  end;
 end;
 
 -- Phase counter reaches the round period; past the front end's last round it
@@ -379,7 +421,7 @@ rule "timer ticks"
 ==>
 begin
   cur := cur + 1;
-  if free_ticks < SLIP_GAP then free_ticks := free_ticks + 1; end;
+  if free_ticks < SLIP_GAP & fe_next < FE_MAX then free_ticks := free_ticks + 1; end;
   if coast_ticks < COAST_TICKS then coast_ticks := coast_ticks + 1; end;
   timer_changed();
 end;
@@ -401,7 +443,7 @@ end;
 -- Deliver a packet in any order
 ruleset i: net_index_t do
   rule "link delivers a packet"
-    !isundefined(net[i].tile)
+    !isundefined(net[i].crc_good)
   ==>
   var packet: packet_t;
   begin
@@ -459,9 +501,7 @@ ruleset tile: tile_t do
     & ring[tile][release_base[tile] % RING].state != SLOT_EMPTY
   ==>
   begin
-    undefine ring[tile][release_base[tile] % RING];
-    ring[tile][release_base[tile] % RING].state := SLOT_EMPTY;
-    release_base[tile] := release_base[tile] + 1;
+    release_oldest(tile);
   end;
 end;
 
@@ -472,7 +512,7 @@ ruleset tile: tile_t do
     & !live(tile, release_base[tile])
   ==>
   begin
-    release_base[tile] := release_base[tile] + 1;
+    release_oldest(tile);
   end;
 end;
 
@@ -491,7 +531,7 @@ invariant "received at most once and never also erased"
 
 invariant "no live round unresolved past its deadline"
   forall tile: tile_t do forall round: round_t do
-    (live(tile, round) & cur >= round + REPLAY_DEADLINE)
+    (live(tile, round) & round >= release_base[tile] & cur >= round + REPLAY_DEADLINE)
       -> (received[tile][round] | erased[tile][round])
   end end;
 
@@ -505,7 +545,7 @@ invariant "a resolved slot belongs to a round in the window of the ring"
 
 liveness "every live tile-round ends received or erased"
   forall tile: tile_t do forall round: round_t do
-    !live(tile, round) | received[tile][round] | erased[tile][round]
+    !live(tile, round) | round < release_base[tile] | received[tile][round] | erased[tile][round]
   end end;
 
 cover "round erased" exists tile: tile_t do exists round: round_t do erased[tile][round] end end;
