@@ -84,9 +84,6 @@ Weaknesses found by tests and reasoning
        of a round until the next packet of the stream. A jump of the coasting
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
-   * - Protocol model run time
-     - ``make model`` takes 140 s for the messages model on an idle machine,
-       but up to 304 s under load, past the 300 s limit of one model.
    * - Timing at 480 MHz
      - ``make synth`` (slow corner, ideal clock, before placement) of the
        commit before this release's changes missed the clock by 273 ps in

@@ -147,7 +147,7 @@ make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 | engine time per graph per window, d = 13, p = 0.1 %, 1,000 windows | p99 below 3,000 cycles | p99 1,125, mean 610, max 1,506 (simulator); p99 1,104 (Verilator) | `make perf-decoder` |
 | engine time per graph per window, same with 1 % of rounds erased | none stated | p99 4,561, mean 1,102, max 6,113 (simulator); p99 4,543 (Verilator) | `make perf-decoder` |
 | logical failure rate, whole-history over windowed, p = 0.5 % | within a factor of 1.5 | d = 5: 0.972 (60,000 shots); d = 7: 1.009 (120,000 shots) | `make ler` |
-| replay protocol model checks | no violation | messages model 5,661,066 states (140 s), pipeline model 4,909,294 states, drift models with gaps, all pass | `make model` |
+| replay protocol model checks | no violation | messages model 1,475,718 states (127 s under load), pipeline model 4,909,294 states, drift models with gaps, all pass | `make model` |
 | engine time per graph at the top level, eight tiles at d = 13, p = 0.1 %, 240 graphs | p99 below 3,000 cycles | p99 1,072, mean 578, max 1,161 (both simulators) | `make test-top_eight_d13` |
 | syndrome port stalls, eight tiles at d = 13, one round per 480 cycles | none | 0 stall cycles | `make test-top_eight_d13` |
 | hold output, eight tiles at d = 13, p = 0.1 %, four overlapping merges, 300 rounds | never asserted | never asserted (0 rising edges) | `make test-top_backlog_short` |
