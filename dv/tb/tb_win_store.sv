@@ -1,5 +1,15 @@
 // Window store unit testbench
 
+// Count a check, and format its message only when it fails
+// Formatting every message in advance took a fifth of a run in Verilator.
+`define PSC_STORE_CHECK(CONDITION, MESSAGE) \
+  begin \
+    checks++; \
+    if (!(CONDITION)) begin \
+      report_error(MESSAGE); \
+    end \
+  end
+
 module tb_win_store;
   import psc_pkg::*;
   import psc_tb_store_pkg::*;
@@ -367,13 +377,10 @@ module tb_win_store;
     total_cycles <= total_cycles + 1;
   end
 
-  function automatic void check(input bit condition, input string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors <= ErrorPrintLimit) begin
-        $display("ERROR cycle %0d [%s]: %s", cycle, test_name, message);
-      end
+  function automatic void report_error(input string message);
+    errors++;
+    if (errors <= ErrorPrintLimit) begin
+      $display("ERROR cycle %0d [%s]: %s", cycle, test_name, message);
     end
   endfunction
 
@@ -567,17 +574,17 @@ module tb_win_store;
     model = banks[bank];
     if (model.build_expect.size() > 0 && model.build_expect[0].cycle == c) begin
       expected = model.build_expect.pop_front();
-      check(build_rsp_valid[bank] === 1'b1, $sformatf(
+      `PSC_STORE_CHECK(build_rsp_valid[bank] === 1'b1, $sformatf(
             "bank %0d: no builder response for the read of %h", bank, expected.addr));
       if (build_rsp_valid[bank] === 1'b1) begin
-        check(build_rsp_data[bank] === expected.data, $sformatf(
+        `PSC_STORE_CHECK(build_rsp_data[bank] === expected.data, $sformatf(
               "bank %0d builder read %h: data %h, expected %h",
               bank,
               expected.addr,
               build_rsp_data[bank],
               expected.data
               ));
-        check(build_rsp_uncorrectable[bank] === expected.uncorrectable, $sformatf(
+        `PSC_STORE_CHECK(build_rsp_uncorrectable[bank] === expected.uncorrectable, $sformatf(
               "bank %0d builder read %h: uncorrectable %b, expected %b",
               bank,
               expected.addr,
@@ -585,10 +592,10 @@ module tb_win_store;
               expected.uncorrectable
               ));
         if (expected.maybe_clean) begin
-          check(!$isunknown(build_rsp_corrected[bank]), $sformatf(
+          `PSC_STORE_CHECK(!$isunknown(build_rsp_corrected[bank]), $sformatf(
                 "bank %0d builder read %h: corrected flag unknown", bank, expected.addr));
         end else begin
-          check(build_rsp_corrected[bank] === expected.corrected, $sformatf(
+          `PSC_STORE_CHECK(build_rsp_corrected[bank] === expected.corrected, $sformatf(
                 "bank %0d builder read %h: corrected %b, expected %b",
                 bank,
                 expected.addr,
@@ -598,7 +605,7 @@ module tb_win_store;
         end
       end
     end else begin
-      check(build_rsp_valid[bank] === 1'b0, $sformatf(
+      `PSC_STORE_CHECK(build_rsp_valid[bank] === 1'b0, $sformatf(
             "bank %0d: builder response with no read 4 cycles before", bank));
     end
   endfunction
@@ -610,17 +617,17 @@ module tb_win_store;
     model = banks[bank];
     if (model.dec_expect.size() > 0 && model.dec_expect[0].cycle == c) begin
       expected = model.dec_expect.pop_front();
-      check(dec_rsp_valid[bank] === 1'b1, $sformatf(
+      `PSC_STORE_CHECK(dec_rsp_valid[bank] === 1'b1, $sformatf(
             "bank %0d: no decoder response for the read of %h", bank, expected.addr));
       if (dec_rsp_valid[bank] === 1'b1) begin
-        check(dec_rsp[bank].data === expected.data, $sformatf(
+        `PSC_STORE_CHECK(dec_rsp[bank].data === expected.data, $sformatf(
               "bank %0d decoder read %h: data %h, expected %h",
               bank,
               expected.addr,
               dec_rsp[bank].data,
               expected.data
               ));
-        check(dec_rsp[bank].uncorrectable === expected.uncorrectable, $sformatf(
+        `PSC_STORE_CHECK(dec_rsp[bank].uncorrectable === expected.uncorrectable, $sformatf(
               "bank %0d decoder read %h: uncorrectable %b, expected %b",
               bank,
               expected.addr,
@@ -629,7 +636,7 @@ module tb_win_store;
               ));
       end
     end else begin
-      check(dec_rsp_valid[bank] === 1'b0, $sformatf(
+      `PSC_STORE_CHECK(dec_rsp_valid[bank] === 1'b0, $sformatf(
             "bank %0d: decoder response with no read 4 cycles before", bank));
     end
     if (dec_rsp_valid[bank] === 1'b1 && banks[bank].dec_outstanding > 0) begin
@@ -644,17 +651,17 @@ module tb_win_store;
     bit flagged;
     model   = banks[bank];
     flagged = bank_corrected[bank] || bank_uncorrectable[bank];
-    check(!$isunknown({bank_corrected[bank], bank_uncorrectable[bank]}), $sformatf(
+    `PSC_STORE_CHECK(!$isunknown({bank_corrected[bank], bank_uncorrectable[bank]}), $sformatf(
           "bank %0d: ECC event bits unknown", bank));
     if (model.event_expect.size() > 0 && model.event_expect[0].cycle == c) begin
       expected = model.event_expect.pop_front();
       if (expected.maybe_clean) begin
-        check(
+        `PSC_STORE_CHECK(
             !bank_uncorrectable[bank], $sformatf(
             "bank %0d: uncorrectable event for %h, expected corrected or none", bank, expected.addr
             ));
         if (expected.requester == ReqBuild) begin
-          check(bank_corrected[bank] === build_rsp_corrected[bank], $sformatf(
+          `PSC_STORE_CHECK(bank_corrected[bank] === build_rsp_corrected[bank], $sformatf(
                 "bank %0d: event corrected %b but response corrected %b",
                 bank,
                 bank_corrected[bank],
@@ -662,7 +669,7 @@ module tb_win_store;
                 ));
         end
       end else begin
-        check(bank_corrected[bank] === expected.corrected, $sformatf(
+        `PSC_STORE_CHECK(bank_corrected[bank] === expected.corrected, $sformatf(
               "bank %0d read %h by requester %0d: event corrected %b, expected %b",
               bank,
               expected.addr,
@@ -670,7 +677,7 @@ module tb_win_store;
               bank_corrected[bank],
               expected.corrected
               ));
-        check(bank_uncorrectable[bank] === expected.uncorrectable, $sformatf(
+        `PSC_STORE_CHECK(bank_uncorrectable[bank] === expected.uncorrectable, $sformatf(
               "bank %0d read %h by requester %0d: event uncorrectable %b, expected %b",
               bank,
               expected.addr,
@@ -680,14 +687,14 @@ module tb_win_store;
               ));
       end
       if (flagged) begin
-        check(int'(bank_requester[bank]) == expected.requester, $sformatf(
+        `PSC_STORE_CHECK(int'(bank_requester[bank]) == expected.requester, $sformatf(
               "bank %0d event for %h: requester %0d, expected %0d",
               bank,
               expected.addr,
               bank_requester[bank],
               expected.requester
               ));
-        check(int'(bank_event_addr[bank]) == expected.addr, $sformatf(
+        `PSC_STORE_CHECK(int'(bank_event_addr[bank]) == expected.addr, $sformatf(
               "bank %0d event by requester %0d: address %h, expected %h",
               bank,
               expected.requester,
@@ -702,7 +709,7 @@ module tb_win_store;
         end
       end
     end else begin
-      check(!flagged, $sformatf("bank %0d: ECC event with no read 4 cycles before", bank));
+      `PSC_STORE_CHECK(!flagged, $sformatf("bank %0d: ECC event with no read 4 cycles before", bank));
     end
   endfunction
 
@@ -730,7 +737,7 @@ module tb_win_store;
         n_rewrites++;
       end
       seen = ram_peek(bank, addr);
-      check(seen === model.stored(addr), $sformatf(
+      `PSC_STORE_CHECK(seen === model.stored(addr), $sformatf(
             "bank %0d word %h after its scrub (read in cycle %0d, %s): stored %h, expected %h",
             bank,
             addr,
@@ -760,7 +767,7 @@ module tb_win_store;
           wrong++;
         end
       end
-      check(wrong == 0, $sformatf(
+      `PSC_STORE_CHECK(wrong == 0, $sformatf(
             "bank %0d: %0d words not zero after the sweep, first %h = %h",
             b,
             wrong,
@@ -787,7 +794,7 @@ module tb_win_store;
           wrong++;
         end
       end
-      check(wrong == 0, $sformatf(
+      `PSC_STORE_CHECK(wrong == 0, $sformatf(
             "bank %0d: %0d words differ from the model, first %h = %h, expected %h",
             b,
             wrong,
@@ -971,7 +978,7 @@ module tb_win_store;
     while (seam_reads_pending.size() > 0) begin
       seam_read_t read;
       read = seam_reads_pending.pop_front();
-      check(read.cycle == c - 1, $sformatf("seam store read of cycle %0d left behind", read.cycle));
+      `PSC_STORE_CHECK(read.cycle == c - 1, $sformatf("seam store read of cycle %0d left behind", read.cycle));
       snapshot_seam(read);
     end
 
@@ -981,11 +988,11 @@ module tb_win_store;
       grants++;
       n_seam_cross_writes++;
       if (seam_writes.size() == 0) begin
-        check(0, $sformatf("crossing write-back of %h with none expected", seam_grant_addr));
+        `PSC_STORE_CHECK(0, $sformatf("crossing write-back of %h with none expected", seam_grant_addr));
       end else begin
         seam_write_t write;
         write = seam_writes.pop_front();
-        check(write.addr == int'(seam_grant_addr), $sformatf(
+        `PSC_STORE_CHECK(write.addr == int'(seam_grant_addr), $sformatf(
               "crossing write-back of %h, expected %h", seam_grant_addr, write.addr));
         seam_ram_data[write.addr] = write.data;
         seam_fault[write.addr] = '0;
@@ -994,7 +1001,7 @@ module tb_win_store;
     if (seam_scrub_write_grant) begin
       grants++;
       n_seam_scrub_writes++;
-      check(seam_fault[seam_grant_addr] != '0, $sformatf(
+      `PSC_STORE_CHECK(seam_fault[seam_grant_addr] != '0, $sformatf(
             "scrub write-back of %h, which has no fault", seam_grant_addr));
       seam_fault[seam_grant_addr] = '0;
     end
@@ -1007,7 +1014,7 @@ module tb_win_store;
     // Reads of the seam decoders
     for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
       seam_fired[e] = seam_valid[e] && seam_ready[e];
-      check(!$isunknown(seam_ready[e]), $sformatf("engine %0d: seam ready unknown", e));
+      `PSC_STORE_CHECK(!$isunknown(seam_ready[e]), $sformatf("engine %0d: seam ready unknown", e));
       if (!(seam_valid[e] && seam_ready[e])) begin
         continue;
       end
@@ -1021,7 +1028,7 @@ module tb_win_store;
       end else begin
         int unsigned b;
         b = int'(seam_req[e].tile);
-        check(init_done && !link_valid[b] && !build_valid[b] && !dec_valid[b], $sformatf(
+        `PSC_STORE_CHECK(init_done && !link_valid[b] && !build_valid[b] && !dec_valid[b], $sformatf(
               "engine %0d: tile %0d row read taken over a bank request of higher priority", e, b));
         reads_now.push_back('{cycle: c, bank: b, requester: ReqSeam, engine: e,
                             addr: int'(bank_addr(RING_DET, seam_req[e].slot, seam_req[e].word))});
@@ -1029,7 +1036,7 @@ module tb_win_store;
       end
     end
     if (seam_valid[0] && seam_valid[1] && seam_ready[0] && seam_ready[1]) begin
-      check(
+      `PSC_STORE_CHECK(
           seam_req[0].seam_store != seam_req[1].seam_store || seam_req[0].tile != seam_req[1].tile,
           "two engines served by one source");
     end
@@ -1038,7 +1045,7 @@ module tb_win_store;
     waiting = 0;
     for (int unsigned t = 0; t < NumBanks; t++) begin
       xor_fired[t] = xor_valid[t] && xor_ready[t];
-      check(!$isunknown(xor_ready[t]), $sformatf("tile %0d: crossing ready unknown", t));
+      `PSC_STORE_CHECK(!$isunknown(xor_ready[t]), $sformatf("tile %0d: crossing ready unknown", t));
       waiting += int'(xor_valid[t]);
       if (xor_valid[t] && !xor_ready[t]) begin
         n_crossing_waits++;
@@ -1067,7 +1074,7 @@ module tb_win_store;
                          addr: int'(seam_scrub_addr), word_valid: 1'b1, data: '0});
       n_seam_scrub_reads++;
     end
-    check(grants <= 1, $sformatf("%0d seam store accesses in one cycle", grants));
+    `PSC_STORE_CHECK(grants <= 1, $sformatf("%0d seam store accesses in one cycle", grants));
 
     // Merged rounds built now claim their words after the accesses of this cycle
     for (int unsigned t = 0; t < NumBanks; t++) begin
@@ -1081,7 +1088,7 @@ module tb_win_store;
       if (seam_expect[e].size() > 0 && seam_expect[e][0].cycle == c) begin
         seam_expect_t expected;
         expected = seam_expect[e].pop_front();
-        check(seam_rsp_valid[e] === 1'b1, $sformatf(
+        `PSC_STORE_CHECK(seam_rsp_valid[e] === 1'b1, $sformatf(
               "engine %0d: no response for the %s read of %h",
               e,
               expected.seam_store ? "seam store" : "tile row",
@@ -1089,7 +1096,7 @@ module tb_win_store;
               ));
         if (seam_rsp_valid[e] === 1'b1) begin
           last_seam_rsp[e] = seam_rsp[e];
-          check(seam_rsp[e].uncorrectable === expected.uncorrectable, $sformatf(
+          `PSC_STORE_CHECK(seam_rsp[e].uncorrectable === expected.uncorrectable, $sformatf(
                 "engine %0d %s read of %h: uncorrectable %b, expected %b",
                 e,
                 expected.seam_store ? "seam store" : "tile row",
@@ -1098,7 +1105,7 @@ module tb_win_store;
                 expected.uncorrectable
                 ));
           if (!expected.uncorrectable) begin
-            check(seam_rsp[e].data === expected.data, $sformatf(
+            `PSC_STORE_CHECK(seam_rsp[e].data === expected.data, $sformatf(
                   "engine %0d %s read of %h: data %h, expected %h",
                   e,
                   expected.seam_store ? "seam store" : "tile row",
@@ -1109,7 +1116,7 @@ module tb_win_store;
           end
         end
       end else begin
-        check(seam_rsp_valid[e] === 1'b0, $sformatf(
+        `PSC_STORE_CHECK(seam_rsp_valid[e] === 1'b0, $sformatf(
               "engine %0d: response with no read 4 cycles before", e));
       end
     end
@@ -1118,7 +1125,7 @@ module tb_win_store;
     if (seam_event_expect.size() > 0 && seam_event_expect[0].cycle == c) begin
       seam_event_t expected;
       expected = seam_event_expect.pop_front();
-      check(
+      `PSC_STORE_CHECK(
           seam_ecc_corrected === expected.corrected
             && seam_ecc_uncorrectable === expected.uncorrectable,
           $sformatf(
@@ -1130,25 +1137,25 @@ module tb_win_store;
           expected.uncorrectable
           ));
       if (seam_ecc_corrected || seam_ecc_uncorrectable) begin
-        check(int'(seam_ecc_addr) == expected.addr, $sformatf(
+        `PSC_STORE_CHECK(int'(seam_ecc_addr) == expected.addr, $sformatf(
               "seam store event address %h, expected %h", seam_ecc_addr, expected.addr));
       end
       n_seam_corrected += int'(seam_ecc_corrected === 1'b1);
       n_seam_uncorrectable += int'(seam_ecc_uncorrectable === 1'b1);
     end else begin
-      check(!seam_ecc_corrected && !seam_ecc_uncorrectable,
+      `PSC_STORE_CHECK(!seam_ecc_corrected && !seam_ecc_uncorrectable,
             "seam store event with no read 4 cycles before");
     end
 
     // Outputs are the banks' and the seam store's own events
     for (int unsigned b = 0; b < bank_count; b++) begin
-      check(
+      `PSC_STORE_CHECK(
           ecc_corrected[b] === bank_corrected[b] && ecc_uncorrectable[b] === bank_uncorrectable[b]
             && (!(bank_corrected[b] || bank_uncorrectable[b])
             || (ecc_requester[b] === bank_requester[b] && ecc_addr[b] === bank_event_addr[b])),
           $sformatf("bank %0d: event outputs differ from the bank's", b));
     end
-    check(seam_out_corrected === seam_ecc_corrected
+    `PSC_STORE_CHECK(seam_out_corrected === seam_ecc_corrected
             && seam_out_uncorrectable === seam_ecc_uncorrectable,
           "seam store event outputs differ from the seam store's");
     n_folded[0] += int'(seam_out_corrected === 1'b1);
@@ -1173,7 +1180,7 @@ module tb_win_store;
         wrong++;
       end
     end
-    check(wrong == 0, $sformatf(
+    `PSC_STORE_CHECK(wrong == 0, $sformatf(
           "seam store: %0d words differ from the model, first %h = %h, expected %h",
           wrong,
           first,
@@ -1325,15 +1332,15 @@ module tb_win_store;
 
     // Outputs stay quiet in reset
     if (!rst_n && model_cleared) begin
-      check(init_done === 1'b0 && link_ready === '0 && build_ready === '0 && dec_ready === '0,
+      `PSC_STORE_CHECK(init_done === 1'b0 && link_ready === '0 && build_ready === '0 && dec_ready === '0,
             "ready or init_done in reset");
       return;
     end
     model_cleared = !rst_n;
     if (!rst_n) begin
-      check(init_done === 1'b0 && link_ready === '0 && build_ready === '0 && dec_ready === '0,
+      `PSC_STORE_CHECK(init_done === 1'b0 && link_ready === '0 && build_ready === '0 && dec_ready === '0,
             "ready or init_done in reset");
-      check(
+      `PSC_STORE_CHECK(
           build_rsp_valid === '0 && dec_rsp_valid === '0 && ecc_corrected === '0
             && ecc_uncorrectable === '0,
           "response or event in reset");
@@ -1354,7 +1361,7 @@ module tb_win_store;
       return;
     end
 
-    check(init_done === (c >= InitCycles), $sformatf("init_done %b in cycle %0d", init_done, c));
+    `PSC_STORE_CHECK(init_done === (c >= InitCycles), $sformatf("init_done %b in cycle %0d", init_done, c));
     if (c == InitCycles + 1) begin
       audit_init();
       init_audited = 1'b1;
@@ -1386,26 +1393,26 @@ module tb_win_store;
       end
 
       // Ready rules and grant priority
-      check(link_ready[b] === init_done, $sformatf(
+      `PSC_STORE_CHECK(link_ready[b] === init_done, $sformatf(
             "bank %0d: link ready %b, init_done %b", b, link_ready[b], init_done));
-      check(build_ready[b] === (init_done && !link_valid[b]), $sformatf(
+      `PSC_STORE_CHECK(build_ready[b] === (init_done && !link_valid[b]), $sformatf(
             "bank %0d: builder ready %b with link valid %b", b, build_ready[b], link_valid[b]));
-      check(dec_ready[b] === (init_done && !link_valid[b] && !build_valid[b]), $sformatf(
+      `PSC_STORE_CHECK(dec_ready[b] === (init_done && !link_valid[b] && !build_valid[b]), $sformatf(
             "bank %0d: decoder ready %b with link valid %b, builder valid %b",
             b,
             dec_ready[b],
             link_valid[b],
             build_valid[b]
             ));
-      check(!(scrub_grant[b] && functional), $sformatf(
+      `PSC_STORE_CHECK(!(scrub_grant[b] && functional), $sformatf(
             "bank %0d: scrub read granted over a port request", b));
-      check(!(write_back_grant[b] && (functional || scrub_grant[b])), $sformatf(
+      `PSC_STORE_CHECK(!(write_back_grant[b] && (functional || scrub_grant[b])), $sformatf(
             "bank %0d: write-back granted over a port request or a scrub read", b));
-      check(!write_back_grant[b] || queue_count[b] > 0, $sformatf(
+      `PSC_STORE_CHECK(!write_back_grant[b] || queue_count[b] > 0, $sformatf(
             "bank %0d: write-back granted from an empty queue", b));
-      check(queue_count[b] <= WriteBackDepth, $sformatf(
+      `PSC_STORE_CHECK(queue_count[b] <= WriteBackDepth, $sformatf(
             "bank %0d: %0d write-backs waiting", b, queue_count[b]));
-      check(c >= InitCycles || (!scrub_grant[b] && !write_back_grant[b]), $sformatf(
+      `PSC_STORE_CHECK(c >= InitCycles || (!scrub_grant[b] && !write_back_grant[b]), $sformatf(
             "bank %0d: scrubber active during the sweep", b));
 
       // Scrub read grant from the timer and the due flag
@@ -1416,7 +1423,7 @@ module tb_win_store;
         foreach (model.write_backs[addr]) begin
           cancelled += int'(model.write_backs[addr].cancelled);
         end
-        check(scrub_grant[b] === scrub_expected, $sformatf(
+        `PSC_STORE_CHECK(scrub_grant[b] === scrub_expected, $sformatf(
               "bank %0d: scrub grant %b, expected %b (due %b, %0d write-backs waiting, %0d open ones cancelled)",
               b,
               scrub_grant[b],
@@ -1447,7 +1454,7 @@ module tb_win_store;
       if (read.cycle == c - 1) begin
         reads_due.push_back(read);
       end else begin
-        check(0, $sformatf("read of cycle %0d left behind", read.cycle));
+        `PSC_STORE_CHECK(0, $sformatf("read of cycle %0d left behind", read.cycle));
       end
     end
     foreach (reads_due[i]) begin
@@ -1480,14 +1487,14 @@ module tb_win_store;
         reads_now.push_back('{cycle: c, bank: b, requester: ReqDec, engine: 0,
                             addr: int'(bank_addr(RING_DET, dec_req[b].slot, dec_req[b].word))});
         model.dec_outstanding++;
-        check(model.dec_outstanding <= 8, $sformatf(
+        `PSC_STORE_CHECK(model.dec_outstanding <= 8, $sformatf(
               "bank %0d: %0d decoder reads outstanding", b, model.dec_outstanding));
         n_dec_reads++;
       end
       if (scrub_grant[b]) begin
         scrub_seen[b] = c;
         scrub_history[b].push_back(c);
-        check(int'(scrub_addr[b]) == model.scrub_walk, $sformatf(
+        `PSC_STORE_CHECK(int'(scrub_addr[b]) == model.scrub_walk, $sformatf(
               "bank %0d: scrub read of %h, expected %h", b, scrub_addr[b], model.scrub_walk));
         reads_now.push_back('{cycle: c, bank: b, requester: ReqScrub, engine: 0,
                             addr: model.scrub_walk});
@@ -1695,7 +1702,7 @@ module tb_win_store;
       step();
       waited++;
     end
-    check(banks_idle(), $sformatf("bank traffic not drained after %0d cycles", DrainCycles));
+    `PSC_STORE_CHECK(banks_idle(), $sformatf("bank traffic not drained after %0d cycles", DrainCycles));
     run_cycles(3);
   endtask
 
@@ -1720,7 +1727,7 @@ module tb_win_store;
     while (!(rst_n && cycle > InitCycles + 1)) begin
       step();
     end
-    check(init_audited, "sweep not audited");
+    `PSC_STORE_CHECK(init_audited, "sweep not audited");
   endtask
 
   task automatic defaults();
@@ -1812,7 +1819,7 @@ module tb_win_store;
     drain();
     audit_banks();
     audit_seam();
-    check(n_folded[0] == n_seam_corrected && n_folded[1] == n_seam_uncorrectable, $sformatf(
+    `PSC_STORE_CHECK(n_folded[0] == n_seam_corrected && n_folded[1] == n_seam_uncorrectable, $sformatf(
           "seam store events %0d/%0d, passed out %0d/%0d",
           n_seam_corrected,
           n_seam_uncorrectable,
@@ -1868,22 +1875,22 @@ module tb_win_store;
       enc_data = data;
       #1;
       code = ref_encode(data);
-      check(enc_code === code, $sformatf("encode %h: encoder %h, reference %h", data, enc_code, code
+      `PSC_STORE_CHECK(enc_code === code, $sformatf("encode %h: encoder %h, reference %h", data, enc_code, code
             ));
       decoded = ref_decode(code);
-      check(decoded.data == data && !decoded.corrected && !decoded.uncorrectable, $sformatf(
+      `PSC_STORE_CHECK(decoded.data == data && !decoded.corrected && !decoded.uncorrectable, $sformatf(
             "reference decode of clean %h", data));
       mask = random_mask(1);
       decoded = ref_decode(code ^ mask);
-      check(decoded.data == data && decoded.corrected && !decoded.uncorrectable, $sformatf(
+      `PSC_STORE_CHECK(decoded.data == data && decoded.corrected && !decoded.uncorrectable, $sformatf(
             "reference decode of %h with flip %h", data, mask));
       mask = random_mask(2);
       decoded = ref_decode(code ^ mask);
-      check(
+      `PSC_STORE_CHECK(
           !decoded.corrected && decoded.uncorrectable && decoded.data == (data ^ mask[WORD_W-1:0]),
           $sformatf("reference decode of %h with flips %h", data, mask));
     end
-    check(ref_encode('0) == '0, "code word of zero data is not zero");
+    `PSC_STORE_CHECK(ref_encode('0) == '0, "code word of zero data is not zero");
     total_checks += checks;
     if (errors == 0) begin
       passed++;
@@ -1917,7 +1924,7 @@ module tb_win_store;
       dec_script[b].push_back(make_script(0, 1'b0, random_word_addr(), '0));
     end
     reset_dut(3);
-    check(link_valid[2] && build_valid[2] && dec_valid[2],
+    `PSC_STORE_CHECK(link_valid[2] && build_valid[2] && dec_valid[2],
           "requests not driven at the reset's end");
     while (cycle < InitCycles) begin
       step();
@@ -1925,18 +1932,18 @@ module tb_win_store;
     run_cycles(8);
     for (int unsigned b = 0; b < bank_count; b++) begin
       if (b >= 2) begin
-        check(link_seen[b] == InitCycles, $sformatf(
+        `PSC_STORE_CHECK(link_seen[b] == InitCycles, $sformatf(
               "bank %0d: link write in cycle %0d, expected %0d", b, link_seen[b], InitCycles));
       end
       if (b != 1) begin
-        check(build_seen[b] == InitCycles + (b >= 2), $sformatf(
+        `PSC_STORE_CHECK(build_seen[b] == InitCycles + (b >= 2), $sformatf(
               "bank %0d: builder request in cycle %0d, expected %0d",
               b,
               build_seen[b],
               InitCycles + (b >= 2)
               ));
       end
-      check(dec_seen[b] == InitCycles + (b >= 2) + (b != 1), $sformatf(
+      `PSC_STORE_CHECK(dec_seen[b] == InitCycles + (b >= 2) + (b != 1), $sformatf(
             "bank %0d: decoder read in cycle %0d, expected %0d",
             b,
             dec_seen[b],
@@ -1964,7 +1971,7 @@ module tb_win_store;
                test_name, phase, link_ppt, build_ppt, dec_ppt, dec_limit);
       run_cycles(4_000);
     end
-    check(n_held_ports > 0, "no request ever waited");
+    `PSC_STORE_CHECK(n_held_ports > 0, "no request ever waited");
     end_test();
   endtask
 
@@ -1985,14 +1992,14 @@ module tb_win_store;
       traffic_on = 1'b1;
       run_cycles(4_000);
     end
-    check(n_corrected[ReqBuild] > 0 && n_corrected[ReqDec] > 0 && n_corrected[ReqScrub] > 0,
+    `PSC_STORE_CHECK(n_corrected[ReqBuild] > 0 && n_corrected[ReqDec] > 0 && n_corrected[ReqScrub] > 0,
           "a requester never saw a corrected word");
-    check(
+    `PSC_STORE_CHECK(
         n_uncorrectable[ReqBuild] > 0 && n_uncorrectable[ReqDec] > 0
           && n_uncorrectable[ReqScrub] > 0,
         "a requester never saw an uncorrectable word");
-    check(n_rewrites > 0, "no scrub rewrite seen");
-    check(n_certain_cancels > 0, "no write fell between a scrub read and its write-back");
+    `PSC_STORE_CHECK(n_rewrites > 0, "no scrub rewrite seen");
+    `PSC_STORE_CHECK(n_certain_cancels > 0, "no write fell between a scrub read and its write-back");
     end_test();
   endtask
 
@@ -2034,13 +2041,13 @@ module tb_win_store;
         step();
       end
       run_cycles(40);
-      check(n_certain_cancels == certain_before + (cancels ? NumBanks : 0), $sformatf(
+      `PSC_STORE_CHECK(n_certain_cancels == certain_before + (cancels ? NumBanks : 0), $sformatf(
             "offset %0d: %0d write-backs cancelled before their grant, expected %0d",
             offsets[k],
             n_certain_cancels - certain_before,
             cancels ? NumBanks : 0
             ));
-      check(n_rewrites == rewrites_before + (cancels ? 0 : NumBanks) || offsets[k] != 0, $sformatf(
+      `PSC_STORE_CHECK(n_rewrites == rewrites_before + (cancels ? 0 : NumBanks) || offsets[k] != 0, $sformatf(
             "offset %0d: %0d scrub rewrites, expected %0d",
             offsets[k],
             n_rewrites - rewrites_before,
@@ -2048,9 +2055,9 @@ module tb_win_store;
             ));
       for (int unsigned b = 0; b < bank_count; b++) begin
         logic [CodeW-1:0] expected;
-        check(aim_fired[b], $sformatf("bank %0d: aimed word never scrubbed", b));
+        `PSC_STORE_CHECK(aim_fired[b], $sformatf("bank %0d: aimed word never scrubbed", b));
         if (!cancels) begin
-          check(banks[b].last_write_back_grant == aim_scrub_cycle[b] + longint'(ReadLatency),
+          `PSC_STORE_CHECK(banks[b].last_write_back_grant == aim_scrub_cycle[b] + longint'(ReadLatency),
                 $sformatf(
                 "bank %0d: write-back in cycle %0d, scrub read in %0d",
                 b,
@@ -2059,7 +2066,7 @@ module tb_win_store;
                 ));
         end
         expected = ref_encode(offsets[k] == 0 ? banks[b].data[aim_addr[b]] : aim_data[b]);
-        check(ram_peek(b, aim_addr[b]) === expected, $sformatf(
+        `PSC_STORE_CHECK(ram_peek(b, aim_addr[b]) === expected, $sformatf(
               "bank %0d offset %0d: word %h stored %h, expected %h",
               b,
               offsets[k],
@@ -2088,14 +2095,14 @@ module tb_win_store;
         flip_script[b].push_back(flip);
       end
       run_cycles(80);
-      check(n_uncorrectable[ReqScrub] == scrub_before + NumBanks, $sformatf(
+      `PSC_STORE_CHECK(n_uncorrectable[ReqScrub] == scrub_before + NumBanks, $sformatf(
             "%0d uncorrectable scrub events, expected %0d",
             n_uncorrectable[ReqScrub] - scrub_before,
             NumBanks
             ));
-      check(n_write_back_grants == grants_before, "write-back of an uncorrectable word");
+      `PSC_STORE_CHECK(n_write_back_grants == grants_before, "write-back of an uncorrectable word");
       for (int unsigned b = 0; b < bank_count; b++) begin
-        check(ram_peek(b, aim_addr[b]) === banks[b].stored(aim_addr[b]), $sformatf(
+        `PSC_STORE_CHECK(ram_peek(b, aim_addr[b]) === banks[b].stored(aim_addr[b]), $sformatf(
               "bank %0d: uncorrectable word %h changed to %h",
               b,
               aim_addr[b],
@@ -2115,7 +2122,7 @@ module tb_win_store;
     scrub_interval = 16'd0;
     wait_init();
     run_cycles(2 * BANK_WORDS + 10);
-    check(n_scrub_reads >= NumBanks * 2 * BANK_WORDS, $sformatf(
+    `PSC_STORE_CHECK(n_scrub_reads >= NumBanks * 2 * BANK_WORDS, $sformatf(
           "%0d scrub reads at interval 0, expected at least %0d",
           n_scrub_reads,
           NumBanks * 2 * BANK_WORDS
@@ -2173,17 +2180,17 @@ module tb_win_store;
         bit scrub_next;
         expected = start;
         if (ports[0]) begin
-          check(link_seen[b] == expected, $sformatf(
+          `PSC_STORE_CHECK(link_seen[b] == expected, $sformatf(
                 "bank %0d: link served in %0d, expected %0d", b, link_seen[b], expected));
           expected++;
         end
         if (ports[1]) begin
-          check(build_seen[b] == expected, $sformatf(
+          `PSC_STORE_CHECK(build_seen[b] == expected, $sformatf(
                 "bank %0d: builder served in %0d, expected %0d", b, build_seen[b], expected));
           expected++;
         end
         if (ports[2]) begin
-          check(dec_seen[b] == expected, $sformatf(
+          `PSC_STORE_CHECK(dec_seen[b] == expected, $sformatf(
                 "bank %0d: decoder served in %0d, expected %0d", b, dec_seen[b], expected));
           expected++;
         end
@@ -2191,11 +2198,11 @@ module tb_win_store;
         // The due scrub read goes last, right after the ports
         scrub_next = 1'b0;
         for (int i = 0; i < scrub_history[b].size(); i++) begin
-          check(scrub_history[b][i] < start || scrub_history[b][i] >= expected, $sformatf(
+          `PSC_STORE_CHECK(scrub_history[b][i] < start || scrub_history[b][i] >= expected, $sformatf(
                 "bank %0d: scrub read in cycle %0d while ports waited", b, scrub_history[b][i]));
           scrub_next |= scrub_history[b][i] == expected;
         end
-        check(scrub_next, $sformatf(
+        `PSC_STORE_CHECK(scrub_next, $sformatf(
               "bank %0d: no scrub read in cycle %0d after the ports", b, expected));
       end
     end
@@ -2228,7 +2235,7 @@ module tb_win_store;
       wait_init();
     end
     run_cycles(2_000);
-    check(n_resets == 4, "resets not done");
+    `PSC_STORE_CHECK(n_resets == 4, "resets not done");
     end_test();
   endtask
 
@@ -2245,7 +2252,7 @@ module tb_win_store;
       step();
       waited++;
     end
-    check(waited < 200, $sformatf(
+    `PSC_STORE_CHECK(waited < 200, $sformatf(
           "engine %0d: read of seam store word %h not answered", engine, addr));
     rsp = last_seam_rsp[engine];
   endtask
@@ -2261,7 +2268,7 @@ module tb_win_store;
       step();
       waited++;
     end
-    check(waited < 400, "crossings not written within 400 cycles");
+    `PSC_STORE_CHECK(waited < 400, "crossings not written within 400 cycles");
     run_cycles(2);
   endtask
 
@@ -2300,12 +2307,12 @@ module tb_win_store;
     $display("[%s] claim, crossing and read of word %h", test_name, word);
     seam_claim_now(2, word, round_t'(64), 1'b1);
     seam_read_wait(0, word, rsp);
-    check(rsp.data == '0 && !rsp.uncorrectable, $sformatf("claimed word reads %h", rsp.data));
+    `PSC_STORE_CHECK(rsp.data == '0 && !rsp.uncorrectable, $sformatf("claimed word reads %h", rsp.data));
     defects[0] = SEAM_DEFECT_W'($urandom() | 1);
     xor_script[3].push_back('{start_cycle: 0, record: crossing(word, defects[0])});
     seam_settle();
     seam_read_wait(1, word, rsp);
-    check(rsp.data == WORD_W'(defects[0]) && !rsp.uncorrectable, $sformatf(
+    `PSC_STORE_CHECK(rsp.data == WORD_W'(defects[0]) && !rsp.uncorrectable, $sformatf(
           "first crossing: word reads %h, expected %h", rsp.data, defects[0]));
 
     $display("[%s] single and double flips", test_name);
@@ -2314,22 +2321,22 @@ module tb_win_store;
     inject_seam_flip(word, CodeW'(1) << first_bit);
     seam_read_wait(0, word, rsp);
     run_cycles(4);
-    check(rsp.data == WORD_W'(defects[0]) && !rsp.uncorrectable, $sformatf(
+    `PSC_STORE_CHECK(rsp.data == WORD_W'(defects[0]) && !rsp.uncorrectable, $sformatf(
           "single flip: word reads %h, uncorrectable %b", rsp.data, rsp.uncorrectable));
-    check(n_seam_corrected == corrected_before + 1, "single flip: no corrected event");
+    `PSC_STORE_CHECK(n_seam_corrected == corrected_before + 1, "single flip: no corrected event");
     uncorrectable_before = n_seam_uncorrectable;
     inject_seam_flip(word, CodeW'(1) << quiet_bit(CodeW'(1) << first_bit));
     seam_read_wait(0, word, rsp);
     run_cycles(4);
-    check(rsp.uncorrectable, "double flip: read not uncorrectable");
-    check(n_seam_uncorrectable == uncorrectable_before + 1, "double flip: no uncorrectable event");
+    `PSC_STORE_CHECK(rsp.uncorrectable, "double flip: read not uncorrectable");
+    `PSC_STORE_CHECK(n_seam_uncorrectable == uncorrectable_before + 1, "double flip: no uncorrectable event");
 
     $display("[%s] crossing into an uncorrectable word", test_name);
     xor_script[4].push_back('{start_cycle: 0, record: crossing(word, SEAM_DEFECT_W'($urandom()))
                             });
     seam_settle();
     seam_read_wait(1, word, rsp);
-    check(rsp.uncorrectable, "crossing rewrote an uncorrectable word");
+    `PSC_STORE_CHECK(rsp.uncorrectable, "crossing rewrote an uncorrectable word");
 
     $display("[%s] claims of new rounds and of the same round", test_name);
     seam_claim_now(5, word, round_t'(64), 1'b1);
@@ -2337,20 +2344,20 @@ module tb_win_store;
     uncorrectable_before = n_seam_uncorrectable;
     seam_read_wait(0, word, rsp);
     run_cycles(4);
-    check(rsp.data == '0 && !rsp.uncorrectable, "second build of one side did not clear the word");
-    check(n_seam_corrected == corrected_before && n_seam_uncorrectable == uncorrectable_before,
+    `PSC_STORE_CHECK(rsp.data == '0 && !rsp.uncorrectable, "second build of one side did not clear the word");
+    `PSC_STORE_CHECK(n_seam_corrected == corrected_before && n_seam_uncorrectable == uncorrectable_before,
           "event for a word that no crossing has written");
     defects[1] = SEAM_DEFECT_W'($urandom());
     xor_script[0].push_back('{start_cycle: 0, record: crossing(word, defects[1])});
     seam_settle();
-    check(seam_peek(word) === ref_encode(WORD_W'(defects[1])), "first crossing did not rewrite");
+    `PSC_STORE_CHECK(seam_peek(word) === ref_encode(WORD_W'(defects[1])), "first crossing did not rewrite");
     seam_claim_now(6, word, round_t'(64), 1'b0);
     seam_read_wait(1, word, rsp);
-    check(rsp.data == WORD_W'(defects[1]), $sformatf(
+    `PSC_STORE_CHECK(rsp.data == WORD_W'(defects[1]), $sformatf(
           "build of the other side cleared the word: reads %h", rsp.data));
     seam_claim_now(6, word, round_t'(128), 1'b0);
     seam_read_wait(0, word, rsp);
-    check(rsp.data == '0, "build of the next generation did not clear the word");
+    `PSC_STORE_CHECK(rsp.data == '0, "build of the next generation did not clear the word");
 
     $display("[%s] crossings of every tile into one word in one cycle", test_name);
     seam_claim_now(1, other, round_t'(0), 1'b0);
@@ -2362,9 +2369,9 @@ module tb_win_store;
       xor_script[t].push_back('{start_cycle: start, record: crossing(other, defects[t])});
     end
     seam_settle();
-    check(n_same_cycle_crossings > 0, "crossings never waited together");
+    `PSC_STORE_CHECK(n_same_cycle_crossings > 0, "crossings never waited together");
     seam_read_wait(1, other, rsp);
-    check(rsp.data == expected, $sformatf(
+    `PSC_STORE_CHECK(rsp.data == expected, $sformatf(
           "eight crossings: word reads %h, expected %h", rsp.data, expected));
 
     $display("[%s] back-to-back crossings of one tile, then a read right behind", test_name);
@@ -2377,8 +2384,8 @@ module tb_win_store;
     seam_script[0].push_back('{start_cycle: start + 1, request: seam_store_request(other)});
     seam_settle();
     seam_read_wait(0, other, rsp);
-    check(n_back_to_back >= 3, "crossings of one word not back to back");
-    check(rsp.data == expected, $sformatf(
+    `PSC_STORE_CHECK(n_back_to_back >= 3, "crossings of one word not back to back");
+    `PSC_STORE_CHECK(rsp.data == expected, $sformatf(
           "back to back: word reads %h, expected %h", rsp.data, expected));
     end_test();
   endtask
@@ -2402,10 +2409,10 @@ module tb_win_store;
           test_name, phase, xor_ppt, seam_read_ppt, seam_store_ppt, seam_hot_ppt, claim_ppm);
       run_cycles(4_000);
     end
-    check(n_same_cycle_crossings > 0, "crossings never waited together");
-    check(n_back_to_back > 0, "no word crossed back to back");
-    check(n_crossing_waits > 0, "no crossing waited");
-    check(n_claims > 0, "no word claimed");
+    `PSC_STORE_CHECK(n_same_cycle_crossings > 0, "crossings never waited together");
+    `PSC_STORE_CHECK(n_back_to_back > 0, "no word crossed back to back");
+    `PSC_STORE_CHECK(n_crossing_waits > 0, "no crossing waited");
+    `PSC_STORE_CHECK(n_claims > 0, "no word claimed");
     end_test();
   endtask
 
@@ -2426,9 +2433,9 @@ module tb_win_store;
       seam_store_ppt = 800;
       run_cycles(4_000);
     end
-    check(n_seam_scrub_writes > 0, "no scrub rewrite of the seam store");
-    check(n_seam_scrub_cancels > 0, "no crossing fell between a scrub read and its write-back");
-    check(n_seam_corrected > 0 && n_seam_uncorrectable > 0,
+    `PSC_STORE_CHECK(n_seam_scrub_writes > 0, "no scrub rewrite of the seam store");
+    `PSC_STORE_CHECK(n_seam_scrub_cancels > 0, "no crossing fell between a scrub read and its write-back");
+    `PSC_STORE_CHECK(n_seam_corrected > 0 && n_seam_uncorrectable > 0,
           "seam store never reported both kinds of event");
     end_test();
   endtask
@@ -2456,8 +2463,8 @@ module tb_win_store;
                test_name, phase, link_ppt, build_ppt, dec_ppt, seam_read_ppt);
       run_cycles(4_000);
     end
-    check(n_seam_row_reads > 0, "no tile row read by a seam engine");
-    check(n_corrected[ReqSeam] > 0, "no seam read of a tile row found a corrected word");
+    `PSC_STORE_CHECK(n_seam_row_reads > 0, "no tile row read by a seam engine");
+    `PSC_STORE_CHECK(n_corrected[ReqSeam] > 0, "no seam read of a tile row found a corrected word");
     end_test();
   endtask
 
