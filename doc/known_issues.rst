@@ -183,6 +183,16 @@ Weaknesses found by tests and reasoning
        runs in both simulators, the register testbench and the top-level
        testbench each need a Verilator build per variant of the ten-decoder
        design, and the mutants run at the same time as the tests.
+   * - Link receiver testbench speed in Verilator
+     - The directed link cases take more processor time in Verilator than in
+       the simulator. Run by hand with the arguments of
+       ``make test-link_directed``, side by side on a busy machine, they took
+       64.6 s against 43.0 s (184.5 s in Verilator before the testbench was
+       reworked). Almost all of the rest is the receiver's own logic, mostly
+       the replay unit's per-slot state of 8 tiles of 64 slots, which
+       Verilator evaluates in full at every rising edge. The same testbench
+       built with -O2 for the C++ compiler instead of Verilator's default
+       -Os took 49.1 s in a later run.
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a
