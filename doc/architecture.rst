@@ -656,8 +656,19 @@ decoder decodes at once. It is ready when both tiles have committed through
 its last layer, which for a merge of d rounds means through E. A longer merge
 gets sliding seam windows with the same commit and buffer rule. A seam decoder
 takes the seam-region bits from the two tiles' detector rows and the
-artificial defects from the seam store. Its deadlines count from the last
-layer of the later tile window that commits its last round.
+artificial defects from the seam store. Its deadlines count from a round L
+found on both tiles: on each, the tile window whose commit region holds the
+seam window's last layer, and L is the later of those two windows' last
+layers (interface specification, section Window deadlines).
+
+The seam scheduler finds these windows by asking the tile schedulers, one
+seam job queue entry per cycle, for the window that commits a given round.
+A tile keeps the first round, commit length and last layer of its last 32
+queued windows, also after they have left the queue, and answers two cycles
+later. Those 32 windows reach back past every round that a seam window can
+still need before the link replaces its rows. An entry whose tile has not yet
+queued that window asks again in its next turn, and its deadlines start once
+both tiles have answered.
 
 The seam decoder's row reader builds one virtual row per layer. For each layer
 it reads both tiles' row headers and the seam store word, and then only those

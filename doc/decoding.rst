@@ -438,9 +438,10 @@ The seam windows of a merge report:
   edges, over every seam window of the merge.
 
 An aborted seam window reports both as 0 and marks both tiles' frames
-untrusted. A seam window is late and aborted by the deadline rules counted from
-the last layer of the later of the two tile windows that commit its last
-round, because it cannot be ready before those windows. It is also aborted when
+untrusted. A seam window is late and aborted by the deadline rules, counted
+from the later of two rounds: on each tile, the last layer of the tile window
+whose commit region holds the seam window's last layer. It cannot be ready
+before those windows. It is also aborted when
 the current round reaches its first round + 64 - ``AHEAD_ROUNDS`` - 1, before
 the link can overwrite its first round. The seam store word of a merged
 round is claimed by the first build of that round by either tile of the merge:

@@ -973,9 +973,11 @@ the distance of the tile or merge. The second term keeps a window whose last
 round waits out its whole replay deadline from being aborted in the round in
 which that round is erased. The
 deadlines count from L, not from the round in which the window became ready,
-so a window whose rounds never arrive still times out. For a seam window, L is
-the last layer of the later of the two tile windows that commit its last
-round, because it cannot be ready before them.
+so a window whose rounds never arrive still times out. A seam window cannot
+be ready before both tiles have committed its rounds, so its L is taken from
+the tiles. For each tile of the merge, take the tile window whose commit
+region holds the seam window's last layer. L is the later of the last layers
+of these two tile windows.
 
 ``hold_logical_clock_o`` and ``STATUS.HOLD`` are high while at least one
 window is late. The output rises at most 4 cycles after the round boundary at

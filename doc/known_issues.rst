@@ -26,11 +26,6 @@ Features not built yet
        one of its rounds or a payload word of the row before the window reads
        uncorrectable. No test reaches these cases, and the reference model
        cannot predict them.
-   * - seam window deadline reference
-     - The scheduler counts a seam window's deadlines from the newest queued
-       window of each tile once that window commits far enough, not from the
-       tile window that commits the seam window's last round, so a deadline
-       can come later than specified.
    * - erased rounds A and A + 1 together
      - The builder then sends the allocation event erased with parity 0, the
        frame unit sets the committed-through round to A - 2, and the offset

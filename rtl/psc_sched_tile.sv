@@ -42,8 +42,11 @@ module psc_sched_tile
     output logic        [LAYER_COUNT_W-1:0] tile_sched_head_commit_layers_o,
     output logic                            tile_sched_head_final_o,
     output round_t                          tile_sched_committed_round_o,
-    output round_t                          tile_sched_queued_commit_end_o,
-    output round_t                          tile_sched_queued_last_round_o,
+
+    // Last layer of the window that commits a round of a seam window
+    input  round_t seam_tile_cover_round_i,
+    output logic   tile_seam_cover_found_o,
+    output round_t tile_seam_cover_last_o,
 
     // Rebuild of the oldest window's rows after a row error
     output logic         sched_build_rebuild_valid_o,
@@ -406,23 +409,46 @@ module psc_sched_tile
 
   assign tile_sched_committed_round_o = committed_q;
 
-  // Track the commit end and last round of the newest queued window
-  round_t queued_commit_end_q;
-  round_t queued_last_q;
+  // Look up the window that commits a round, among the queued windows and the ones that left
+  logic [SLOTS-1:0] slot_written_q;
+  logic [SLOTS-1:0] slot_write;
+  round_t [SLOTS-1:0] slot_first;
+  layers_t [SLOTS-1:0] slot_commit;
+  round_t [SLOTS-1:0] slot_last;
+  logic [SLOTS-1:0] cover_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_commit_end_q <= '1;
-      queued_last_q <= '1;
-    end else if (push) begin
-      queued_commit_end_q <= push_window.first_round + round_t'(push_window.commit_layers) -
-          round_t'(1);
-      queued_last_q <= push_window.last_round;
+      slot_written_q <= '0;
+    end else begin
+      slot_written_q <= slot_written_q | slot_write;
     end
   end
 
-  assign tile_sched_queued_commit_end_o = queued_commit_end_q;
-  assign tile_sched_queued_last_round_o = queued_last_q;
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_write[i]  = push && (tail == SlotW'(i));
+      slot_first[i]  = slot_q[i].first_round;
+      slot_commit[i] = slot_q[i].commit_layers;
+      slot_last[i]   = slot_q[i].last_round;
+    end
+  end
+
+  psc_sched_cover #(
+      .SLOTS(SLOTS)
+  ) u_cover (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .seam_cover_round_i (seam_tile_cover_round_i),
+      .tile_cover_known_i (slot_written_q),
+      .tile_cover_write_i (slot_write),
+      .tile_cover_first_i (slot_first),
+      .tile_cover_commit_i(slot_commit),
+      .tile_cover_last_i  (slot_last),
+      .cover_seam_found_o (tile_seam_cover_found_o),
+      .cover_seam_last_o  (tile_seam_cover_last_o),
+      .cover_seam_match_o (cover_match)
+  );
 
   // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle;
   // the rounds elapsed since its last layer come from the planned window's flops
@@ -526,7 +552,7 @@ module psc_sched_tile
       (offer_q || (dec_ready_q && !slot_aborted[head_q]));
 
   // End an aborted window that was never sent here, without the decoder
-  assign tile_sched_retire_o   = head_free && !offer_q && slot_aborted[head_q];
+  assign tile_sched_retire_o = head_free && !offer_q && slot_aborted[head_q];
 
   // Rebuild the rows of a window that met an uncorrectable detector word, then send it again
   // No job goes out until the rebuild ends, even when the window is retired meanwhile, so that
@@ -537,8 +563,8 @@ module psc_sched_tile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rebuild_wait_q <= 1'b0;
-      rebuild_head_q <= 1'b0;
+      rebuild_wait_q  <= 1'b0;
+      rebuild_head_q  <= 1'b0;
       rebuild_valid_q <= 1'b0;
     end else begin
       rebuild_valid_q <= row_end;
@@ -666,6 +692,6 @@ module psc_sched_tile
   assign tile_sched_late_events_o = late_events_q;
 
   logic unused_signals;
-  assign unused_signals = ^{build_sched_built_i.tag, slot_late_next, slot_hard_next};
+  assign unused_signals = ^{build_sched_built_i.tag, slot_late_next, slot_hard_next, cover_match};
 
 endmodule

@@ -22,8 +22,11 @@ module psc_seam_sched
     input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
     input built_round_t [NUM_TILES-1:0] build_sched_built_i,
     input round_t       [NUM_TILES-1:0] tile_seam_committed_round_i,
-    input round_t       [NUM_TILES-1:0] tile_seam_queued_commit_end_i,
-    input round_t       [NUM_TILES-1:0] tile_seam_queued_last_round_i,
+
+    // Last layer of each tile's window that commits a seam window's last round
+    output round_t                 seam_tile_cover_round_o,
+    input  logic   [NUM_TILES-1:0] tile_seam_cover_found_i,
+    input  round_t [NUM_TILES-1:0] tile_seam_cover_last_i,
 
     // Seam decoders
     output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
@@ -209,6 +212,49 @@ module psc_seam_sched
   logic [ENTRIES-1:0] window_ok;
   logic [ENTRIES-1:0] window_ended;
   engine_t [ENTRIES-1:0] dispatch_engine;
+  logic [ENTRIES-1:0] cover_open;
+  logic [ENTRIES-1:0] cover_answer;
+
+  // Ask the tiles for the window that commits each entry's last layer, one entry per cycle. An
+  // answer counts only if its entry did not change since the question.
+  localparam int unsigned CoverLatency = 2;
+
+  entry_t cover_pointer_q;
+  logic cover_ask;
+  logic [ENTRIES-1:0] cover_stale_q;
+  logic [CoverLatency-1:0] cover_wait_q;
+  entry_t [CoverLatency-1:0] cover_entry_q;
+
+  assign cover_ask = settled[cover_pointer_q] && !change[cover_pointer_q] &&
+      cover_open[cover_pointer_q];
+  assign seam_tile_cover_round_o = last_q[cover_pointer_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_pointer_q <= '0;
+      cover_stale_q <= '0;
+      cover_wait_q <= '0;
+      cover_entry_q <= '0;
+    end else begin
+      cover_pointer_q <= cover_pointer_q + entry_t'(1);
+      cover_wait_q <= {cover_wait_q[CoverLatency-2:0], cover_ask};
+      cover_entry_q <= {cover_entry_q[CoverLatency-2:0], cover_pointer_q};
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (change[i]) begin
+          cover_stale_q[i] <= 1'b1;
+        end else if (cover_ask && (cover_pointer_q == entry_t'(i))) begin
+          cover_stale_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      cover_answer[i] = cover_wait_q[CoverLatency-1] &&
+          (cover_entry_q[CoverLatency-1] == entry_t'(i)) && !cover_stale_q[i] && !change[i];
+    end
+  end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic [SettleCycles-1:0] change_q;
@@ -322,14 +368,14 @@ module psc_seam_sched
       end
     end
 
-    // Stage 3: the last layer of each tile's window that commits the seam window's last round. It
-    // is taken from the tile's newest queued window once that commits far enough, which is the
-    // window itself unless the tile has queued more since, and then only a later round.
+    // Stage 3: the last layer of each tile's window that commits the seam window's last round,
+    // from the lookups of both tiles
     logic   [1:0] cover_known_q;
     round_t [1:0] cover_last_q;
     tile_t  [1:0] cover_tile;
 
     assign cover_tile = {merge_q[i].partner, merge_q[i].owner};
+    assign cover_open[i] = !(&cover_known_q);
 
     for (genvar side = 0; side < 2; side++) begin : g_side
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,11 +384,9 @@ module psc_seam_sched
           cover_last_q[side]  <= '0;
         end else if (change[i]) begin
           cover_known_q[side] <= 1'b0;
-        end else if (settled[i] && !cover_known_q[side] && reached(
-                last_q[i], tile_seam_queued_commit_end_i[cover_tile[side]]
-            )) begin
+        end else if (cover_answer[i] && tile_seam_cover_found_i[cover_tile[side]]) begin
           cover_known_q[side] <= 1'b1;
-          cover_last_q[side]  <= tile_seam_queued_last_round_i[cover_tile[side]];
+          cover_last_q[side]  <= tile_seam_cover_last_i[cover_tile[side]];
         end
       end
     end

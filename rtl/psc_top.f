@@ -48,6 +48,7 @@ psc_det_rebuild.sv
 psc_det_build.sv
 psc_sched_deadline.sv
 psc_sched_span.sv
+psc_sched_cover.sv
 psc_sched_tile.sv
 psc_sched_events.sv
 psc_seam_sched.sv

@@ -2,6 +2,7 @@
 -F psc_common.f
 psc_sched_deadline.sv
 psc_sched_span.sv
+psc_sched_cover.sv
 psc_sched_tile.sv
 psc_reg_fifo.sv
 psc_sched_events.sv

@@ -210,8 +210,9 @@ module psc_win_sched
   layers_t [NUM_TILES-1:0] head_commit_layers;
   logic [NUM_TILES-1:0] head_final;
   round_t [NUM_TILES-1:0] committed_round;
-  round_t [NUM_TILES-1:0] queued_commit_end;
-  round_t [NUM_TILES-1:0] queued_last_round;
+  round_t cover_round;
+  logic [NUM_TILES-1:0] cover_found;
+  round_t [NUM_TILES-1:0] cover_last;
   logic [NUM_TILES-1:0] tile_late;
   logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
 
@@ -245,8 +246,9 @@ module psc_win_sched
         .tile_sched_head_commit_layers_o(head_commit_layers[t]),
         .tile_sched_head_final_o        (head_final[t]),
         .tile_sched_committed_round_o   (committed_round[t]),
-        .tile_sched_queued_commit_end_o (queued_commit_end[t]),
-        .tile_sched_queued_last_round_o (queued_last_round[t]),
+        .seam_tile_cover_round_i        (cover_round),
+        .tile_seam_cover_found_o        (cover_found[t]),
+        .tile_seam_cover_last_o         (cover_last[t]),
         .sched_build_rebuild_valid_o    (sched_build_rebuild_valid_o[t]),
         .sched_build_rebuild_o          (sched_build_rebuild_o[t]),
         .build_sched_rebuilt_valid_i    (build_sched_rebuilt_valid_i[t]),
@@ -439,39 +441,40 @@ module psc_win_sched
     psc_seam_sched #(
         .ENTRIES(SeamEntries)
     ) u_seam_sched (
-        .clk_i                        (clk_i),
-        .rst_ni                       (rst_ni),
-        .link_sched_round_i           (link_sched_round_i),
-        .sched_soft_field_i           (soft_field_q),
-        .sched_hard_field_i           (hard_field_q),
-        .sched_hard_floor_i           (hard_floor_q),
-        .sched_ahead_rounds_i         (ahead_rounds_q),
-        .build_sched_built_valid_i    (build_sched_built_valid_i),
-        .build_sched_built_i          (build_sched_built_i),
-        .tile_seam_committed_round_i  (committed_round),
-        .tile_seam_queued_commit_end_i(queued_commit_end),
-        .tile_seam_queued_last_round_i(queued_last_round),
-        .sched_seam_job_valid_o       (sched_seam_job_valid_o),
-        .seam_sched_job_ready_i       (seam_sched_job_ready_i),
-        .sched_seam_job_o             (sched_seam_job_o),
-        .sched_seam_abort_o           (sched_seam_abort_o),
-        .seam_sched_done_valid_i      (seam_sched_done_valid_i),
-        .sched_seam_done_ready_o      (sched_seam_done_ready_o),
-        .seam_sched_done_i            (seam_sched_done_i),
-        .seam_sched_commit_valid_i    (seam_sched_commit_valid_i),
-        .sched_seam_commit_ready_o    (sched_seam_commit_ready_o),
-        .seam_sched_commit_i          (seam_sched_commit_i),
-        .sched_frame_seam_valid_o     (sched_frame_seam_valid_o),
-        .frame_sched_seam_ready_i     (frame_sched_seam_ready_i),
-        .sched_frame_seam_o           (sched_frame_seam_o),
-        .seam_health_fault_valid_o    (sched_health_seam_fault_valid_o),
-        .health_seam_fault_ready_i    (health_sched_seam_fault_ready_i),
-        .seam_health_fault_o          (sched_health_seam_fault_o),
-        .seam_sched_done_o            (seam_done),
-        .seam_sched_abort_o           (seam_abort),
-        .seam_sched_restart_o         (seam_restart),
-        .seam_sched_late_events_o     (seam_late_events),
-        .seam_sched_late_o            (seam_late)
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_ni),
+        .link_sched_round_i         (link_sched_round_i),
+        .sched_soft_field_i         (soft_field_q),
+        .sched_hard_field_i         (hard_field_q),
+        .sched_hard_floor_i         (hard_floor_q),
+        .sched_ahead_rounds_i       (ahead_rounds_q),
+        .build_sched_built_valid_i  (build_sched_built_valid_i),
+        .build_sched_built_i        (build_sched_built_i),
+        .tile_seam_committed_round_i(committed_round),
+        .seam_tile_cover_round_o    (cover_round),
+        .tile_seam_cover_found_i    (cover_found),
+        .tile_seam_cover_last_i     (cover_last),
+        .sched_seam_job_valid_o     (sched_seam_job_valid_o),
+        .seam_sched_job_ready_i     (seam_sched_job_ready_i),
+        .sched_seam_job_o           (sched_seam_job_o),
+        .sched_seam_abort_o         (sched_seam_abort_o),
+        .seam_sched_done_valid_i    (seam_sched_done_valid_i),
+        .sched_seam_done_ready_o    (sched_seam_done_ready_o),
+        .seam_sched_done_i          (seam_sched_done_i),
+        .seam_sched_commit_valid_i  (seam_sched_commit_valid_i),
+        .sched_seam_commit_ready_o  (sched_seam_commit_ready_o),
+        .seam_sched_commit_i        (seam_sched_commit_i),
+        .sched_frame_seam_valid_o   (sched_frame_seam_valid_o),
+        .frame_sched_seam_ready_i   (frame_sched_seam_ready_i),
+        .sched_frame_seam_o         (sched_frame_seam_o),
+        .seam_health_fault_valid_o  (sched_health_seam_fault_valid_o),
+        .health_seam_fault_ready_i  (health_sched_seam_fault_ready_i),
+        .seam_health_fault_o        (sched_health_seam_fault_o),
+        .seam_sched_done_o          (seam_done),
+        .seam_sched_abort_o         (seam_abort),
+        .seam_sched_restart_o       (seam_restart),
+        .seam_sched_late_events_o   (seam_late_events),
+        .seam_sched_late_o          (seam_late)
     );
   end else begin : g_no_seam
     logic unused_seam;
@@ -490,10 +493,10 @@ module psc_win_sched
     assign seam_restart = 1'b0;
     assign seam_late_events = '0;
     assign seam_late = '0;
+    assign cover_round = '0;
     assign unused_seam = ^{seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
-        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, queued_commit_end,
-        queued_last_round};
+        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last};
   end
 
   // ---------------------------------------------------------------------------
