@@ -613,6 +613,17 @@ tile's windows lie at least two rounds apart. A window is added to the queue
 when its last layer has been built, and a window that could still be the final
 one of its patch stays in the plan until its readout round is known.
 
+The planned window has a deadline compare of its own. The first window of a
+patch is planned from the accepted ALLOC command, with the round A and the
+distance that it names, and not from the built round A. A window whose first
+rounds wait until they are erased is therefore late and aborted at the same
+rounds as any other window, although the builder has not started it. The
+readout round comes from the READOUT tag or, earlier, from the queued
+MEASURE of the layout table, and each goes to the patch whose ALLOC round it
+follows. Behind the planned patch, a tile holds one further patch and queues
+up to two more accepted ALLOCs, more than the layout table's four queued
+commands per tile can name.
+
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard
 deadline is aborted in the decoder, which then runs its clear pass (section

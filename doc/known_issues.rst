@@ -128,11 +128,6 @@ Weaknesses found by tests and reasoning
        (``top_alloc_behind_wait``). A long wait can push their windows past
        the hard deadline. The parked window end of that rule is covered by
        assertions only.
-   * - Late flag of a patch not yet started
-     - A window of a two-round patch whose ALLOC round waits until it is
-       erased is late from A + 4 but is known to the scheduler only once
-       round A is built, about two rounds later, so hold rises late in that
-       case.
    * - Single faults near a seam
      - The reference model's sweep of every single fault at d = 3 and 5
        (``make model-full``) gives the right outcome for all of them, but 5

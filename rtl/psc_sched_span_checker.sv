@@ -72,7 +72,7 @@ bind psc_sched_tile psc_sched_span_checker u_span_checker (
     .merge_span_split_valid_i(merge_tile_split_valid_i),
     .merge_span_split_round_i(merge_tile_split_round_i),
     .plan_span_valid_i       (plan_valid_q),
-    .plan_span_open_i        (open_from_next || open_from_built),
+    .plan_span_open_i        (open_from_next || open_from_queue),
     .plan_span_push_i        (push),
     .plan_span_first_i       (plan_first_q),
     .plan_span_distance_i    (plan_distance_q),

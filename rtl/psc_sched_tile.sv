@@ -23,6 +23,11 @@ module psc_sched_tile
     input logic         layout_sched_measure_valid_i,
     input round_t       layout_sched_measure_round_i,
 
+    // Accepted ALLOC of the tile
+    input logic      cmd_tile_alloc_valid_i,
+    input round_t    cmd_tile_alloc_round_i,
+    input distance_t cmd_tile_alloc_distance_i,
+
     // Split round of an accepted merge on the tile
     input logic   merge_tile_split_valid_i,
     input round_t merge_tile_split_round_i,
@@ -156,18 +161,34 @@ module psc_sched_tile
   logic plan_update;
   logic plan_new;
   logic open_from_next;
-  logic open_from_built;
+  logic open_from_queue;
   logic next_load;
   logic patch_start;
 
-  // Readout round of the newest patch
-  logic newest_valid;
-  logic newest_known;
-  round_t newest_alloc;
-  logic learn;
-  round_t learn_round;
+  // Accepted ALLOCs not yet planned
+  typedef struct packed {
+    round_t alloc;
+    distance_t distance;
+  } patch_t;
+
+  localparam int unsigned AllocDepth = 2;
+  localparam int unsigned AllocCountW = $clog2(AllocDepth + 1);
+
+  patch_t alloc_head;
+  logic alloc_empty;
+  logic [AllocCountW-1:0] alloc_count;
+  logic alloc_pop;
+
+  // Readout rounds, from the READOUT tag or early from the layout
+  logic tag_readout;
+  logic tag_to_plan;
+  logic tag_to_next;
+  logic layout_to_plan;
+  logic layout_to_next;
   logic learn_to_plan;
   logic learn_to_next;
+  round_t learn_plan_round;
+  round_t learn_next_round;
 
   // ---------------------------------------------------------------------------
   // Inputs
@@ -197,26 +218,50 @@ module psc_sched_tile
   // Plan
   // ---------------------------------------------------------------------------
 
-  // Readout round, from the READOUT tag or early from the layout
-  assign newest_valid = next_valid_q || plan_valid_q;
-  assign newest_known = next_valid_q ? next_readout_known_q : plan_readout_known_q;
-  assign newest_alloc = next_valid_q ? next_alloc_q : plan_alloc_q;
+  // Give a readout round to the patch whose ALLOC round it follows, the held patch first
+  assign tag_readout = build_sched_built_valid_i && build_sched_built_i.tag.readout;
+  assign tag_to_next = tag_readout && next_valid_q && reached(
+      next_alloc_q, build_sched_built_i.round
+  );
+  assign tag_to_plan = tag_readout && plan_valid_q && !tag_to_next && reached(
+      plan_alloc_q, build_sched_built_i.round
+  );
+  assign layout_to_next = layout_sched_measure_valid_i && next_valid_q && !next_readout_known_q &&
+      reached(
+      next_alloc_q, layout_sched_measure_round_i
+  );
+  assign layout_to_plan = layout_sched_measure_valid_i && plan_valid_q && !plan_readout_known_q &&
+      !(next_valid_q && reached(
+      next_alloc_q, layout_sched_measure_round_i
+  )) && reached(
+      plan_alloc_q, layout_sched_measure_round_i
+  );
 
-  always_comb begin
-    learn = 1'b0;
-    learn_round = build_sched_built_i.round;
-    if (build_sched_built_valid_i && build_sched_built_i.tag.readout) begin
-      learn = newest_valid;
-    end else if (layout_sched_measure_valid_i && !newest_known && reached(
-            newest_alloc, layout_sched_measure_round_i
-        )) begin
-      learn = newest_valid;
-      learn_round = layout_sched_measure_round_i;
-    end
-  end
+  assign learn_to_plan = tag_to_plan || layout_to_plan;
+  assign learn_to_next = tag_to_next || layout_to_next;
+  assign learn_plan_round = tag_to_plan ? build_sched_built_i.round : layout_sched_measure_round_i;
+  assign learn_next_round = tag_to_next ? build_sched_built_i.round : layout_sched_measure_round_i;
 
-  assign learn_to_next = learn && next_valid_q;
-  assign learn_to_plan = learn && !next_valid_q;
+  // Queue each accepted ALLOC of the tile, so that the first window of a patch is planned and
+  // timed before its ALLOC round is built
+  logic [$bits(patch_t)-1:0] alloc_word;
+
+  psc_reg_fifo #(
+      .DATA_W($bits(patch_t)),
+      .DEPTH (AllocDepth)
+  ) u_alloc_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (cmd_tile_alloc_valid_i),
+      .data_i ({cmd_tile_alloc_round_i, cmd_tile_alloc_distance_i}),
+      .pop_i  (alloc_pop),
+      .data_o (alloc_word),
+      .empty_o(alloc_empty),
+      .count_o(alloc_count)
+  );
+
+  assign alloc_head = patch_t'(alloc_word);
 
   // Plan stage 1: commit region ending exactly at the next split round, final window test, last
   // layer and layer count; the window is decided once the readout round is known or the built
@@ -273,12 +318,15 @@ module psc_sched_tile
   assign plan_close = plan_check_valid_q && (plan_past_q || (push && plan_final_q));
   assign plan_advance = push && !plan_final_q;
 
+  // Open the plan from the held patch or the oldest queued ALLOC, and hold the next one behind it
   assign patch_start = build_sched_built_valid_i && build_sched_built_i.patch_start;
   assign open_from_next = plan_close && next_valid_q;
-  assign open_from_built = patch_start && !next_valid_q && (!plan_valid_q || plan_close);
-  assign next_load = patch_start && !open_from_built;
+  assign open_from_queue = (!plan_valid_q || plan_close) && !next_valid_q && !alloc_empty;
+  assign next_load = !alloc_empty && (open_from_next || (plan_valid_q && !plan_close &&
+      !next_valid_q));
+  assign alloc_pop = open_from_queue || next_load;
 
-  assign plan_new = open_from_next || open_from_built || plan_advance;
+  assign plan_new = open_from_next || open_from_queue || plan_advance;
   assign plan_update = plan_new || plan_close || learn_to_plan;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,13 +345,13 @@ module psc_sched_tile
       plan_distance_q <= next_distance_q;
       plan_alloc_q <= next_alloc_q;
       plan_readout_known_q <= next_readout_known_q || learn_to_next;
-      plan_readout_q <= learn_to_next ? learn_round : next_readout_q;
-    end else if (open_from_built) begin
+      plan_readout_q <= learn_to_next ? learn_next_round : next_readout_q;
+    end else if (open_from_queue) begin
       plan_valid_q <= 1'b1;
       plan_patch_first_q <= 1'b1;
-      plan_first_q <= build_sched_built_i.round;
-      plan_distance_q <= build_sched_built_i.distance;
-      plan_alloc_q <= build_sched_built_i.round;
+      plan_first_q <= alloc_head.alloc;
+      plan_distance_q <= alloc_head.distance;
+      plan_alloc_q <= alloc_head.alloc;
       plan_readout_known_q <= 1'b0;
     end else if (plan_close) begin
       plan_valid_q <= 1'b0;
@@ -314,12 +362,12 @@ module psc_sched_tile
       end
       if (learn_to_plan) begin
         plan_readout_known_q <= 1'b1;
-        plan_readout_q <= learn_round;
+        plan_readout_q <= learn_plan_round;
       end
     end
   end
 
-  // Hold one patch start behind the open plan
+  // Hold one patch behind the open plan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b0;
@@ -329,14 +377,14 @@ module psc_sched_tile
       next_readout_q <= '0;
     end else if (next_load) begin
       next_valid_q <= 1'b1;
-      next_alloc_q <= build_sched_built_i.round;
-      next_distance_q <= build_sched_built_i.distance;
+      next_alloc_q <= alloc_head.alloc;
+      next_distance_q <= alloc_head.distance;
       next_readout_known_q <= 1'b0;
     end else if (open_from_next) begin
       next_valid_q <= 1'b0;
     end else if (learn_to_next) begin
       next_readout_known_q <= 1'b1;
-      next_readout_q <= learn_round;
+      next_readout_q <= learn_next_round;
     end
   end
 
@@ -692,6 +740,7 @@ module psc_sched_tile
   assign tile_sched_late_events_o = late_events_q;
 
   logic unused_signals;
-  assign unused_signals = ^{build_sched_built_i.tag, slot_late_next, slot_hard_next, cover_match};
+  assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late_next, slot_hard_next, cover_match,
+      alloc_count};
 
 endmodule

@@ -139,6 +139,38 @@ module psc_win_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Allocations
+  // ---------------------------------------------------------------------------
+
+  // Take each accepted ALLOC to its tile
+  logic alloc_valid_q;
+  tile_t alloc_tile_q;
+  round_t alloc_round_q;
+  distance_t alloc_distance_q;
+  logic [NUM_TILES-1:0] alloc_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_tile_q <= '0;
+      alloc_round_q <= '0;
+      alloc_distance_q <= '0;
+    end else begin
+      alloc_valid_q <= cmd_sched_valid_i && cmd_sched_accept_i &&
+          (cmd_sched_cmd_i.opcode == OP_ALLOC);
+      if (cmd_sched_valid_i) begin
+        alloc_tile_q <= tile_t'(cmd_sched_cmd_i.tile_a);
+        alloc_round_q <= cmd_sched_cmd_i.round;
+        alloc_distance_q <= cmd_sched_cmd_i.distance;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc
+    assign alloc_valid[t] = alloc_valid_q && (alloc_tile_q == tile_t'(t));
+  end
+
+  // ---------------------------------------------------------------------------
   // Merges
   // ---------------------------------------------------------------------------
 
@@ -189,14 +221,14 @@ module psc_win_sched
     end
 
     assign split_round = split_round_q;
-    assign unused_cmd = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.distance,
-        cmd_sched_cmd_i.reserved};
+    assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
   end else begin : g_no_merge
     logic unused_cmd;
 
     assign split_valid = '0;
     assign split_round = '0;
-    assign unused_cmd  = ^{cmd_sched_valid_i, cmd_sched_cmd_i, cmd_sched_accept_i};
+    assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.tile_b, cmd_sched_cmd_i.basis,
+        cmd_sched_cmd_i.length, cmd_sched_cmd_i.reserved};
   end
 
   // ---------------------------------------------------------------------------
@@ -232,6 +264,9 @@ module psc_win_sched
         .build_sched_released_round_i   (build_sched_released_round_i[t]),
         .layout_sched_measure_valid_i   (layout_sched_measure_valid_i[t]),
         .layout_sched_measure_round_i   (layout_sched_measure_round_i[t]),
+        .cmd_tile_alloc_valid_i         (alloc_valid[t]),
+        .cmd_tile_alloc_round_i         (alloc_round_q),
+        .cmd_tile_alloc_distance_i      (alloc_distance_q),
         .merge_tile_split_valid_i       (split_valid[t]),
         .merge_tile_split_round_i       (split_round),
         .sched_dec_job_valid_o          (sched_dec_job_valid_o[t]),

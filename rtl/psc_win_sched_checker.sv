@@ -11,10 +11,6 @@ module psc_win_sched_checker
     input logic clk_i,
     input logic rst_ni,
 
-    // Built rounds
-    input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
-    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
-
     // Decoder handshakes
     input logic      [NUM_TILES-1:0] sched_dec_job_valid_o,
     input logic      [NUM_TILES-1:0] sched_dec_job_ready_i,
@@ -48,9 +44,9 @@ module psc_win_sched_checker
     // Health
     input logic [NUM_LATE_SOURCES-NUM_TILES-1:0] seam_late,
 
-    // Patch held behind an open plan, per tile
-    input logic [NUM_TILES-1:0] next_valid_q,
-    input logic [NUM_TILES-1:0] open_from_next,
+    // Accepted ALLOCs waiting for the plan, per tile
+    input logic [NUM_TILES-1:0] alloc_push,
+    input logic [NUM_TILES-1:0] alloc_full,
 
     // Planned window and window queue, per tile
     input logic [NUM_TILES-1:0] plan_due,
@@ -146,23 +142,6 @@ module psc_win_sched_checker
           rebuild_open_q[t] <= 1'b1;
         end else if (build_sched_rebuilt_valid_i[t]) begin
           rebuild_open_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Cycles that a patch start has waited behind the open plan
-  logic [NUM_TILES-1:0][2:0] next_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_wait_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (!next_valid_q[t] || open_from_next[t]) begin
-          next_wait_q[t] <= '0;
-        end else if (next_wait_q[t] != '1) begin
-          next_wait_q[t] <= next_wait_q[t] + 3'd1;
         end
       end
     end
@@ -285,26 +264,10 @@ module psc_win_sched_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       sched_dec_job_valid_o[t] |-> (sched_dec_job_o[t].clear_carry == carry_stale_q[t]));
 
-    // A patch start waits for the open plan only while the plan queues its final window, which
-    // takes at most 3 cycles after the built round M, so it never meets the next patch start
-    a_built_spacing :
-    assume property (@(posedge clk_i) disable iff (checks_off)
-      build_sched_built_valid_i[t] |-> !$past(
-        build_sched_built_valid_i[t], 1
-    ) && !$past(
-        build_sched_built_valid_i[t], 2
-    ) && !$past(
-        build_sched_built_valid_i[t], 3
-    ));
-
-    a_next_brief :
-    assert property (@(posedge clk_i) disable iff (checks_off) next_wait_q[t] < 3'd3);
-
-    // A third overlapping patch has no place to wait
-    a_patch_held :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      build_sched_built_valid_i[t] && build_sched_built_i[t].patch_start && next_valid_q[t] |->
-          open_from_next[t]);
+    // Every accepted ALLOC finds room: a tile has at most two patches queued in the layout
+    // table beyond the one that it builds
+    a_alloc_room :
+    assert property (@(posedge clk_i) disable iff (checks_off) alloc_push[t] |-> !alloc_full[t]);
   end
 
   // Record streams hold their word until taken, and their queues never overflow
@@ -353,8 +316,6 @@ bind psc_win_sched psc_win_sched_checker #(
 ) u_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .build_sched_built_valid_i(build_sched_built_valid_i),
-    .build_sched_built_i(build_sched_built_i),
     .sched_dec_job_valid_o(sched_dec_job_valid_o),
     .sched_dec_job_ready_i(sched_dec_job_ready_i),
     .sched_dec_job_o(sched_dec_job_o),
@@ -378,25 +339,25 @@ bind psc_win_sched psc_win_sched_checker #(
     .done_pending(done_pending),
     .late_pending(late_pending),
     .seam_late(sched_health_late_o[NUM_LATE_SOURCES-1:NUM_TILES]),
-    .next_valid_q({
-      g_tile[7].u_tile.next_valid_q,
-      g_tile[6].u_tile.next_valid_q,
-      g_tile[5].u_tile.next_valid_q,
-      g_tile[4].u_tile.next_valid_q,
-      g_tile[3].u_tile.next_valid_q,
-      g_tile[2].u_tile.next_valid_q,
-      g_tile[1].u_tile.next_valid_q,
-      g_tile[0].u_tile.next_valid_q
+    .alloc_push({
+      g_tile[7].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[6].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[5].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[4].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[3].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[2].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[1].u_tile.cmd_tile_alloc_valid_i,
+      g_tile[0].u_tile.cmd_tile_alloc_valid_i
     }),
-    .open_from_next({
-      g_tile[7].u_tile.open_from_next,
-      g_tile[6].u_tile.open_from_next,
-      g_tile[5].u_tile.open_from_next,
-      g_tile[4].u_tile.open_from_next,
-      g_tile[3].u_tile.open_from_next,
-      g_tile[2].u_tile.open_from_next,
-      g_tile[1].u_tile.open_from_next,
-      g_tile[0].u_tile.open_from_next
+    .alloc_full({
+      g_tile[7].u_tile.alloc_count == 2'd2,
+      g_tile[6].u_tile.alloc_count == 2'd2,
+      g_tile[5].u_tile.alloc_count == 2'd2,
+      g_tile[4].u_tile.alloc_count == 2'd2,
+      g_tile[3].u_tile.alloc_count == 2'd2,
+      g_tile[2].u_tile.alloc_count == 2'd2,
+      g_tile[1].u_tile.alloc_count == 2'd2,
+      g_tile[0].u_tile.alloc_count == 2'd2
     }),
     .plan_due({
       g_tile[7].u_tile.plan_due,
