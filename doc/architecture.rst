@@ -653,6 +653,11 @@ the tile's next job still waits for the rebuild to end. A rebuild that
 answers failed ends the window in the same way, with ``FAULT_WINDOW_ABORT``,
 if it is still the oldest window of the tile.
 
+The tile scheduler's rebuild request waits for the tile's rebuild port, which
+it shares with the seam scheduler. The port takes one request at a time and,
+when both wait, alternates between them, so a request waits for at most one
+rebuild of the other side. The answer goes back to the side that asked.
+
 Merges and seam windows
 -----------------------
 
@@ -698,6 +703,29 @@ to end. It holds the job until the decoder is idle and meanwhile fetches the
 job's rows, which the decoder no longer reads for the window that it clears.
 After an abort or a restart, which release no commit record, it waits for the
 decoder to be idle as before.
+
+A seam decoder that reads an uncorrectable word reports
+``DEC_ROW_UNCORRECTABLE``, and its row reader tells the scheduler whether the
+word came from the owner's rows, the partner's rows or the seam store. For a
+tile word, the seam scheduler logs ``FAULT_RING_UNCORRECTABLE``, counts a
+``WINDOW_RESTART`` and asks the rebuild port of each tile whose word was
+uncorrectable to rebuild the rows of the seam window's rounds. The request
+names the seam window's first round, layers and distance, and is never the
+first window of a patch. The seam decoder clears its node tables meanwhile, as
+after any window. Once every rebuild has answered, the same job is dispatched
+again with its carry unchanged, because the decoder released nothing. The
+window keeps its soft and hard deadlines. A rebuild that answers failed
+aborts the window with ``FAULT_SEAM_ABORT``. While a tile's rebuild port
+serves a seam window, no seam window that reads that tile is dispatched, so
+no seam decoder reads rows that are being written.
+
+An uncorrectable seam store word cannot be rebuilt, because the store holds
+the only copy of the crossings, so that window is aborted with
+``FAULT_SEAM_ABORT``. A window that is fewer than 4 rounds from the round at
+which the ring rule below aborts it is aborted in the same way instead of
+rebuilt, because the rebuild rewrites the ring rows of its rounds, which the
+builder soon takes for the rounds 64 later. The reader can have read a layer ahead of the row that failed, so
+a window may rebuild a tile whose bad word the decoder had not yet reached.
 
 The rows of a seam window stay intact until the rows of its first round + 64
 replace them, because both the tile rings and the seam store are indexed by
@@ -1298,8 +1326,12 @@ Errors and recovery
      - the round is erased in the rebuilt rows and in the raw ring
      - ``FAULT_LOG_UNCORRECTABLE``
    * - uncorrectable tile-bank detector word read by a seam decoder
-     - seam window aborted, both frames untrusted (not rebuilt)
-     - ``FAULT_SEAM_ABORT``
+     - rows of that tile, or of both tiles, rebuilt from the raw ring, seam
+       window decoded again under its own deadlines; aborted instead, with
+       both frames untrusted, if a rebuild answers failed or the window is
+       fewer than 4 rounds from its abort for ring reuse
+     - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
+       ``FAULT_SEAM_ABORT``, ``CNT_WINDOW_ABORT``
    * - uncorrectable node table word
      - table swept, window decoded again
      - ``FAULT_ENGINE_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``

@@ -1921,7 +1921,7 @@ are all counted, although some reach their counter a few cycles later.
      - commands rejected
    * - 15
      - WINDOW_RESTART
-     - windows decoded again after an uncorrectable word
+     - windows decoded again after an uncorrectable word, of tiles and seams
 
 Fault log
 ~~~~~~~~~
@@ -1959,14 +1959,17 @@ or kinds is free.
      - RING_UNCORRECTABLE
      - uncorrectable detector ring word, the window's rows are rebuilt from
        the raw ring and the window restarts; the tile and the window's first
-       round
+       round. For a seam window, the seam owner if the owner's rows are
+       rebuilt, else the partner, and the seam window's first round
    * - 4
      - ENGINE_UNCORRECTABLE
      - uncorrectable node table word, the window restarts; the tile, or the
        seam owner for a seam engine, and the window's first round
    * - 5
      - SEAM_ABORT
-     - seam window aborted; the seam owner and S of the merge
+     - seam window aborted at its hard deadline, at its ring limit, after an
+       uncorrectable seam store word, or because a tile's rows could not be
+       rebuilt; the seam owner and S of the merge
    * - 6
      - READOUT_ERASED
      - the readout round of a MEASURE was erased; the tile and M

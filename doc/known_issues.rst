@@ -13,11 +13,6 @@ Features not built yet
 
    * - item
      - reason
-   * - rebuild for a seam window
-     - A seam window that reads an uncorrectable detector-ring word of a tile
-       bank is aborted (``FAULT_SEAM_ABORT``, untrusted outcome) instead of
-       having the rows of both tiles rebuilt and being decoded again, as a
-       tile window is.
    * - rebuild limits
      - A rebuild that newly erases a round (its raw row now reads
        uncorrectable) does not send that round's raw event again and does not
@@ -128,6 +123,19 @@ Weaknesses found by tests and reasoning
        (``top_alloc_behind_wait``). A long wait can push their windows past
        the hard deadline. The parked window end of that rule is covered by
        assertions only.
+   * - Seam rebuild near the ring limit
+     - A seam window is rebuilt only while it is at least 4 rounds from its
+       abort for ring reuse, but a rebuild cannot be stopped once the builder
+       has taken it. A rebuild that then waits behind a tile window's rebuild
+       and a busy lane for more than 4 rounds could write a detector row after
+       the builder has built the round 64 later into the same slot. Found by
+       reasoning, not reached by a test.
+   * - Seam window rebuild not tested at the top level
+     - The rebuild of a seam window's tile rows (a double-bit upset in a
+       detector-ring word that only a seam window reads) has no top-level
+       test yet. The recovery and merge tests that were run pass, and the
+       port arbiter and seam scheduler assertions held in them, but none of
+       them makes a seam decoder read an uncorrectable tile word.
    * - Single faults near a seam
      - The reference model's sweep of every single fault at d = 3 and 5
        (``make model-full``) gives the right outcome for all of them, but 5

@@ -417,6 +417,13 @@ package psc_pkg;
     round_t merge_start;
   } seam_job_t;
 
+  // Sources of the uncorrectable words that a seam decoder read in its last window
+  typedef struct packed {
+    logic store;
+    logic partner;
+    logic owner;
+  } seam_row_error_t;
+
   // Read of a seam decoder: a tile bank row word, or a seam store word
   typedef struct packed {
     logic seam_store;

@@ -56,6 +56,7 @@ module psc_sched_tile
     // Rebuild of the oldest window's rows after a row error
     output logic         sched_build_rebuild_valid_o,
     output rebuild_req_t sched_build_rebuild_o,
+    input  logic         sched_tile_rebuild_grant_i,
     input  logic         build_sched_rebuilt_valid_i,
     input  logic         build_sched_rebuilt_failed_i,
 
@@ -114,7 +115,8 @@ module psc_sched_tile
   // Rebuild after a row error
   logic rebuild_wait_q;
   logic rebuild_head_q;
-  logic rebuild_valid_q;
+  logic rebuild_request_q;
+  rebuild_req_t rebuild_word_q;
   logic rebuild_failed;
 
   // Built progress and link requests
@@ -611,11 +613,15 @@ module psc_sched_tile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rebuild_wait_q  <= 1'b0;
-      rebuild_head_q  <= 1'b0;
-      rebuild_valid_q <= 1'b0;
+      rebuild_wait_q <= 1'b0;
+      rebuild_head_q <= 1'b0;
+      rebuild_request_q <= 1'b0;
     end else begin
-      rebuild_valid_q <= row_end;
+      if (row_end) begin
+        rebuild_request_q <= 1'b1;
+      end else if (sched_tile_rebuild_grant_i) begin
+        rebuild_request_q <= 1'b0;
+      end
       if (row_end) begin
         rebuild_wait_q <= 1'b1;
         rebuild_head_q <= 1'b1;
@@ -631,13 +637,20 @@ module psc_sched_tile
     end
   end
 
-  assign sched_build_rebuild_valid_o = rebuild_valid_q;
-  assign sched_build_rebuild_o = '{
+  // Ask for the window's rows; the request waits while the port serves a seam window
+  always_ff @(posedge clk_i) begin
+    if (row_end) begin
+      rebuild_word_q <= '{
           first_round: slot_q[head_q].first_round,
           num_layers: slot_q[head_q].num_layers,
           distance: slot_q[head_q].distance,
           patch_first: slot_q[head_q].patch_first
       };
+    end
+  end
+
+  assign sched_build_rebuild_valid_o = rebuild_request_q;
+  assign sched_build_rebuild_o = rebuild_word_q;
 
   // Clear the decoder's carry row after a window that ended without its abort
   always_ff @(posedge clk_i or negedge rst_ni) begin

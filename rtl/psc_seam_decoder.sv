@@ -26,6 +26,7 @@ module psc_seam_decoder
     output logic        seam_sched_commit_valid_o,
     input  logic        sched_seam_commit_ready_i,
     output commit_rec_t seam_sched_commit_o,
+    output seam_row_error_t seam_sched_row_error_o,
     output logic        seam_trace_valid_o,
     input  logic        trace_seam_ready_i,
     output correction_t seam_trace_o,
@@ -98,7 +99,8 @@ module psc_seam_decoder
       .store_seam_req_ready_i(store_seam_req_ready_i),
       .seam_store_req_o      (seam_store_req_o),
       .store_seam_rsp_valid_i(store_seam_rsp_valid_i),
-      .store_seam_rsp_i      (store_seam_rsp_i)
+      .store_seam_rsp_i      (store_seam_rsp_i),
+      .reader_seam_row_error_o(seam_sched_row_error_o)
   );
 
   // Seam mode decodes the virtual rows with the seam graphs and makes no crossing

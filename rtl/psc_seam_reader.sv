@@ -24,7 +24,10 @@ module psc_seam_reader
     input  logic      store_seam_req_ready_i,
     output seam_req_t seam_store_req_o,
     input  logic      store_seam_rsp_valid_i,
-    input  row_rsp_t  store_seam_rsp_i
+    input  row_rsp_t  store_seam_rsp_i,
+
+    // Sources of the uncorrectable words of this job
+    output seam_row_error_t reader_seam_row_error_o
 );
 
   // A layer takes both headers and the seam store word, then the seam and facing words that the
@@ -216,8 +219,7 @@ module psc_seam_reader
   assign request_read = use_word ? read_index_e'(READ_OWNER_SEAM + word_pick)
       : read_index_e'(header_read_q);
 
-  assign seam_store_req_valid_o = request_pending
-      && (outstanding_q < OutstandingW'(Outstanding));
+  assign seam_store_req_valid_o = request_pending && (outstanding_q < OutstandingW'(Outstanding));
   assign fetch_taken = seam_store_req_valid_o && store_seam_req_ready_i;
   assign word_take = fetch_taken && use_word;
   assign header_take = fetch_taken && !use_word;
@@ -332,7 +334,7 @@ module psc_seam_reader
   end
 
   logic [ROW_WORDS-1:0] response_summary;
-  logic [InfoPtrW-1:0] entry;
+  logic [ InfoPtrW-1:0] entry;
 
   // Summary bits of a header, above its layer tag
   assign response_summary = store_seam_rsp_i.data[$bits(layer_tag_t)+:ROW_WORDS];
@@ -364,13 +366,32 @@ module psc_seam_reader
     end
   end
 
+  // Note the source of every uncorrectable word of the job, so that only tile rows get rebuilt
+  seam_row_error_t row_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_error_q <= '0;
+    end else if (job_start_i) begin
+      row_error_q <= '0;
+    end else if (store_seam_rsp_valid_i && store_seam_rsp_i.uncorrectable) begin
+      unique case (response_tag.read)
+        READ_STORE: row_error_q.store <= 1'b1;
+        READ_OWNER_HEADER, READ_OWNER_SEAM, READ_OWNER_FACING: row_error_q.owner <= 1'b1;
+        default: row_error_q.partner <= 1'b1;
+      endcase
+    end
+  end
+
+  assign reader_seam_row_error_o = row_error_q;
+
   // Words of the layer being built; a word that the header marks as zero reads as zero
   assign build_info = info_q[build_layer_q[InfoPtrW-1:0]];
 
   always_comb begin
     word_arriving = '0;
     if (store_seam_rsp_valid_i && (response_tag.read >= READ_OWNER_SEAM)) begin
-      word_arriving[2'(response_tag.read - READ_OWNER_SEAM)] = 1'b1;
+      word_arriving[2'(response_tag.read-READ_OWNER_SEAM)] = 1'b1;
     end
     for (int w = 0; w < WordReads; w++) begin
       word_data[w] = '0;

@@ -29,16 +29,25 @@ module psc_seam_sched
     input  round_t [NUM_TILES-1:0] tile_seam_cover_last_i,
 
     // Seam decoders
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
-    output seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
-    input  dec_done_t   [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
-    input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    output seam_job_t       [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input  dec_done_t       [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
+    input  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    input  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_sched_row_error_i,
+
+    // Rebuilds of tile rows that a seam window read uncorrectable, one port per tile
+    output logic         [NUM_TILES-1:0] seam_arb_rebuild_valid_o,
+    output rebuild_req_t [NUM_TILES-1:0] seam_arb_rebuild_o,
+    input  logic         [NUM_TILES-1:0] arb_seam_rebuild_grant_i,
+    input  logic         [NUM_TILES-1:0] arb_seam_rebuilt_valid_i,
+    input  logic         [NUM_TILES-1:0] build_seam_rebuilt_failed_i,
+    input  logic         [NUM_TILES-1:0] arb_seam_busy_i,
 
     // Seam results to the frame unit
     output logic         sched_frame_seam_valid_o,
@@ -67,6 +76,7 @@ module psc_seam_sched
   localparam int unsigned FaultCountW = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned Sources = NUM_SEAM_ENGINES + ENTRIES;
   localparam int unsigned GridCols = 4;
+  localparam int unsigned RebuildMargin = 4;
 
   typedef logic [LAYER_COUNT_W-1:0] layers_t;
   typedef logic [EntryW-1:0] entry_t;
@@ -194,6 +204,14 @@ module psc_seam_sched
   logic [ENTRIES-1:0] decided_q;
   logic [ENTRIES-1:0] ready_q;
   logic [ENTRIES-1:0] ring_q;
+  logic [ENTRIES-1:0] rebuild_late_q;
+
+  // Rebuilds of each entry's window, per side: owner, partner
+  logic [ENTRIES-1:0][1:0] rebuild_need_q;
+  logic [ENTRIES-1:0][1:0] rebuild_flight_q;
+  logic [ENTRIES-1:0] rebuild_failed_q;
+  logic [ENTRIES-1:0] rebuild_busy;
+  logic [ENTRIES-1:0] tile_busy;
 
   logic [ENTRIES-1:0] settled;
   logic [ENTRIES-1:0] change;
@@ -355,6 +373,7 @@ module psc_seam_sched
         decided_q[i] <= 1'b0;
         ready_q[i] <= 1'b0;
         ring_q[i] <= 1'b0;
+        rebuild_late_q[i] <= 1'b0;
       end else begin
         decided_q[i] <= split_known_q[i] || reached(
             full_last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
@@ -365,6 +384,7 @@ module psc_seam_sched
             last_q[i], tile_seam_committed_round_i[merge_q[i].partner]
         );
         ring_q[i] <= reached(limit_q[i], link_sched_round_i);
+        rebuild_late_q[i] <= reached(limit_q[i] - round_t'(RebuildMargin), link_sched_round_i);
       end
     end
 
@@ -436,9 +456,13 @@ module psc_seam_sched
         .deadline_tile_hard_next_o   (hard_next[i])
     );
 
-    // Abort a decided window at its hard deadline or before the link can overwrite its first row
-    assign abort_due[i] = settled[i] && decided_q[i] && (hard[i] || ring_q[i]);
-    assign end_here[i]  = abort_due[i] && !sent_q[i];
+    // Abort a decided window at its hard deadline or before the link can overwrite its first row,
+    // and a window whose rows could not be rebuilt
+    assign abort_due[i] = settled[i] && ((decided_q[i] && (hard[i] || ring_q[i])) ||
+        rebuild_failed_q[i]);
+    assign rebuild_busy[i] = (|rebuild_need_q[i]) || (|rebuild_flight_q[i]);
+    assign tile_busy[i] = arb_seam_busy_i[merge_q[i].owner] || arb_seam_busy_i[merge_q[i].partner];
+    assign end_here[i] = abort_due[i] && !sent_q[i];
   end
 
   // ---------------------------------------------------------------------------
@@ -458,7 +482,8 @@ module psc_seam_sched
   logic [NUM_SEAM_ENGINES-1:0] engine_end;
   logic [ENTRIES-1:0] waiting;
 
-  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due;
+  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due & ~rebuild_busy &
+      ~tile_busy;
 
   // Find the merges whose carry waits in a held engine
   logic [ENTRIES-1:0][NUM_SEAM_ENGINES-1:0] holds;
@@ -657,8 +682,17 @@ module psc_seam_sched
       Sources
   ))'(NUM_SEAM_ENGINES));
   assign end_status = end_from_engine ? seam_sched_done_i[end_engine].status : DEC_ABORTED;
+  seam_row_error_t end_row_error;
+  logic end_rebuild;
+
+  // A row error of a tile word restarts the window after a rebuild; a seam store word cannot be
+  // rebuilt, and a rebuild too close to the ring limit could write rows that the builder reuses
+  assign end_row_error = seam_sched_row_error_i[end_engine];
+  assign end_rebuild = end_valid && end_from_engine && (end_status == DEC_ROW_UNCORRECTABLE) &&
+      !end_row_error.store && (end_row_error.owner || end_row_error.partner) &&
+      !rebuild_late_q[end_entry];
   assign end_ok = end_valid && (end_status == DEC_OK);
-  assign end_restart = end_valid && (end_status == DEC_TABLE_UNCORRECTABLE);
+  assign end_restart = end_rebuild || (end_valid && (end_status == DEC_TABLE_UNCORRECTABLE));
 
   for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_done
     assign engine_end[e] = end_valid && end_from_engine && (end_engine == engine_t'(e));
@@ -674,6 +708,88 @@ module psc_seam_sched
       restart[i] = granted && end_restart;
       retire[i] = window_ended[i] && final_q[i];
       advance[i] = window_ended[i] && !final_q[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rebuilds
+  // ---------------------------------------------------------------------------
+
+  // Pick per tile the lowest entry that needs that tile's rows rebuilt
+  logic   [NUM_TILES-1:0] request_valid;
+  entry_t [NUM_TILES-1:0] request_entry;
+  logic   [NUM_TILES-1:0] request_side;
+  entry_t [NUM_TILES-1:0] flight_entry_of_tile_q;
+  logic   [NUM_TILES-1:0] flight_side_of_tile_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      request_valid[t] = 1'b0;
+      request_entry[t] = '0;
+      request_side[t]  = 1'b0;
+      for (int i = ENTRIES - 1; i >= 0; i--) begin
+        if (rebuild_need_q[i][0] && (merge_q[i].owner == tile_t'(t))) begin
+          request_valid[t] = 1'b1;
+          request_entry[t] = entry_t'(i);
+          request_side[t]  = 1'b0;
+        end else if (rebuild_need_q[i][1] && (merge_q[i].partner == tile_t'(t))) begin
+          request_valid[t] = 1'b1;
+          request_entry[t] = entry_t'(i);
+          request_side[t]  = 1'b1;
+        end
+      end
+      seam_arb_rebuild_o[t] = '{
+          first_round: first_q[request_entry[t]],
+          num_layers: layers_q[request_entry[t]],
+          distance: merge_q[request_entry[t]].distance,
+          patch_first: 1'b0
+      };
+    end
+  end
+
+  assign seam_arb_rebuild_valid_o = request_valid;
+
+  // Remember which entry each tile's rebuild serves
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (arb_seam_rebuild_grant_i[t]) begin
+        flight_entry_of_tile_q[t] <= request_entry[t];
+        flight_side_of_tile_q[t]  <= request_side[t];
+      end
+    end
+  end
+
+  // Ask for the rows of each tile that a restarted window read uncorrectable, and wait for them.
+  // A window that changes drops its rebuilds; an answer that arrives later is ignored.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_need_q   <= '0;
+      rebuild_flight_q <= '0;
+      rebuild_failed_q <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (change[i]) begin
+          rebuild_need_q[i]   <= '0;
+          rebuild_flight_q[i] <= '0;
+          rebuild_failed_q[i] <= 1'b0;
+        end else if (end_rebuild && (end_entry == entry_t'(i))) begin
+          rebuild_need_q[i] <= {end_row_error.partner, end_row_error.owner};
+        end else begin
+          for (int t = 0; t < NUM_TILES; t++) begin
+            if (arb_seam_rebuild_grant_i[t] && (request_entry[t] == entry_t'(i))) begin
+              rebuild_need_q[i][request_side[t]]   <= 1'b0;
+              rebuild_flight_q[i][request_side[t]] <= 1'b1;
+            end
+            if (arb_seam_rebuilt_valid_i[t] && (flight_entry_of_tile_q[t] == entry_t'(i)) &&
+                rebuild_flight_q[i][flight_side_of_tile_q[t]]) begin
+              rebuild_flight_q[i][flight_side_of_tile_q[t]] <= 1'b0;
+              if (build_seam_rebuilt_failed_i[t]) begin
+                rebuild_failed_q[i] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
     end
   end
 
@@ -713,8 +829,13 @@ module psc_seam_sched
           byproduct: end_ok && byproduct_q[end_engine],
           closure: end_ok ? closure_q[end_engine] : '0
       };
-      fault_q.tile <= TILE_FIELD_W'(merge_q[end_entry].owner);
-      fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;
+      fault_q.tile <= TILE_FIELD_W'((end_rebuild && !end_row_error.owner) ?
+          merge_q[end_entry].partner : merge_q[end_entry].owner);
+      if (end_rebuild) begin
+        fault_q.kind <= FAULT_RING_UNCORRECTABLE;
+      end else begin
+        fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;
+      end
       fault_q.round <= end_restart ? first_q[end_entry] : merge_q[end_entry].merge_start;
     end
   end
@@ -788,6 +909,7 @@ module psc_seam_sched
   assign seam_sched_late_o = valid_q & late & ~hard & ~abort_due;
 
   logic unused_signals;
-  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, late_next, hard_next};
+  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, seam_sched_row_error_i, late_next,
+      hard_next};
 
 endmodule

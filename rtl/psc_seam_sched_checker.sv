@@ -35,7 +35,20 @@ module psc_seam_sched_checker
     input logic result_push_q,
     input logic fault_push_q,
     input logic [$clog2(RESULT_DEPTH+1)-1:0] result_count,
-    input logic [$clog2(FAULT_DEPTH+1)-1:0] fault_count
+    input logic [$clog2(FAULT_DEPTH+1)-1:0] fault_count,
+
+    // Rebuilds of tile rows
+    input logic [ENTRIES-1:0] dispatch,
+    input logic [ENTRIES-1:0] rebuild_busy,
+    input logic [ENTRIES-1:0] tile_busy,
+    input logic [NUM_TILES-1:0] seam_arb_rebuild_valid_o,
+    input logic [NUM_TILES-1:0] arb_seam_rebuild_grant_i,
+    input logic end_rebuild,
+    input seam_row_error_t end_row_error,
+    input logic [ENTRIES-1:0][1:0] rebuild_need_q,
+    input logic [ENTRIES-1:0] change,
+    input logic [NUM_TILES-1:0][$clog2(ENTRIES)-1:0] request_entry,
+    input logic [NUM_TILES-1:0] request_side
 );
 
   logic checks_on;
@@ -123,6 +136,44 @@ module psc_seam_sched_checker
     sched_frame_seam_valid_o && sched_frame_seam_o.aborted |-> !sched_frame_seam_o.outcome_cut &&
         !sched_frame_seam_o.byproduct && (sched_frame_seam_o.closure == '0));
 
+  // A window waits for its own rebuilds and for every seam rebuild of its tiles, so that no seam
+  // decoder reads tile rows while they are written
+  a_rebuild_no_dispatch :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (dispatch & (rebuild_busy | tile_busy)) == '0);
+
+  // A seam store word is never rebuilt
+  a_rebuild_tile_word :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    end_rebuild |-> !end_row_error.store && (end_row_error.owner || end_row_error.partner));
+
+  // No rebuild request is lost: a tile that an entry needs rebuilt stays needed until the port
+  // grants it or the window ends
+  logic [ENTRIES-1:0][1:0] granted;
+
+  always_comb begin
+    granted = '0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (arb_seam_rebuild_grant_i[t]) begin
+        granted[request_entry[t]][request_side[t]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_need
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      a_rebuild_need_kept :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        rebuild_need_q[i][side] && !change[i] && !granted[i][side] |=>
+            rebuild_need_q[i][side]);
+    end
+  end
+
+  // A granted request names a needed tile
+  a_rebuild_grant_needed :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (arb_seam_rebuild_grant_i & ~seam_arb_rebuild_valid_o) == '0);
+
   logic unused_ready;
   assign unused_ready = ^sched_seam_done_ready_o;
 
@@ -156,5 +207,16 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .result_push_q            (result_push_q),
     .fault_push_q             (fault_push_q),
     .result_count             (result_count),
-    .fault_count              (fault_count)
+    .fault_count              (fault_count),
+    .dispatch                 (dispatch),
+    .rebuild_busy             (rebuild_busy),
+    .tile_busy                (tile_busy),
+    .seam_arb_rebuild_valid_o (seam_arb_rebuild_valid_o),
+    .arb_seam_rebuild_grant_i (arb_seam_rebuild_grant_i),
+    .end_rebuild              (end_rebuild),
+    .end_row_error            (end_row_error),
+    .rebuild_need_q           (rebuild_need_q),
+    .change                   (change),
+    .request_entry            (request_entry),
+    .request_side             (request_side)
 );

@@ -49,6 +49,7 @@ psc_det_build.sv
 psc_sched_deadline.sv
 psc_sched_span.sv
 psc_sched_cover.sv
+psc_sched_rebuild_arb.sv
 psc_sched_tile.sv
 psc_sched_events.sv
 psc_seam_sched.sv
@@ -72,6 +73,7 @@ psc_det_build_checker.sv
 psc_win_sched_checker.sv
 psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
+psc_sched_rebuild_arb_checker.sv
 psc_frame_merge_checker.sv
 psc_frame_out_checker.sv
 psc_top_checker.sv

@@ -418,21 +418,22 @@ module psc_top
   );
 
   // Seam results to the frame unit
-  logic                                seam_result_valid;
-  logic                                seam_result_ready;
-  seam_result_t                        seam_result;
+  logic                                   seam_result_valid;
+  logic                                   seam_result_ready;
+  seam_result_t                           seam_result;
 
   // Seam decoder ports
-  logic         [NUM_SEAM_ENGINES-1:0] seam_job_valid;
-  logic         [NUM_SEAM_ENGINES-1:0] seam_job_ready;
-  seam_job_t    [NUM_SEAM_ENGINES-1:0] seam_job;
-  logic         [NUM_SEAM_ENGINES-1:0] seam_abort;
-  logic         [NUM_SEAM_ENGINES-1:0] seam_done_valid;
-  logic         [NUM_SEAM_ENGINES-1:0] seam_done_ready;
-  dec_done_t    [NUM_SEAM_ENGINES-1:0] seam_done;
-  logic         [NUM_SEAM_ENGINES-1:0] seam_commit_valid;
-  logic         [NUM_SEAM_ENGINES-1:0] seam_commit_ready;
-  commit_rec_t  [NUM_SEAM_ENGINES-1:0] seam_commit;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_job_valid;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_job_ready;
+  seam_job_t       [NUM_SEAM_ENGINES-1:0] seam_job;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_abort;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_done_valid;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_done_ready;
+  dec_done_t       [NUM_SEAM_ENGINES-1:0] seam_done;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_commit_valid;
+  logic            [NUM_SEAM_ENGINES-1:0] seam_commit_ready;
+  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_commit;
+  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_row_error;
 
   // Seam decoders; the correction trace is for checking only and is always taken
   if (SURGERY_EN) begin : g_seam
@@ -459,6 +460,7 @@ module psc_top
           .seam_sched_commit_valid_o      (seam_commit_valid[e]),
           .sched_seam_commit_ready_i      (seam_commit_ready[e]),
           .seam_sched_commit_o            (seam_commit[e]),
+          .seam_sched_row_error_o         (seam_row_error[e]),
           .seam_trace_valid_o             (trace_valid),
           .trace_seam_ready_i             (1'b1),
           .seam_trace_o                   (trace),
@@ -477,6 +479,7 @@ module psc_top
     assign seam_done = '0;
     assign seam_commit_valid = '0;
     assign seam_commit = '0;
+    assign seam_row_error = '0;
     assign seam_req_valid = '0;
     assign seam_req = '0;
     assign seam_ecc_corrected = '0;
@@ -523,6 +526,7 @@ module psc_top
       .seam_sched_commit_valid_i      (seam_commit_valid),
       .sched_seam_commit_ready_o      (seam_commit_ready),
       .seam_sched_commit_i            (seam_commit),
+      .seam_sched_row_error_i         (seam_row_error),
       .sched_build_rebuild_valid_o    (rebuild_valid),
       .sched_build_rebuild_o          (rebuild),
       .build_sched_rebuilt_valid_i    (rebuilt_valid),

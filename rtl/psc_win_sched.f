@@ -3,6 +3,7 @@
 psc_sched_deadline.sv
 psc_sched_span.sv
 psc_sched_cover.sv
+psc_sched_rebuild_arb.sv
 psc_sched_tile.sv
 psc_reg_fifo.sv
 psc_sched_events.sv
@@ -11,3 +12,4 @@ psc_win_sched.sv
 psc_win_sched_checker.sv
 psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
+psc_sched_rebuild_arb_checker.sv

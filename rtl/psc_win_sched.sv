@@ -39,18 +39,19 @@ module psc_win_sched
     input  dec_done_t [NUM_TILES-1:0] dec_sched_done_i,
 
     // Seam decoders
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
-    output seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
-    input  dec_done_t   [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
-    input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    output seam_job_t       [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input  dec_done_t       [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
+    input  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    input  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_sched_row_error_i,
 
-    // Rebuilds of the rows of a window that met an uncorrectable detector word
+    // Rebuilds of the rows of a tile or seam window that met an uncorrectable detector word
     output logic         [NUM_TILES-1:0] sched_build_rebuild_valid_o,
     output rebuild_req_t [NUM_TILES-1:0] sched_build_rebuild_o,
     input  logic         [NUM_TILES-1:0] build_sched_rebuilt_valid_i,
@@ -248,6 +249,36 @@ module psc_win_sched
   logic [NUM_TILES-1:0] tile_late;
   logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
 
+  // Rebuild requests of the tile and seam windows, one builder port per tile
+  logic [NUM_TILES-1:0] tile_rebuild_valid;
+  rebuild_req_t [NUM_TILES-1:0] tile_rebuild;
+  logic [NUM_TILES-1:0] tile_rebuild_grant;
+  logic [NUM_TILES-1:0] tile_rebuilt_valid;
+  logic [NUM_TILES-1:0] seam_rebuild_valid;
+  rebuild_req_t [NUM_TILES-1:0] seam_rebuild;
+  logic [NUM_TILES-1:0] seam_rebuild_grant;
+  logic [NUM_TILES-1:0] seam_rebuilt_valid;
+  logic [NUM_TILES-1:0] seam_rebuild_busy;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_rebuild
+    psc_sched_rebuild_arb u_arb (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_ni),
+        .tile_arb_request_valid_i   (tile_rebuild_valid[t]),
+        .tile_arb_request_i         (tile_rebuild[t]),
+        .arb_tile_grant_o           (tile_rebuild_grant[t]),
+        .arb_tile_rebuilt_valid_o   (tile_rebuilt_valid[t]),
+        .seam_arb_request_valid_i   (seam_rebuild_valid[t]),
+        .seam_arb_request_i         (seam_rebuild[t]),
+        .arb_seam_grant_o           (seam_rebuild_grant[t]),
+        .arb_seam_rebuilt_valid_o   (seam_rebuilt_valid[t]),
+        .sched_build_rebuild_valid_o(sched_build_rebuild_valid_o[t]),
+        .sched_build_rebuild_o      (sched_build_rebuild_o[t]),
+        .build_sched_rebuilt_valid_i(build_sched_rebuilt_valid_i[t]),
+        .arb_seam_busy_o            (seam_rebuild_busy[t])
+    );
+  end
+
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     psc_sched_tile #(
         .TILE (tile_t'(t)),
@@ -284,9 +315,10 @@ module psc_win_sched
         .seam_tile_cover_round_i        (cover_round),
         .tile_seam_cover_found_o        (cover_found[t]),
         .tile_seam_cover_last_o         (cover_last[t]),
-        .sched_build_rebuild_valid_o    (sched_build_rebuild_valid_o[t]),
-        .sched_build_rebuild_o          (sched_build_rebuild_o[t]),
-        .build_sched_rebuilt_valid_i    (build_sched_rebuilt_valid_i[t]),
+        .sched_build_rebuild_valid_o    (tile_rebuild_valid[t]),
+        .sched_build_rebuild_o          (tile_rebuild[t]),
+        .sched_tile_rebuild_grant_i     (tile_rebuild_grant[t]),
+        .build_sched_rebuilt_valid_i    (tile_rebuilt_valid[t]),
         .build_sched_rebuilt_failed_i   (build_sched_rebuilt_failed_i[t]),
         .sched_link_released_round_o    (sched_link_released_round_o[t]),
         .link_sched_abort_i             (link_sched_abort_i[t]),
@@ -499,6 +531,13 @@ module psc_win_sched
         .seam_sched_commit_valid_i  (seam_sched_commit_valid_i),
         .sched_seam_commit_ready_o  (sched_seam_commit_ready_o),
         .seam_sched_commit_i        (seam_sched_commit_i),
+        .seam_sched_row_error_i     (seam_sched_row_error_i),
+        .seam_arb_rebuild_valid_o   (seam_rebuild_valid),
+        .seam_arb_rebuild_o         (seam_rebuild),
+        .arb_seam_rebuild_grant_i   (seam_rebuild_grant),
+        .arb_seam_rebuilt_valid_i   (seam_rebuilt_valid),
+        .build_seam_rebuilt_failed_i(build_sched_rebuilt_failed_i),
+        .arb_seam_busy_i            (seam_rebuild_busy),
         .sched_frame_seam_valid_o   (sched_frame_seam_valid_o),
         .frame_sched_seam_ready_i   (frame_sched_seam_ready_i),
         .sched_frame_seam_o         (sched_frame_seam_o),
@@ -529,7 +568,10 @@ module psc_win_sched
     assign seam_late_events = '0;
     assign seam_late = '0;
     assign cover_round = '0;
-    assign unused_seam = ^{seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
+    assign seam_rebuild_valid = '0;
+    assign seam_rebuild = '0;
+    assign unused_seam = ^{seam_sched_row_error_i, seam_rebuild_grant, seam_rebuilt_valid,
+        seam_rebuild_busy, seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
         health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last};
   end

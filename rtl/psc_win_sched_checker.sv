@@ -24,8 +24,9 @@ module psc_win_sched_checker
     input round_t [NUM_TILES-1:0] sched_link_released_round_o,
 
     // Rebuilds
-    input logic [NUM_TILES-1:0] sched_build_rebuild_valid_o,
-    input logic [NUM_TILES-1:0] build_sched_rebuilt_valid_i,
+    input logic [NUM_TILES-1:0] tile_rebuild_valid,
+    input logic [NUM_TILES-1:0] tile_rebuild_grant,
+    input logic [NUM_TILES-1:0] tile_rebuilt_valid,
 
     // Record streams and their queues
     input logic                                      sched_frame_end_valid_o,
@@ -129,18 +130,21 @@ module psc_win_sched_checker
   // Rebuilds asked for and not yet ended, and row errors taken
   logic [NUM_TILES-1:0] rebuild_open_q;
   logic [NUM_TILES-1:0] row_error_q;
+  logic [NUM_TILES-1:0] request_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rebuild_open_q <= '0;
       row_error_q <= '0;
+      request_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TILES; t++) begin
         row_error_q[t] <= dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t] &&
             (dec_sched_done_i[t].status == DEC_ROW_UNCORRECTABLE);
-        if (sched_build_rebuild_valid_o[t]) begin
+        request_q[t] <= tile_rebuild_valid[t];
+        if (tile_rebuild_grant[t]) begin
           rebuild_open_q[t] <= 1'b1;
-        end else if (build_sched_rebuilt_valid_i[t]) begin
+        end else if (tile_rebuilt_valid[t]) begin
           rebuild_open_q[t] <= 1'b0;
         end
       end
@@ -223,22 +227,31 @@ module psc_win_sched_checker
         dec_sched_done_i[t].status
     ));
 
-    // A row error asks for one rebuild in the next cycle, and no job goes out until it ends
+    // A row error asks for one rebuild from the next cycle until the port grants it, and no job
+    // goes out until the rebuild ends
     a_rebuild_after_row_error :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_build_rebuild_valid_o[t] == row_error_q[t]);
+      row_error_q[t] |-> tile_rebuild_valid[t]);
+
+    a_rebuild_from_row_error :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      tile_rebuild_valid[t] && !request_q[t] |-> row_error_q[t]);
+
+    a_rebuild_held :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      tile_rebuild_valid[t] && !tile_rebuild_grant[t] |=> tile_rebuild_valid[t]);
 
     a_rebuild_single :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_build_rebuild_valid_o[t] |-> !rebuild_open_q[t]);
+      tile_rebuild_valid[t] |-> !rebuild_open_q[t]);
 
     a_rebuild_no_job :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      rebuild_open_q[t] |-> !sched_dec_job_valid_o[t]);
+      tile_rebuild_valid[t] || rebuild_open_q[t] |-> !sched_dec_job_valid_o[t]);
 
     a_rebuilt_open :
     assume property (@(posedge clk_i) disable iff (checks_off)
-      build_sched_rebuilt_valid_i[t] |-> rebuild_open_q[t]);
+      tile_rebuilt_valid[t] |-> rebuild_open_q[t]);
 
     // The release point never steps back, unless it only follows the builder's point
     a_release_forward :
@@ -324,8 +337,9 @@ bind psc_win_sched psc_win_sched_checker #(
     .sched_dec_done_ready_o(sched_dec_done_ready_o),
     .dec_sched_done_i(dec_sched_done_i),
     .sched_link_released_round_o(sched_link_released_round_o),
-    .sched_build_rebuild_valid_o(sched_build_rebuild_valid_o),
-    .build_sched_rebuilt_valid_i(build_sched_rebuilt_valid_i),
+    .tile_rebuild_valid(tile_rebuild_valid),
+    .tile_rebuild_grant(tile_rebuild_grant),
+    .tile_rebuilt_valid(tile_rebuilt_valid),
     .sched_frame_end_valid_o(sched_frame_end_valid_o),
     .frame_sched_end_ready_i(frame_sched_end_ready_i),
     .sched_frame_end_o(sched_frame_end_o),
