@@ -71,6 +71,7 @@ psc_uf_engine_checker.sv
 psc_decode_bind.sv
 psc_det_build_checker.sv
 psc_win_sched_checker.sv
+psc_sched_tile_checker.sv
 psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
 psc_sched_rebuild_arb_checker.sv

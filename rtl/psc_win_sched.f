@@ -10,6 +10,7 @@ psc_sched_events.sv
 psc_seam_sched.sv
 psc_win_sched.sv
 psc_win_sched_checker.sv
+psc_sched_tile_checker.sv
 psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
 psc_sched_rebuild_arb_checker.sv
