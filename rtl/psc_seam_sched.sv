@@ -206,9 +206,7 @@ module psc_seam_sched
   logic [ENTRIES-1:0] ring_q;
   logic [ENTRIES-1:0] rebuild_late_q;
 
-  // Rebuilds of each entry's window, per side: owner, partner
-  logic [ENTRIES-1:0][1:0] rebuild_need_q;
-  logic [ENTRIES-1:0][1:0] rebuild_flight_q;
+  // Entries waiting for rebuilds, and those whose rebuild failed
   logic [ENTRIES-1:0] rebuild_failed_q;
   logic [ENTRIES-1:0] rebuild_busy;
   logic [ENTRIES-1:0] tile_busy;
@@ -460,7 +458,6 @@ module psc_seam_sched
     // and a window whose rows could not be rebuilt
     assign abort_due[i] = settled[i] && ((decided_q[i] && (hard[i] || ring_q[i])) ||
         rebuild_failed_q[i]);
-    assign rebuild_busy[i] = (|rebuild_need_q[i]) || (|rebuild_flight_q[i]);
     assign tile_busy[i] = arb_seam_busy_i[merge_q[i].owner] || arb_seam_busy_i[merge_q[i].partner];
     assign end_here[i] = abort_due[i] && !sent_q[i];
   end
@@ -715,83 +712,43 @@ module psc_seam_sched
   // Rebuilds
   // ---------------------------------------------------------------------------
 
-  // Pick per tile the lowest entry that needs that tile's rows rebuilt
-  logic   [NUM_TILES-1:0] request_valid;
-  entry_t [NUM_TILES-1:0] request_entry;
-  logic   [NUM_TILES-1:0] request_side;
-  entry_t [NUM_TILES-1:0] flight_entry_of_tile_q;
-  logic   [NUM_TILES-1:0] flight_side_of_tile_q;
+  tile_t [ENTRIES-1:0] entry_owner;
+  tile_t [ENTRIES-1:0] entry_partner;
+  rebuild_req_t [ENTRIES-1:0] entry_window;
 
   always_comb begin
-    for (int t = 0; t < NUM_TILES; t++) begin
-      request_valid[t] = 1'b0;
-      request_entry[t] = '0;
-      request_side[t]  = 1'b0;
-      for (int i = ENTRIES - 1; i >= 0; i--) begin
-        if (rebuild_need_q[i][0] && (merge_q[i].owner == tile_t'(t))) begin
-          request_valid[t] = 1'b1;
-          request_entry[t] = entry_t'(i);
-          request_side[t]  = 1'b0;
-        end else if (rebuild_need_q[i][1] && (merge_q[i].partner == tile_t'(t))) begin
-          request_valid[t] = 1'b1;
-          request_entry[t] = entry_t'(i);
-          request_side[t]  = 1'b1;
-        end
-      end
-      seam_arb_rebuild_o[t] = '{
-          first_round: first_q[request_entry[t]],
-          num_layers: layers_q[request_entry[t]],
-          distance: merge_q[request_entry[t]].distance,
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_owner[i] = merge_q[i].owner;
+      entry_partner[i] = merge_q[i].partner;
+      entry_window[i] = '{
+          first_round: first_q[i],
+          num_layers: layers_q[i],
+          distance: merge_q[i].distance,
           patch_first: 1'b0
       };
     end
   end
 
-  assign seam_arb_rebuild_valid_o = request_valid;
-
-  // Remember which entry each tile's rebuild serves
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < NUM_TILES; t++) begin
-      if (arb_seam_rebuild_grant_i[t]) begin
-        flight_entry_of_tile_q[t] <= request_entry[t];
-        flight_side_of_tile_q[t]  <= request_side[t];
-      end
-    end
-  end
-
-  // Ask for the rows of each tile that a restarted window read uncorrectable, and wait for them.
-  // A window that changes drops its rebuilds; an answer that arrives later is ignored.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rebuild_need_q   <= '0;
-      rebuild_flight_q <= '0;
-      rebuild_failed_q <= '0;
-    end else begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (change[i]) begin
-          rebuild_need_q[i]   <= '0;
-          rebuild_flight_q[i] <= '0;
-          rebuild_failed_q[i] <= 1'b0;
-        end else if (end_rebuild && (end_entry == entry_t'(i))) begin
-          rebuild_need_q[i] <= {end_row_error.partner, end_row_error.owner};
-        end else begin
-          for (int t = 0; t < NUM_TILES; t++) begin
-            if (arb_seam_rebuild_grant_i[t] && (request_entry[t] == entry_t'(i))) begin
-              rebuild_need_q[i][request_side[t]]   <= 1'b0;
-              rebuild_flight_q[i][request_side[t]] <= 1'b1;
-            end
-            if (arb_seam_rebuilt_valid_i[t] && (flight_entry_of_tile_q[t] == entry_t'(i)) &&
-                rebuild_flight_q[i][flight_side_of_tile_q[t]]) begin
-              rebuild_flight_q[i][flight_side_of_tile_q[t]] <= 1'b0;
-              if (build_seam_rebuilt_failed_i[t]) begin
-                rebuild_failed_q[i] <= 1'b1;
-              end
-            end
-          end
-        end
-      end
-    end
-  end
+  psc_seam_rebuild #(
+      .ENTRIES(ENTRIES)
+  ) u_rebuild (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .seam_rebuild_owner_i       (entry_owner),
+      .seam_rebuild_partner_i     (entry_partner),
+      .seam_rebuild_window_i      (entry_window),
+      .seam_rebuild_change_i      (change),
+      .seam_rebuild_start_i       (end_rebuild),
+      .seam_rebuild_entry_i       (end_entry),
+      .seam_rebuild_sides_i       ({end_row_error.partner, end_row_error.owner}),
+      .seam_arb_rebuild_valid_o   (seam_arb_rebuild_valid_o),
+      .seam_arb_rebuild_o         (seam_arb_rebuild_o),
+      .arb_seam_rebuild_grant_i   (arb_seam_rebuild_grant_i),
+      .arb_seam_rebuilt_valid_i   (arb_seam_rebuilt_valid_i),
+      .build_seam_rebuilt_failed_i(build_seam_rebuilt_failed_i),
+      .rebuild_seam_busy_o        (rebuild_busy),
+      .rebuild_seam_failed_o      (rebuild_failed_q)
+  );
 
   // Record stage
   seam_result_t result_q;

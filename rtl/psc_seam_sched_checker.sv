@@ -215,8 +215,8 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .arb_seam_rebuild_grant_i (arb_seam_rebuild_grant_i),
     .end_rebuild              (end_rebuild),
     .end_row_error            (end_row_error),
-    .rebuild_need_q           (rebuild_need_q),
+    .rebuild_need_q           (u_rebuild.need_q),
     .change                   (change),
-    .request_entry            (request_entry),
-    .request_side             (request_side)
+    .request_entry            (u_rebuild.request_entry),
+    .request_side             (u_rebuild.request_side)
 );

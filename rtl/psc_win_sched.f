@@ -7,6 +7,7 @@ psc_sched_rebuild_arb.sv
 psc_sched_tile.sv
 psc_reg_fifo.sv
 psc_sched_events.sv
+psc_seam_rebuild.sv
 psc_seam_sched.sv
 psc_win_sched.sv
 psc_win_sched_checker.sv
