@@ -753,7 +753,7 @@ module psc_sched_tile
   assign tile_sched_late_events_o = late_events_q;
 
   logic unused_signals;
-  assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late_next, slot_hard_next, cover_match,
-      alloc_count};
+  assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late_next,
+      slot_hard_next, cover_match, alloc_count};
 
 endmodule

@@ -672,6 +672,8 @@ module psc_seam_sched
   dec_status_e end_status;
   logic end_ok;
   logic end_restart;
+  seam_row_error_t end_row_error;
+  logic end_rebuild;
 
   assign end_from_engine = (end_source < ($clog2(Sources))'(NUM_SEAM_ENGINES));
   assign end_engine = engine_t'(end_source);
@@ -679,8 +681,6 @@ module psc_seam_sched
       Sources
   ))'(NUM_SEAM_ENGINES));
   assign end_status = end_from_engine ? seam_sched_done_i[end_engine].status : DEC_ABORTED;
-  seam_row_error_t end_row_error;
-  logic end_rebuild;
 
   // A row error of a tile word restarts the window after a rebuild; a seam store word cannot be
   // rebuilt, and a rebuild too close to the ring limit could write rows that the builder reuses
@@ -866,7 +866,7 @@ module psc_seam_sched
   assign seam_sched_late_o = valid_q & late & ~hard & ~abort_due;
 
   logic unused_signals;
-  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, seam_sched_row_error_i, late_next,
-      hard_next};
+  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, seam_sched_row_error_i,
+      late_next, hard_next};
 
 endmodule
