@@ -123,6 +123,16 @@ Weaknesses found by tests and reasoning
        (``top_alloc_behind_wait``). A long wait can push their windows past
        the hard deadline. The parked window end of that rule is covered by
        assertions only.
+   * - Commit region lookup
+     - Each tile compares a round with the commit regions of its last 32
+       queued windows, 32 subtractions of 24 bits per tile, to find a seam
+       window's deadline reference. Neither its area nor its timing has been
+       measured, because synthesis was not run on this change. A kept window
+       that was written 2^24 rounds earlier matches the same round number
+       again. That needs a tile that queued fewer than 32 windows in 2^24
+       rounds (about 17 s at one round per microsecond) and then merged, and
+       the tile checker's single-match assertion would report it. Found by
+       reasoning.
    * - Seam rebuild near the ring limit
      - A seam window is rebuilt only while it is at least 4 rounds from its
        abort for ring reuse, but a rebuild cannot be stopped once the builder
