@@ -141,11 +141,16 @@ Weaknesses found by tests and reasoning
        the builder has built the round 64 later into the same slot. Found by
        reasoning, not reached by a test.
    * - Seam window rebuild not tested at the top level
-     - The rebuild of a seam window's tile rows (a double-bit upset in a
-       detector-ring word that only a seam window reads) has no top-level
-       test yet. The recovery and merge tests that were run pass, and the
-       port arbiter and seam scheduler assertions held in them, but none of
-       them makes a seam decoder read an uncorrectable tile word.
+     - The rebuild of a seam window's tile rows has no top-level test in the
+       repository yet. The recovery and merge tests pass with the port
+       arbiter and seam scheduler assertions bound, but none of them makes a
+       seam decoder read an uncorrectable tile word. One run by hand of
+       ``merge_edges_d5`` with double-bit upsets in the round 22 row headers
+       of tiles 0 and 1, placed 15,000 cycles after START so that only the
+       seam window read them, restarted that seam window once, counted two
+       uncorrectable reads and passed every check of the scenario, whose
+       fault log is not checked. The timing of such an upset depends on the
+       decoders' speed.
    * - Single faults near a seam
      - The reference model's sweep of every single fault at d = 3 and 5
        (``make model-full``) gives the right outcome for all of them, but 5
