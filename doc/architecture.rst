@@ -723,9 +723,11 @@ An uncorrectable seam store word cannot be rebuilt, because the store holds
 the only copy of the crossings, so that window is aborted with
 ``FAULT_SEAM_ABORT``. A window that is fewer than 4 rounds from the round at
 which the ring rule below aborts it is aborted in the same way instead of
-rebuilt, because the rebuild rewrites the ring rows of its rounds, which the
-builder soon takes for the rounds 64 later. The reader can have read a layer ahead of the row that failed, so
-a window may rebuild a tile whose bad word the decoder had not yet reached.
+rebuilt, and so is a window whose rebuild request has not been granted by
+then. The rebuild rewrites the ring rows of the window's rounds, which the
+builder soon takes for the rounds 64 later. The reader can have read a layer
+ahead of the row that failed, so a window may rebuild a tile whose bad word
+the decoder had not yet reached.
 
 The rows of a seam window stay intact until the rows of its first round + 64
 replace them, because both the tile rings and the seam store are indexed by
@@ -1329,7 +1331,8 @@ Errors and recovery
      - rows of that tile, or of both tiles, rebuilt from the raw ring, seam
        window decoded again under its own deadlines; aborted instead, with
        both frames untrusted, if a rebuild answers failed or the window is
-       fewer than 4 rounds from its abort for ring reuse
+       fewer than 4 rounds from its abort for ring reuse before its rebuild
+       starts
      - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
        ``FAULT_SEAM_ABORT``, ``CNT_WINDOW_ABORT``
    * - uncorrectable node table word

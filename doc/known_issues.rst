@@ -134,12 +134,13 @@ Weaknesses found by tests and reasoning
        the tile checker's single-match assertion would report it. Found by
        reasoning.
    * - Seam rebuild near the ring limit
-     - A seam window is rebuilt only while it is at least 4 rounds from its
-       abort for ring reuse, but a rebuild cannot be stopped once the builder
-       has taken it. A rebuild that then waits behind a tile window's rebuild
-       and a busy lane for more than 4 rounds could write a detector row after
-       the builder has built the round 64 later into the same slot. Found by
-       reasoning, not reached by a test.
+     - A seam window's rebuild starts only while the window is at least 4
+       rounds from its abort for ring reuse, but it cannot be stopped once
+       the builder has taken it. A rebuild that then runs for more than 4
+       rounds, behind a builder lane busy with erased rounds at a short round
+       period, could write a detector row after the builder has built the
+       round 64 later into the same slot. Found by reasoning, not reached by a
+       test.
    * - Seam window rebuild not tested at the top level
      - The rebuild of a seam window's tile rows has no top-level test in the
        repository yet. The recovery and merge tests pass with the port

@@ -27,8 +27,9 @@ module psc_seam_rebuild
     input  logic         [NUM_TILES-1:0] arb_seam_rebuilt_valid_i,
     input  logic         [NUM_TILES-1:0] build_seam_rebuilt_failed_i,
 
-    // Entries that wait for a rebuild, and entries whose rebuild failed
+    // Entries that wait for a rebuild or for a grant, and entries whose rebuild failed
     output logic [ENTRIES-1:0] rebuild_seam_busy_o,
+    output logic [ENTRIES-1:0] rebuild_seam_ungranted_o,
     output logic [ENTRIES-1:0] rebuild_seam_failed_o
 );
 
@@ -115,6 +116,7 @@ module psc_seam_rebuild
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       rebuild_seam_busy_o[i] = (need_q[i] != '0) || (flight_q[i] != '0);
+      rebuild_seam_ungranted_o[i] = (need_q[i] != '0);
     end
   end
 

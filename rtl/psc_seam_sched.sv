@@ -209,6 +209,7 @@ module psc_seam_sched
   // Entries waiting for rebuilds, and those whose rebuild failed
   logic [ENTRIES-1:0] rebuild_failed_q;
   logic [ENTRIES-1:0] rebuild_busy;
+  logic [ENTRIES-1:0] rebuild_ungranted;
   logic [ENTRIES-1:0] tile_busy;
 
   logic [ENTRIES-1:0] settled;
@@ -455,9 +456,9 @@ module psc_seam_sched
     );
 
     // Abort a decided window at its hard deadline or before the link can overwrite its first row,
-    // and a window whose rows could not be rebuilt
+    // a window whose rows could not be rebuilt, and one whose rebuild would now start too late
     assign abort_due[i] = settled[i] && ((decided_q[i] && (hard[i] || ring_q[i])) ||
-        rebuild_failed_q[i]);
+        rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
     assign tile_busy[i] = arb_seam_busy_i[merge_q[i].owner] || arb_seam_busy_i[merge_q[i].partner];
     assign end_here[i] = abort_due[i] && !sent_q[i];
   end
@@ -747,6 +748,7 @@ module psc_seam_sched
       .arb_seam_rebuilt_valid_i   (arb_seam_rebuilt_valid_i),
       .build_seam_rebuilt_failed_i(build_seam_rebuilt_failed_i),
       .rebuild_seam_busy_o        (rebuild_busy),
+      .rebuild_seam_ungranted_o   (rebuild_ungranted),
       .rebuild_seam_failed_o      (rebuild_failed_q)
   );
 
