@@ -397,8 +397,8 @@ simulation after the fixes.
      - target miss
      - Seam deadlines count from the last layer of the tile window that
        commits the seam window's last round.
-     - ``top_seam_abort_pending``; the scheduler takes the newest queued tile
-       window, which the known-issues list names
+     - ``top_seam_abort_pending``; each tile looks up the window whose
+       commit region holds the seam window's last layer
    * - M6
      - The S + 64 limit aborted every long merge's final seam window.
      - wrong outcome

@@ -14,7 +14,8 @@ merge and readout outcomes, split byproducts, FRAME and FENCE replies and
 every command check, with the recovery paths of the requirements: replayed
 and erased rounds, SECDED and scrubbing on every window and state RAM, windows
 rebuilt from the raw ring and decoded again after an uncorrectable word, and
-deadlines that raise hold or abort a window. A seam window is not rebuilt yet,
+deadlines that raise hold or abort a window. A seam window's tile rows are
+rebuilt in the same way, a path that no test of the repository reaches yet,
 and some parts are weak or miss their figures; `doc/known_issues.rst` lists
 them.
 
