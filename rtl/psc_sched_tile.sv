@@ -221,23 +221,23 @@ module psc_sched_tile
   // ---------------------------------------------------------------------------
 
   // Give a readout round to the patch whose ALLOC round it follows, the held patch first
+  logic tag_after_next;
+  logic tag_after_plan;
+  logic measure_after_next;
+  logic measure_after_plan;
+
+  assign tag_after_next = reached(next_alloc_q, build_sched_built_i.round);
+  assign tag_after_plan = reached(plan_alloc_q, build_sched_built_i.round);
+  assign measure_after_next = reached(next_alloc_q, layout_sched_measure_round_i);
+  assign measure_after_plan = reached(plan_alloc_q, layout_sched_measure_round_i);
+
   assign tag_readout = build_sched_built_valid_i && build_sched_built_i.tag.readout;
-  assign tag_to_next = tag_readout && next_valid_q && reached(
-      next_alloc_q, build_sched_built_i.round
-  );
-  assign tag_to_plan = tag_readout && plan_valid_q && !tag_to_next && reached(
-      plan_alloc_q, build_sched_built_i.round
-  );
+  assign tag_to_next = tag_readout && next_valid_q && tag_after_next;
+  assign tag_to_plan = tag_readout && plan_valid_q && !tag_to_next && tag_after_plan;
   assign layout_to_next = layout_sched_measure_valid_i && next_valid_q && !next_readout_known_q &&
-      reached(
-      next_alloc_q, layout_sched_measure_round_i
-  );
+      measure_after_next;
   assign layout_to_plan = layout_sched_measure_valid_i && plan_valid_q && !plan_readout_known_q &&
-      !(next_valid_q && reached(
-      next_alloc_q, layout_sched_measure_round_i
-  )) && reached(
-      plan_alloc_q, layout_sched_measure_round_i
-  );
+      !(next_valid_q && measure_after_next) && measure_after_plan;
 
   assign learn_to_plan = tag_to_plan || layout_to_plan;
   assign learn_to_next = tag_to_next || layout_to_next;
