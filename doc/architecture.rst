@@ -626,6 +626,17 @@ tile's windows lie at least two rounds apart. A window is added to the queue
 when its last layer has been built, and a window that could still be the final
 one of its patch stays in the plan until its readout round is known.
 
+The planned window has a deadline compare of its own. The first window of a
+patch is planned from the accepted ALLOC command, with the round A and the
+distance that it names, and not from the built round A. A window whose first
+rounds wait until they are erased is therefore late and aborted at the same
+rounds as any other window, although the builder has not started it. The
+readout round comes from the READOUT tag or, earlier, from the queued
+MEASURE of the layout table, and each goes to the patch whose ALLOC round it
+follows. Behind the planned patch, a tile holds one further patch and queues
+up to two more accepted ALLOCs, more than the layout table's four queued
+commands per tile can name.
+
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard
 deadline is aborted in the decoder, which then runs its clear pass (section
@@ -655,6 +666,11 @@ the tile's next job still waits for the rebuild to end. A rebuild that
 answers failed ends the window in the same way, with ``FAULT_WINDOW_ABORT``,
 if it is still the oldest window of the tile.
 
+The tile scheduler's rebuild request waits for the tile's rebuild port, which
+it shares with the seam scheduler. The port takes one request at a time and,
+when both wait, alternates between them, so a request waits for at most one
+rebuild of the other side. The answer goes back to the side that asked.
+
 Merges and seam windows
 -----------------------
 
@@ -669,8 +685,19 @@ decoder decodes at once. It is ready when both tiles have committed through
 its last layer, which for a merge of d rounds means through E. A longer merge
 gets sliding seam windows with the same commit and buffer rule. A seam decoder
 takes the seam-region bits from the two tiles' detector rows and the
-artificial defects from the seam store. Its deadlines count from the last
-layer of the later tile window that commits its last round.
+artificial defects from the seam store. Its deadlines count from a round L
+found on both tiles: on each, the tile window whose commit region holds the
+seam window's last layer, and L is the later of those two windows' last
+layers (interface specification, section Window deadlines).
+
+The seam scheduler finds these windows by asking the tile schedulers, one
+seam job queue entry per cycle, for the window that commits a given round.
+A tile keeps the first round, commit length and last layer of its last 32
+queued windows, also after they have left the queue, and answers two cycles
+later. Those 32 windows reach back past every round that a seam window can
+still need before the link replaces its rows. An entry whose tile has not yet
+queued that window asks again in its next turn, and its deadlines start once
+both tiles have answered.
 
 The seam decoder's row reader builds one virtual row per layer. For each layer
 it reads both tiles' row headers and the seam store word, and then only those
@@ -689,6 +716,31 @@ to end. It holds the job until the decoder is idle and meanwhile fetches the
 job's rows, which the decoder no longer reads for the window that it clears.
 After an abort or a restart, which release no commit record, it waits for the
 decoder to be idle as before.
+
+A seam decoder that reads an uncorrectable word reports
+``DEC_ROW_UNCORRECTABLE``, and its row reader tells the scheduler whether the
+word came from the owner's rows, the partner's rows or the seam store. For a
+tile word, the seam scheduler logs ``FAULT_RING_UNCORRECTABLE``, counts a
+``WINDOW_RESTART`` and asks the rebuild port of each tile whose word was
+uncorrectable to rebuild the rows of the seam window's rounds. The request
+names the seam window's first round, layers and distance, and is never the
+first window of a patch. The seam decoder clears its node tables meanwhile, as
+after any window. Once every rebuild has answered, the same job is dispatched
+again with its carry unchanged, because the decoder released nothing. The
+window keeps its soft and hard deadlines. A rebuild that answers failed
+aborts the window with ``FAULT_SEAM_ABORT``. While a tile's rebuild port
+serves a seam window, no seam window that reads that tile is dispatched, so
+no seam decoder reads rows that are being written.
+
+An uncorrectable seam store word cannot be rebuilt, because the store holds
+the only copy of the crossings, so that window is aborted with
+``FAULT_SEAM_ABORT``. A window that is fewer than 4 rounds from the round at
+which the ring rule below aborts it is aborted in the same way instead of
+rebuilt, and so is a window whose rebuild request has not been granted by
+then. The rebuild rewrites the ring rows of the window's rounds, which the
+builder soon takes for the rounds 64 later. The reader can have read a layer
+ahead of the row that failed, so a window may rebuild a tile whose bad word
+the decoder had not yet reached.
 
 The rows of a seam window stay intact until the rows of its first round + 64
 replace them, because both the tile rings and the seam store are indexed by
@@ -1321,8 +1373,13 @@ Errors and recovery
      - the round is erased in the rebuilt rows and in the raw ring
      - ``FAULT_LOG_UNCORRECTABLE``
    * - uncorrectable tile-bank detector word read by a seam decoder
-     - seam window aborted, both frames untrusted (not rebuilt)
-     - ``FAULT_SEAM_ABORT``
+     - rows of that tile, or of both tiles, rebuilt from the raw ring, seam
+       window decoded again under its own deadlines; aborted instead, with
+       both frames untrusted, if a rebuild answers failed or the window is
+       fewer than 4 rounds from its abort for ring reuse before its rebuild
+       starts
+     - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
+       ``FAULT_SEAM_ABORT``, ``CNT_WINDOW_ABORT``
    * - uncorrectable node table word
      - table swept, window decoded again
      - ``FAULT_ENGINE_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``

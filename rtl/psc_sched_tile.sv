@@ -23,6 +23,11 @@ module psc_sched_tile
     input logic         layout_sched_measure_valid_i,
     input round_t       layout_sched_measure_round_i,
 
+    // Accepted ALLOC of the tile
+    input logic      cmd_tile_alloc_valid_i,
+    input round_t    cmd_tile_alloc_round_i,
+    input distance_t cmd_tile_alloc_distance_i,
+
     // Split round of an accepted merge on the tile
     input logic   merge_tile_split_valid_i,
     input round_t merge_tile_split_round_i,
@@ -42,12 +47,16 @@ module psc_sched_tile
     output logic        [LAYER_COUNT_W-1:0] tile_sched_head_commit_layers_o,
     output logic                            tile_sched_head_final_o,
     output round_t                          tile_sched_committed_round_o,
-    output round_t                          tile_sched_queued_commit_end_o,
-    output round_t                          tile_sched_queued_last_round_o,
+
+    // Last layer of the window that commits a round of a seam window
+    input  round_t seam_tile_cover_round_i,
+    output logic   tile_seam_cover_found_o,
+    output round_t tile_seam_cover_last_o,
 
     // Rebuild of the oldest window's rows after a row error
     output logic         sched_build_rebuild_valid_o,
     output rebuild_req_t sched_build_rebuild_o,
+    input  logic         sched_tile_rebuild_grant_i,
     input  logic         build_sched_rebuilt_valid_i,
     input  logic         build_sched_rebuilt_failed_i,
 
@@ -106,7 +115,8 @@ module psc_sched_tile
   // Rebuild after a row error
   logic rebuild_wait_q;
   logic rebuild_head_q;
-  logic rebuild_valid_q;
+  logic rebuild_request_q;
+  rebuild_req_t rebuild_word_q;
   logic rebuild_failed;
 
   // Built progress and link requests
@@ -153,18 +163,34 @@ module psc_sched_tile
   logic plan_update;
   logic plan_new;
   logic open_from_next;
-  logic open_from_built;
+  logic open_from_queue;
   logic next_load;
   logic patch_start;
 
-  // Readout round of the newest patch
-  logic newest_valid;
-  logic newest_known;
-  round_t newest_alloc;
-  logic learn;
-  round_t learn_round;
+  // Accepted ALLOCs not yet planned
+  typedef struct packed {
+    round_t alloc;
+    distance_t distance;
+  } patch_t;
+
+  localparam int unsigned AllocDepth = 2;
+  localparam int unsigned AllocCountW = $clog2(AllocDepth + 1);
+
+  patch_t alloc_head;
+  logic alloc_empty;
+  logic [AllocCountW-1:0] alloc_count;
+  logic alloc_pop;
+
+  // Readout rounds, from the READOUT tag or early from the layout
+  logic tag_readout;
+  logic tag_to_plan;
+  logic tag_to_next;
+  logic layout_to_plan;
+  logic layout_to_next;
   logic learn_to_plan;
   logic learn_to_next;
+  round_t learn_plan_round;
+  round_t learn_next_round;
 
   // ---------------------------------------------------------------------------
   // Inputs
@@ -194,26 +220,50 @@ module psc_sched_tile
   // Plan
   // ---------------------------------------------------------------------------
 
-  // Readout round, from the READOUT tag or early from the layout
-  assign newest_valid = next_valid_q || plan_valid_q;
-  assign newest_known = next_valid_q ? next_readout_known_q : plan_readout_known_q;
-  assign newest_alloc = next_valid_q ? next_alloc_q : plan_alloc_q;
+  // Give a readout round to the patch whose ALLOC round it follows, the held patch first
+  logic tag_after_next;
+  logic tag_after_plan;
+  logic measure_after_next;
+  logic measure_after_plan;
 
-  always_comb begin
-    learn = 1'b0;
-    learn_round = build_sched_built_i.round;
-    if (build_sched_built_valid_i && build_sched_built_i.tag.readout) begin
-      learn = newest_valid;
-    end else if (layout_sched_measure_valid_i && !newest_known && reached(
-            newest_alloc, layout_sched_measure_round_i
-        )) begin
-      learn = newest_valid;
-      learn_round = layout_sched_measure_round_i;
-    end
-  end
+  assign tag_after_next = reached(next_alloc_q, build_sched_built_i.round);
+  assign tag_after_plan = reached(plan_alloc_q, build_sched_built_i.round);
+  assign measure_after_next = reached(next_alloc_q, layout_sched_measure_round_i);
+  assign measure_after_plan = reached(plan_alloc_q, layout_sched_measure_round_i);
 
-  assign learn_to_next = learn && next_valid_q;
-  assign learn_to_plan = learn && !next_valid_q;
+  assign tag_readout = build_sched_built_valid_i && build_sched_built_i.tag.readout;
+  assign tag_to_next = tag_readout && next_valid_q && tag_after_next;
+  assign tag_to_plan = tag_readout && plan_valid_q && !tag_to_next && tag_after_plan;
+  assign layout_to_next = layout_sched_measure_valid_i && next_valid_q && !next_readout_known_q &&
+      measure_after_next;
+  assign layout_to_plan = layout_sched_measure_valid_i && plan_valid_q && !plan_readout_known_q &&
+      !(next_valid_q && measure_after_next) && measure_after_plan;
+
+  assign learn_to_plan = tag_to_plan || layout_to_plan;
+  assign learn_to_next = tag_to_next || layout_to_next;
+  assign learn_plan_round = tag_to_plan ? build_sched_built_i.round : layout_sched_measure_round_i;
+  assign learn_next_round = tag_to_next ? build_sched_built_i.round : layout_sched_measure_round_i;
+
+  // Queue each accepted ALLOC of the tile, so that the first window of a patch is planned and
+  // timed before its ALLOC round is built
+  logic [$bits(patch_t)-1:0] alloc_word;
+
+  psc_reg_fifo #(
+      .DATA_W($bits(patch_t)),
+      .DEPTH (AllocDepth)
+  ) u_alloc_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (cmd_tile_alloc_valid_i),
+      .data_i ({cmd_tile_alloc_round_i, cmd_tile_alloc_distance_i}),
+      .pop_i  (alloc_pop),
+      .data_o (alloc_word),
+      .empty_o(alloc_empty),
+      .count_o(alloc_count)
+  );
+
+  assign alloc_head = patch_t'(alloc_word);
 
   // Plan stage 1: commit region ending exactly at the next split round, final window test, last
   // layer and layer count; the window is decided once the readout round is known or the built
@@ -270,12 +320,15 @@ module psc_sched_tile
   assign plan_close = plan_check_valid_q && (plan_past_q || (push && plan_final_q));
   assign plan_advance = push && !plan_final_q;
 
+  // Open the plan from the held patch or the oldest queued ALLOC, and hold the next one behind it
   assign patch_start = build_sched_built_valid_i && build_sched_built_i.patch_start;
   assign open_from_next = plan_close && next_valid_q;
-  assign open_from_built = patch_start && !next_valid_q && (!plan_valid_q || plan_close);
-  assign next_load = patch_start && !open_from_built;
+  assign open_from_queue = (!plan_valid_q || plan_close) && !next_valid_q && !alloc_empty;
+  assign next_load = !alloc_empty && (open_from_next || (plan_valid_q && !plan_close &&
+      !next_valid_q));
+  assign alloc_pop = open_from_queue || next_load;
 
-  assign plan_new = open_from_next || open_from_built || plan_advance;
+  assign plan_new = open_from_next || open_from_queue || plan_advance;
   assign plan_update = plan_new || plan_close || learn_to_plan;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,13 +347,13 @@ module psc_sched_tile
       plan_distance_q <= next_distance_q;
       plan_alloc_q <= next_alloc_q;
       plan_readout_known_q <= next_readout_known_q || learn_to_next;
-      plan_readout_q <= learn_to_next ? learn_round : next_readout_q;
-    end else if (open_from_built) begin
+      plan_readout_q <= learn_to_next ? learn_next_round : next_readout_q;
+    end else if (open_from_queue) begin
       plan_valid_q <= 1'b1;
       plan_patch_first_q <= 1'b1;
-      plan_first_q <= build_sched_built_i.round;
-      plan_distance_q <= build_sched_built_i.distance;
-      plan_alloc_q <= build_sched_built_i.round;
+      plan_first_q <= alloc_head.alloc;
+      plan_distance_q <= alloc_head.distance;
+      plan_alloc_q <= alloc_head.alloc;
       plan_readout_known_q <= 1'b0;
     end else if (plan_close) begin
       plan_valid_q <= 1'b0;
@@ -311,12 +364,12 @@ module psc_sched_tile
       end
       if (learn_to_plan) begin
         plan_readout_known_q <= 1'b1;
-        plan_readout_q <= learn_round;
+        plan_readout_q <= learn_plan_round;
       end
     end
   end
 
-  // Hold one patch start behind the open plan
+  // Hold one patch behind the open plan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b0;
@@ -326,14 +379,14 @@ module psc_sched_tile
       next_readout_q <= '0;
     end else if (next_load) begin
       next_valid_q <= 1'b1;
-      next_alloc_q <= build_sched_built_i.round;
-      next_distance_q <= build_sched_built_i.distance;
+      next_alloc_q <= alloc_head.alloc;
+      next_distance_q <= alloc_head.distance;
       next_readout_known_q <= 1'b0;
     end else if (open_from_next) begin
       next_valid_q <= 1'b0;
     end else if (learn_to_next) begin
       next_readout_known_q <= 1'b1;
-      next_readout_q <= learn_round;
+      next_readout_q <= learn_next_round;
     end
   end
 
@@ -406,23 +459,46 @@ module psc_sched_tile
 
   assign tile_sched_committed_round_o = committed_q;
 
-  // Track the commit end and last round of the newest queued window
-  round_t queued_commit_end_q;
-  round_t queued_last_q;
+  // Look up the window that commits a round, among the queued windows and the ones that left
+  logic [SLOTS-1:0] slot_written_q;
+  logic [SLOTS-1:0] slot_write;
+  round_t [SLOTS-1:0] slot_first;
+  layers_t [SLOTS-1:0] slot_commit;
+  round_t [SLOTS-1:0] slot_last;
+  logic [SLOTS-1:0] cover_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_commit_end_q <= '1;
-      queued_last_q <= '1;
-    end else if (push) begin
-      queued_commit_end_q <= push_window.first_round + round_t'(push_window.commit_layers) -
-          round_t'(1);
-      queued_last_q <= push_window.last_round;
+      slot_written_q <= '0;
+    end else begin
+      slot_written_q <= slot_written_q | slot_write;
     end
   end
 
-  assign tile_sched_queued_commit_end_o = queued_commit_end_q;
-  assign tile_sched_queued_last_round_o = queued_last_q;
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_write[i]  = push && (tail == SlotW'(i));
+      slot_first[i]  = slot_q[i].first_round;
+      slot_commit[i] = slot_q[i].commit_layers;
+      slot_last[i]   = slot_q[i].last_round;
+    end
+  end
+
+  psc_sched_cover #(
+      .SLOTS(SLOTS)
+  ) u_cover (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .seam_cover_round_i (seam_tile_cover_round_i),
+      .tile_cover_known_i (slot_written_q),
+      .tile_cover_write_i (slot_write),
+      .tile_cover_first_i (slot_first),
+      .tile_cover_commit_i(slot_commit),
+      .tile_cover_last_i  (slot_last),
+      .cover_seam_found_o (tile_seam_cover_found_o),
+      .cover_seam_last_o  (tile_seam_cover_last_o),
+      .cover_seam_match_o (cover_match)
+  );
 
   // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle;
   // the rounds elapsed since its last layer come from the planned window's flops
@@ -526,7 +602,7 @@ module psc_sched_tile
       (offer_q || (dec_ready_q && !slot_aborted[head_q]));
 
   // End an aborted window that was never sent here, without the decoder
-  assign tile_sched_retire_o   = head_free && !offer_q && slot_aborted[head_q];
+  assign tile_sched_retire_o = head_free && !offer_q && slot_aborted[head_q];
 
   // Rebuild the rows of a window that met an uncorrectable detector word, then send it again
   // No job goes out until the rebuild ends, even when the window is retired meanwhile, so that
@@ -539,9 +615,13 @@ module psc_sched_tile
     if (!rst_ni) begin
       rebuild_wait_q <= 1'b0;
       rebuild_head_q <= 1'b0;
-      rebuild_valid_q <= 1'b0;
+      rebuild_request_q <= 1'b0;
     end else begin
-      rebuild_valid_q <= row_end;
+      if (row_end) begin
+        rebuild_request_q <= 1'b1;
+      end else if (sched_tile_rebuild_grant_i) begin
+        rebuild_request_q <= 1'b0;
+      end
       if (row_end) begin
         rebuild_wait_q <= 1'b1;
         rebuild_head_q <= 1'b1;
@@ -557,13 +637,20 @@ module psc_sched_tile
     end
   end
 
-  assign sched_build_rebuild_valid_o = rebuild_valid_q;
-  assign sched_build_rebuild_o = '{
+  // Ask for the window's rows; the request waits while the port serves a seam window
+  always_ff @(posedge clk_i) begin
+    if (row_end) begin
+      rebuild_word_q <= '{
           first_round: slot_q[head_q].first_round,
           num_layers: slot_q[head_q].num_layers,
           distance: slot_q[head_q].distance,
           patch_first: slot_q[head_q].patch_first
       };
+    end
+  end
+
+  assign sched_build_rebuild_valid_o = rebuild_request_q;
+  assign sched_build_rebuild_o = rebuild_word_q;
 
   // Clear the decoder's carry row after a window that ended without its abort
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -666,6 +753,7 @@ module psc_sched_tile
   assign tile_sched_late_events_o = late_events_q;
 
   logic unused_signals;
-  assign unused_signals = ^{build_sched_built_i.tag, slot_late_next, slot_hard_next};
+  assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late_next,
+      slot_hard_next, cover_match, alloc_count};
 
 endmodule

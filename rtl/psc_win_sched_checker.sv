@@ -11,25 +11,13 @@ module psc_win_sched_checker
     input logic clk_i,
     input logic rst_ni,
 
-    // Built rounds
-    input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
-    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
-
     // Decoder handshakes
     input logic      [NUM_TILES-1:0] sched_dec_job_valid_o,
     input logic      [NUM_TILES-1:0] sched_dec_job_ready_i,
     input dec_job_t  [NUM_TILES-1:0] sched_dec_job_o,
-    input logic      [NUM_TILES-1:0] sched_dec_abort_o,
     input logic      [NUM_TILES-1:0] dec_sched_done_valid_i,
     input logic      [NUM_TILES-1:0] sched_dec_done_ready_o,
     input dec_done_t [NUM_TILES-1:0] dec_sched_done_i,
-
-    // Release points
-    input round_t [NUM_TILES-1:0] sched_link_released_round_o,
-
-    // Rebuilds
-    input logic [NUM_TILES-1:0] sched_build_rebuild_valid_o,
-    input logic [NUM_TILES-1:0] build_sched_rebuilt_valid_i,
 
     // Record streams and their queues
     input logic                                      sched_frame_end_valid_o,
@@ -46,23 +34,7 @@ module psc_win_sched_checker
     input logic          [            PENDING_W-1:0] late_pending,
 
     // Health
-    input logic [NUM_LATE_SOURCES-NUM_TILES-1:0] seam_late,
-
-    // Patch held behind an open plan, per tile
-    input logic [NUM_TILES-1:0] next_valid_q,
-    input logic [NUM_TILES-1:0] open_from_next,
-
-    // Planned window and window queue, per tile
-    input logic [NUM_TILES-1:0] plan_due,
-    input logic [NUM_TILES-1:0] plan_decided_q,
-    input logic [NUM_TILES-1:0] queue_full,
-    input logic [NUM_TILES-1:0] push,
-
-    // Release point taken from the builder, per tile
-    input logic [NUM_TILES-1:0] release_pass,
-
-    // Windows retired without the decoder
-    input logic [NUM_TILES-1:0] retire_grant
+    input logic [NUM_LATE_SOURCES-NUM_TILES-1:0] seam_late
 );
 
   // Assertions are off while reset is asserted and until the first edge after it
@@ -96,123 +68,8 @@ module psc_win_sched_checker
     end
   end
 
-  // Release points of the cycle before, and whether each of the last two came from the builder
-  round_t [NUM_TILES-1:0] released_q;
-  logic   [NUM_TILES-1:0] release_pass_q;
-  logic   [NUM_TILES-1:0] release_pass_qq;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      released_q <= '1;
-      release_pass_q <= '1;
-      release_pass_qq <= '1;
-    end else begin
-      released_q <= sched_link_released_round_o;
-      release_pass_q <= release_pass;
-      release_pass_qq <= release_pass_q;
-    end
-  end
-
-  // Carry rows that the next job must clear: after a window retired here
-  logic [NUM_TILES-1:0] carry_stale_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_stale_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (retire_grant[t]) begin
-          carry_stale_q[t] <= 1'b1;
-        end else if (sched_dec_job_valid_o[t] && sched_dec_job_ready_i[t]) begin
-          carry_stale_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Rebuilds asked for and not yet ended, and row errors taken
-  logic [NUM_TILES-1:0] rebuild_open_q;
-  logic [NUM_TILES-1:0] row_error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rebuild_open_q <= '0;
-      row_error_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        row_error_q[t] <= dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t] &&
-            (dec_sched_done_i[t].status == DEC_ROW_UNCORRECTABLE);
-        if (sched_build_rebuild_valid_o[t]) begin
-          rebuild_open_q[t] <= 1'b1;
-        end else if (build_sched_rebuilt_valid_i[t]) begin
-          rebuild_open_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Cycles that a patch start has waited behind the open plan
-  logic [NUM_TILES-1:0][2:0] next_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_wait_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (!next_valid_q[t] || open_from_next[t]) begin
-          next_wait_q[t] <= '0;
-        end else if (next_wait_q[t] != '1) begin
-          next_wait_q[t] <= next_wait_q[t] + 3'd1;
-        end
-      end
-    end
-  end
-
+  // Per-tile rules sit in the tile checker; these need the variant or the decoder's done
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
-    round_t release_back;
-
-    assign release_back = released_q[t] - sched_link_released_round_o[t];
-
-    // Jobs: held until taken, one in flight, shaped by the window rules
-    a_job_stable :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] && !sched_dec_job_ready_i[t] |=> sched_dec_job_valid_o[t] &&
-          $stable(
-        sched_dec_job_o[t]
-    ));
-
-    a_job_one_in_flight :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] |-> !in_flight_q[t]);
-
-    a_job_tile :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] |-> (sched_dec_job_o[t].tile == tile_t'(t)));
-
-    a_job_distance :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] |-> sched_dec_job_o[t].distance[0] &&
-          (sched_dec_job_o[t].distance >= distance_t'(MIN_DISTANCE)) &&
-          (sched_dec_job_o[t].distance <= distance_t'(MAX_DISTANCE)));
-
-    a_job_final_layers :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] && sched_dec_job_o[t].final_window |->
-          (sched_dec_job_o[t].commit_layers == sched_dec_job_o[t].num_layers) &&
-          (sched_dec_job_o[t].num_layers != '0) &&
-          (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(MAX_LAYERS)));
-
-    // A window has a buffer of d layers and a commit region from ceil(d / 2) to 32 - d layers,
-    // which is d layers without merges
-    a_job_full_layers :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] && !sched_dec_job_o[t].final_window |->
-          (sched_dec_job_o[t].num_layers == sched_dec_job_o[t].commit_layers +
-              LAYER_COUNT_W'(sched_dec_job_o[t].distance)) &&
-          (sched_dec_job_o[t].num_layers <= LAYER_COUNT_W'(MAX_LAYERS)) &&
-          (sched_dec_job_o[t].commit_layers >=
-              ((LAYER_COUNT_W'(sched_dec_job_o[t].distance) + LAYER_COUNT_W'(1)) >> 1)));
-
     if (!SURGERY_EN) begin : g_static
       a_job_static_layers :
       assert property (@(posedge clk_i) disable iff (checks_off)
@@ -221,16 +78,6 @@ module psc_win_sched_checker
             (sched_dec_job_o[t].final_window ||
                 (sched_dec_job_o[t].commit_layers == LAYER_COUNT_W'(sched_dec_job_o[t].distance))));
     end
-
-    // Aborts only for the window in flight, held until its done
-    a_abort_in_flight :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_abort_o[t] |-> in_flight_q[t]);
-
-    a_abort_held :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_abort_o[t] && !(dec_sched_done_valid_i[t] && sched_dec_done_ready_o[t]) |=>
-          sched_dec_abort_o[t]);
 
     // Decoder rules, checked so that a bench fault shows at once
     a_done_in_flight :
@@ -243,68 +90,6 @@ module psc_win_sched_checker
           $stable(
         dec_sched_done_i[t].status
     ));
-
-    // A row error asks for one rebuild in the next cycle, and no job goes out until it ends
-    a_rebuild_after_row_error :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_build_rebuild_valid_o[t] == row_error_q[t]);
-
-    a_rebuild_single :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_build_rebuild_valid_o[t] |-> !rebuild_open_q[t]);
-
-    a_rebuild_no_job :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      rebuild_open_q[t] |-> !sched_dec_job_valid_o[t]);
-
-    a_rebuilt_open :
-    assume property (@(posedge clk_i) disable iff (checks_off)
-      build_sched_rebuilt_valid_i[t] |-> rebuild_open_q[t]);
-
-    // The release point never steps back, unless it only follows the builder's point
-    a_release_forward :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      !(release_pass_q[t] && release_pass_qq[t]) |-> (release_back == '0) ||
-          release_back[ROUND_W-1]);
-
-    // The queue bound holds: a window due for the queue never waits, so every window is tracked
-    a_queue_room :
-    assert property (@(posedge clk_i) disable iff (checks_off) plan_due[t] |-> !queue_full[t]);
-
-    // A window is queued only once the readout round can no longer fall into its span
-    a_push_decided :
-    assert property (@(posedge clk_i) disable iff (checks_off) push[t] |-> plan_decided_q[t]);
-
-    // Windows end here only with the decoder idle and no job offered
-    a_retire_idle :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      retire_grant[t] |-> !in_flight_q[t] && !sched_dec_job_valid_o[t]);
-
-    // A job clears the carry row exactly after a window that the decoder did not abort
-    a_job_clear_carry :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_dec_job_valid_o[t] |-> (sched_dec_job_o[t].clear_carry == carry_stale_q[t]));
-
-    // A patch start waits for the open plan only while the plan queues its final window, which
-    // takes at most 3 cycles after the built round M, so it never meets the next patch start
-    a_built_spacing :
-    assume property (@(posedge clk_i) disable iff (checks_off)
-      build_sched_built_valid_i[t] |-> !$past(
-        build_sched_built_valid_i[t], 1
-    ) && !$past(
-        build_sched_built_valid_i[t], 2
-    ) && !$past(
-        build_sched_built_valid_i[t], 3
-    ));
-
-    a_next_brief :
-    assert property (@(posedge clk_i) disable iff (checks_off) next_wait_q[t] < 3'd3);
-
-    // A third overlapping patch has no place to wait
-    a_patch_held :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      build_sched_built_valid_i[t] && build_sched_built_i[t].patch_start && next_valid_q[t] |->
-          open_from_next[t]);
   end
 
   // Record streams hold their word until taken, and their queues never overflow
@@ -342,7 +127,7 @@ module psc_win_sched_checker
     assert property (@(posedge clk_i) disable iff (checks_off) seam_late == '0);
   end else begin : g_seam
     logic unused_seam_late;
-    assign unused_seam_late = ^seam_late;
+    assign unused_seam_late = ^{seam_late, sched_dec_job_o};
   end
 
 endmodule
@@ -353,18 +138,12 @@ bind psc_win_sched psc_win_sched_checker #(
 ) u_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .build_sched_built_valid_i(build_sched_built_valid_i),
-    .build_sched_built_i(build_sched_built_i),
     .sched_dec_job_valid_o(sched_dec_job_valid_o),
     .sched_dec_job_ready_i(sched_dec_job_ready_i),
     .sched_dec_job_o(sched_dec_job_o),
-    .sched_dec_abort_o(sched_dec_abort_o),
     .dec_sched_done_valid_i(dec_sched_done_valid_i),
     .sched_dec_done_ready_o(sched_dec_done_ready_o),
     .dec_sched_done_i(dec_sched_done_i),
-    .sched_link_released_round_o(sched_link_released_round_o),
-    .sched_build_rebuild_valid_o(sched_build_rebuild_valid_o),
-    .build_sched_rebuilt_valid_i(build_sched_rebuilt_valid_i),
     .sched_frame_end_valid_o(sched_frame_end_valid_o),
     .frame_sched_end_ready_i(frame_sched_end_ready_i),
     .sched_frame_end_o(sched_frame_end_o),
@@ -377,76 +156,5 @@ bind psc_win_sched psc_win_sched_checker #(
     .end_count(end_count),
     .done_pending(done_pending),
     .late_pending(late_pending),
-    .seam_late(sched_health_late_o[NUM_LATE_SOURCES-1:NUM_TILES]),
-    .next_valid_q({
-      g_tile[7].u_tile.next_valid_q,
-      g_tile[6].u_tile.next_valid_q,
-      g_tile[5].u_tile.next_valid_q,
-      g_tile[4].u_tile.next_valid_q,
-      g_tile[3].u_tile.next_valid_q,
-      g_tile[2].u_tile.next_valid_q,
-      g_tile[1].u_tile.next_valid_q,
-      g_tile[0].u_tile.next_valid_q
-    }),
-    .open_from_next({
-      g_tile[7].u_tile.open_from_next,
-      g_tile[6].u_tile.open_from_next,
-      g_tile[5].u_tile.open_from_next,
-      g_tile[4].u_tile.open_from_next,
-      g_tile[3].u_tile.open_from_next,
-      g_tile[2].u_tile.open_from_next,
-      g_tile[1].u_tile.open_from_next,
-      g_tile[0].u_tile.open_from_next
-    }),
-    .plan_due({
-      g_tile[7].u_tile.plan_due,
-      g_tile[6].u_tile.plan_due,
-      g_tile[5].u_tile.plan_due,
-      g_tile[4].u_tile.plan_due,
-      g_tile[3].u_tile.plan_due,
-      g_tile[2].u_tile.plan_due,
-      g_tile[1].u_tile.plan_due,
-      g_tile[0].u_tile.plan_due
-    }),
-    .plan_decided_q({
-      g_tile[7].u_tile.plan_decided_q,
-      g_tile[6].u_tile.plan_decided_q,
-      g_tile[5].u_tile.plan_decided_q,
-      g_tile[4].u_tile.plan_decided_q,
-      g_tile[3].u_tile.plan_decided_q,
-      g_tile[2].u_tile.plan_decided_q,
-      g_tile[1].u_tile.plan_decided_q,
-      g_tile[0].u_tile.plan_decided_q
-    }),
-    .queue_full({
-      g_tile[7].u_tile.queue_full,
-      g_tile[6].u_tile.queue_full,
-      g_tile[5].u_tile.queue_full,
-      g_tile[4].u_tile.queue_full,
-      g_tile[3].u_tile.queue_full,
-      g_tile[2].u_tile.queue_full,
-      g_tile[1].u_tile.queue_full,
-      g_tile[0].u_tile.queue_full
-    }),
-    .push({
-      g_tile[7].u_tile.push,
-      g_tile[6].u_tile.push,
-      g_tile[5].u_tile.push,
-      g_tile[4].u_tile.push,
-      g_tile[3].u_tile.push,
-      g_tile[2].u_tile.push,
-      g_tile[1].u_tile.push,
-      g_tile[0].u_tile.push
-    }),
-    .release_pass({
-      g_tile[7].u_tile.release_pass,
-      g_tile[6].u_tile.release_pass,
-      g_tile[5].u_tile.release_pass,
-      g_tile[4].u_tile.release_pass,
-      g_tile[3].u_tile.release_pass,
-      g_tile[2].u_tile.release_pass,
-      g_tile[1].u_tile.release_pass,
-      g_tile[0].u_tile.release_pass
-    }),
-    .retire_grant(retire_grant)
+    .seam_late(sched_health_late_o[NUM_LATE_SOURCES-1:NUM_TILES])
 );
