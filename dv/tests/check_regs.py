@@ -142,13 +142,23 @@ def sv_literal(text):
     return re.sub(r"(\d+)?'([hdbo])([0-9a-fA-F_]+)", convert, text)
 
 
-def evaluate(expr, names):
-    text = sv_literal(expr.strip())
+def clog2(value):
+    return max(int(value) - 1, 0).bit_length()
+
+
+def evaluate(expr, names, macros=None):
+    text = expr.strip()
+    for macro, value in (macros or {}).items():
+        text = text.replace("`" + macro, value)
+    text = sv_literal(text).replace("$clog2(", "clog2(")
     text = text.replace("/", "//")
+    ternary = re.fullmatch(r"([^?]+)\?([^:]+):(.+)", text)
+    if ternary:
+        text = f"(({ternary.group(2)}) if ({ternary.group(1)}) else ({ternary.group(3)}))"
     for name in sorted(set(re.findall(r"[A-Za-z_]\w*", text)), key=len, reverse=True):
-        if name not in names:
+        if name not in names and name not in ("clog2", "if", "else"):
             raise ValueError(f"unknown name {name} in '{expr}'")
-    return int(eval(text, {"__builtins__": {}}, dict(names)))
+    return int(eval(text, {"__builtins__": {}, "clog2": clog2}, dict(names)))
 
 
 def strip_comments(text):
@@ -158,13 +168,14 @@ def strip_comments(text):
 
 def parse_package(path):
     text = strip_comments(path.read_text())
+    macros = dict(re.findall(r"^\s*`define\s+(\w+)\s+(.+?)\s*$", text, flags=re.M))
     params = {}
     param_widths = {}
     for match in re.finditer(
         r"localparam\s+(int\s+unsigned|logic(?:\s*\[([^\]]+)\])?)\s+(\w+)\s*=\s*([^;]+);", text
     ):
         kind, range_text, name, expr = match.groups()
-        params[name] = evaluate(expr, params)
+        params[name] = evaluate(expr, params, macros)
         if kind.startswith("logic"):
             if range_text:
                 high, low = range_text.split(":")
