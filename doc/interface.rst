@@ -794,10 +794,11 @@ fails if any model finds a violation, runs past five minutes or cannot run.
 The figures below come from two runs of its script on 8 threads, except
 those of the messages and drift models, which come from runs after the
 coasting rule of the timer was added, on a machine shared with other jobs.
-There the messages model took 140 s in a run in which the pipeline model
-took 78 s. Under a heavier load it ran past the limit: 304 s when run
-alone, and cut off at 300 s in a run in which the pipeline model took
-178 s. Most of the messages model's time goes to its liveness check.
+The messages model's figures come from ``make model`` after the state
+reduction described below, on a machine with a load average of about 40 on
+8 cores. Before that reduction it had 5,661,066 states and took 140 s in a
+lightly loaded run and 304 s under a heavy load, past the limit.
+Most of its time goes to its liveness check.
 
 .. list-table::
    :header-rows: 1
@@ -813,8 +814,8 @@ alone, and cut off at 300 s in a run in which the pipeline model took
        the timer with the anchor, coasting, holds and clock drift, ring
        slots and reuse
      - 2 tiles, 5 rounds, ring of 4, at most 2 faults
-     - 5,661,066
-     - 140 s
+     - 1,475,718
+     - 127 s
    * - Pipeline
      - Cycle by cycle: header and payload stages, valid bitmap, raw log,
        detector ring, builder with substitution, windows, engine reads,
@@ -861,6 +862,17 @@ which a reuse meets a held slot without meeting an unresolved round. The
 pipeline model uses the same values, a hard deadline of 4 rounds and
 windows of one commit and one buffer round. The drift model keeps the
 reset values.
+
+The messages model merges states that differ only in values that no rule
+reads again. A released round's received, erased and good-first marks are
+cleared, a received round's good-first mark is cleared, a corrupted packet
+in flight keeps only its CRC flag, and once the front end has idled to its
+last step the drift and the free ticks stay at zero. Because none of these
+values is read again, the merge leaves no behaviour out and the list below
+is unchanged by it. The check that a live round is resolved past its
+deadline, and the liveness property, now apply to the rounds not yet
+released. A release of a live round that is neither received nor erased is
+an error, so a released round was resolved when it left.
 
 What the models leave out:
 
@@ -1024,9 +1036,11 @@ the distance of the tile or merge. The second term keeps a window whose last
 round waits out its whole replay deadline from being aborted in the round in
 which that round is erased. The
 deadlines count from L, not from the round in which the window became ready,
-so a window whose rounds never arrive still times out. For a seam window, L is
-the last layer of the later of the two tile windows that commit its last
-round, because it cannot be ready before them.
+so a window whose rounds never arrive still times out. A seam window cannot
+be ready before both tiles have committed its rounds, so its L is taken from
+the tiles. For each tile of the merge, take the tile window whose commit
+region holds the seam window's last layer. L is the later of the last layers
+of these two tile windows.
 
 ``hold_logical_clock_o`` and ``STATUS.HOLD`` are high while at least one
 window is late. The output rises at most 4 cycles after the round boundary at
@@ -2017,7 +2031,7 @@ are all counted, although some reach their counter a few cycles later.
      - commands rejected
    * - 15
      - WINDOW_RESTART
-     - windows decoded again after an uncorrectable word
+     - windows decoded again after an uncorrectable word, of tiles and seams
 
 Fault log
 ~~~~~~~~~
@@ -2055,14 +2069,17 @@ or kinds is free.
      - RING_UNCORRECTABLE
      - uncorrectable detector ring word, the window's rows are rebuilt from
        the raw ring and the window restarts; the tile and the window's first
-       round
+       round. For a seam window, the seam owner if the owner's rows are
+       rebuilt, else the partner, and the seam window's first round
    * - 4
      - ENGINE_UNCORRECTABLE
      - uncorrectable node table word, the window restarts; the tile, or the
        seam owner for a seam engine, and the window's first round
    * - 5
      - SEAM_ABORT
-     - seam window aborted; the seam owner and S of the merge
+     - seam window aborted at its hard deadline, at its ring limit, after an
+       uncorrectable seam store word, or because a tile's rows could not be
+       rebuilt; the seam owner and S of the merge
    * - 6
      - READOUT_ERASED
      - the readout round of a MEASURE was erased; the tile and M

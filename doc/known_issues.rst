@@ -13,11 +13,6 @@ Features not built yet
 
    * - item
      - reason
-   * - rebuild for a seam window
-     - A seam window that reads an uncorrectable detector-ring word of a tile
-       bank is aborted (``FAULT_SEAM_ABORT``, untrusted outcome) instead of
-       having the rows of both tiles rebuilt and being decoded again, as a
-       tile window is.
    * - rebuild limits
      - The frame unit does not yet replace an earlier raw event by a repeated
        one of the same tile, kind and round, so a raw event that a rebuild
@@ -27,11 +22,6 @@ Features not built yet
        an allocation event whose new first round lies beyond it is sent
        erased. No test reaches these cases yet, and the reference model
        cannot predict them.
-   * - seam window deadline reference
-     - The scheduler counts a seam window's deadlines from the newest queued
-       window of each tile once that window commits far enough, not from the
-       tile window that commits the seam window's last round, so a deadline
-       can come later than specified.
    * - seam-edge rank in the tile decoder
      - The lattice and decoding rules rank the seam edges of a tile window
        by the facing detector when a cluster picks its root (section Tile
@@ -148,9 +138,6 @@ Weaknesses found by tests and reasoning
        of a round until the next packet of the stream. A jump of the coasting
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
-   * - Protocol model run time
-     - ``make model`` takes 140 s for the messages model on an idle machine,
-       but up to 304 s under load, past the 300 s limit of one model.
    * - Timing at 480 MHz
      - ``make synth`` (slow corner, ideal clock, before placement) of the
        commit before this release's changes missed the clock by 273 ps in
@@ -189,9 +176,8 @@ Weaknesses found by tests and reasoning
        smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can fill, and
        the event port then waits and delays every tile. The depth also assumes
        that a readout outcome's pending splits have folded by M + HARD, which a
-       seam window that ends late (seam window deadline reference, above) can
-       break. The event port also waits while an erased split round finds the
-       fault register occupied. ``top_alloc_behind_wait`` runs a tile two
+       seam window that ends late can break. The event port also waits while
+       an erased split round finds the fault register occupied. ``top_alloc_behind_wait`` runs a tile two
        patches ahead; no test fills a queue, and no top-level test checks the
        other tiles' windows and deadlines during such a backlog yet. The parked
        window end is covered by assertions only.
@@ -218,11 +204,35 @@ Weaknesses found by tests and reasoning
        hold check passed: hold was high whenever a seam window was late by
        the specified rule, so the test does not show the seam deadline
        reference above.
-   * - Late flag of a patch not yet started
-     - A window of a two-round patch whose ALLOC round waits until it is
-       erased is late from A + 4 but is known to the scheduler only once
-       round A is built, about two rounds later, so hold rises late in that
-       case.
+   * - Commit region lookup
+     - Each tile compares a round with the commit regions of its last 32
+       queued windows, 32 subtractions of 24 bits per tile, to find a seam
+       window's deadline reference. Neither its area nor its timing has been
+       measured, because synthesis was not run on this change. A kept window
+       that was written 2^24 rounds earlier matches the same round number
+       again. That needs a tile that queued fewer than 32 windows in 2^24
+       rounds (about 17 s at one round per microsecond) and then merged, and
+       the tile checker's single-match assertion would report it. Found by
+       reasoning.
+   * - Seam rebuild near the ring limit
+     - A seam window's rebuild starts only while the window is at least 4
+       rounds from its abort for ring reuse, but it cannot be stopped once
+       the builder has taken it. A rebuild that then runs for more than 4
+       rounds, behind a builder lane busy with erased rounds at a short round
+       period, could write a detector row after the builder has built the
+       round 64 later into the same slot. Found by reasoning, not reached by a
+       test.
+   * - Seam window rebuild not tested at the top level
+     - The rebuild of a seam window's tile rows has no top-level test in the
+       repository yet. The recovery and merge tests pass with the port
+       arbiter and seam scheduler assertions bound, but none of them makes a
+       seam decoder read an uncorrectable tile word. One run by hand of
+       ``merge_edges_d5`` with double-bit upsets in the round 22 row headers
+       of tiles 0 and 1, placed 15,000 cycles after START so that only the
+       seam window read them, restarted that seam window once, counted two
+       uncorrectable reads and passed every check of the scenario, whose
+       fault log is not checked. The timing of such an upset depends on the
+       decoders' speed.
    * - Single faults near a seam
      - ``test_seam_replay`` (run by ``make test`` as part of the model test)
        replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
@@ -278,6 +288,16 @@ Weaknesses found by tests and reasoning
        runs in both simulators, the register testbench and the top-level
        testbench each need a Verilator build per variant of the ten-decoder
        design, and the mutants run at the same time as the tests.
+   * - Link receiver testbench speed in Verilator
+     - The directed link cases take more processor time in Verilator than in
+       the simulator. Run by hand with the arguments of
+       ``make test-link_directed``, side by side on a busy machine, they took
+       64.6 s against 43.0 s (184.5 s in Verilator before the testbench was
+       reworked). Almost all of the rest is the receiver's own logic, mostly
+       the replay unit's per-slot state of 8 tiles of 64 slots, which
+       Verilator evaluates in full at every rising edge. The same testbench
+       built with -O2 for the C++ compiler instead of Verilator's default
+       -Os took 49.1 s in a later run.
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a
