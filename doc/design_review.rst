@@ -394,7 +394,9 @@ fault (``test_seam_replay``).
      - The allocation event is sent with the products of the first round
        of the patch that is not erased, or erased at the first merge start
        or readout round if every round before it is erased.
-     - ``top_erased_alloc_merge``
+     - ``top_erased_alloc_merge``, ``top_alloc_erased_a``,
+       ``top_alloc_erased_b``, ``top_alloc_erased_long``,
+       ``top_alloc_erased_merge``
    * - M5
      - Seam deadlines counted from the seam window's own last layer, which
        the window cannot reach before the tiles' buffers are built, so every
