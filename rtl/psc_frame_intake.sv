@@ -46,10 +46,13 @@ module psc_frame_intake
     output logic       intake_merge_split_valid_o,
     output logic       intake_outcome_split_fault_o,
     input  logic       outcome_intake_fault_busy_i,
+    input  logic       merge_intake_split_quiet_i,
 
     // Allocations that take effect, and erased ones that wait for the fault register
     output logic         [NUM_TILES-1:0] intake_state_alloc_o,
     output frame_alloc_t [NUM_TILES-1:0] intake_state_alloc_info_o,
+    output logic         [NUM_TILES-1:0] intake_state_realloc_o,
+    output frame_alloc_t                 intake_state_realloc_info_o,
     output logic         [NUM_TILES-1:0] intake_outcome_alloc_fault_request_o,
     output round_t       [NUM_TILES-1:0] intake_outcome_alloc_fault_round_o,
     input  logic         [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_i,
@@ -177,7 +180,15 @@ module psc_frame_intake
   logic [NUM_TILES-1:0] park_full;
   logic [NUM_TILES-1:0] park_push;
   logic [NUM_TILES-1:0] park_pop;
+  logic [NUM_TILES-1:0] park_lookup;
+  logic [NUM_TILES-1:0] park_hold;
+  logic [NUM_TILES-1:0] park_replace;
   logic [NUM_TILES-1:0][$clog2(FRAME_PARK_DEPTH+1)-1:0] park_count;
+
+  // Allocation applied to each live tile
+  round_t [NUM_TILES-1:0] alloc_round_q;
+  logic [NUM_TILES-1:0] alloc_erased_q;
+  logic [NUM_TILES-1:0] alloc_refault_q;
 
   // Parked window ends: the aborted windows of a tile's next patch, gathered until that patch
   // has started
@@ -196,6 +207,7 @@ module psc_frame_intake
   logic event_start;
   logic event_split;
   logic split_fault;
+  logic split_quiet;
   logic [NUM_TILES-1:0] event_tile;
 
   assign event_alloc = event_valid_q && (event_q.kind == RAW_ALLOC);
@@ -212,12 +224,34 @@ module psc_frame_intake
           parity: event_q.parity
       };
 
+  // Find the earlier event of a repeated ALLOC or READOUT: parked, held as the tile's readout,
+  // or applied as the live patch's allocation
+  logic [NUM_TILES-1:0] readout_replace;
+  logic [NUM_TILES-1:0] alloc_replace;
+  logic [NUM_TILES-1:0] repeat_hit;
+  logic event_repeat;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_repeat
+    assign park_lookup[t] = (event_alloc || event_readout) && event_tile[t];
+    assign readout_replace[t] = event_readout && event_tile[t] && readout_valid_q[t] &&
+        (readout_round_q[t] == event_q.round);
+    assign alloc_replace[t] = event_alloc && event_tile[t] && live_q[t] &&
+        (alloc_round_q[t] == event_q.round);
+    assign repeat_hit[t] = park_replace[t] || readout_replace[t] || alloc_replace[t];
+  end
+
+  assign event_repeat = (repeat_hit != '0);
+
   // Stall the port only for a full park queue, which the ring rule excludes, or when an erased
   // split round finds the fault register full
-  assign event_stall = ((event_alloc || event_readout) && park_full[event_q.tile]) ||
-      (event_split && event_q.erased && outcome_intake_fault_busy_i);
+  assign split_quiet = merge_intake_split_quiet_i;
+  assign event_stall = ((event_alloc || event_readout) && !event_repeat &&
+      park_full[event_q.tile]) ||
+      (event_split && event_q.erased && !split_quiet && outcome_intake_fault_busy_i);
 
-  assign split_fault = event_split && event_q.erased && !outcome_intake_fault_busy_i;
+  // A repeated split round of an erased one has logged its record already
+  assign split_fault = event_split && event_q.erased && !split_quiet &&
+      !outcome_intake_fault_busy_i;
 
   // Decode the inputs of each tile
   logic [NUM_TILES-1:0] alloc_now;
@@ -240,24 +274,27 @@ module psc_frame_intake
     logic end_event;
     logic patch_open;
 
-    assign alloc_event = event_alloc && !event_stall && event_tile[t];
-    assign readout_event = event_readout && !event_stall && event_tile[t];
+    assign alloc_event = event_alloc && !event_stall && !event_repeat && event_tile[t];
+    assign readout_event = event_readout && !event_stall && !event_repeat && event_tile[t];
 
     // Classify the oldest parked event
     assign head_alloc[t] = !park_empty[t] && park_head[t].alloc;
     assign head_readout[t] = !park_empty[t] && !park_head[t].alloc;
 
     // Start a free tile at once, park the ALLOC of a live one until its outcome is formed. An
-    // erased allocation always parks, because it waits for the fault register
+    // erased allocation always parks, because it waits for the fault register. The queue keeps
+    // its head in the cycle that a repeated event replaces one of its entries. A live patch
+    // whose allocation was replaced by an erased one asks for the fault register first
     assign alloc_now[t] = alloc_event && park_empty[t] && !live_q[t] && !event_q.erased;
-    assign alloc_fault_request[t] = head_alloc[t] && !live_q[t] && park_head[t].erased;
-    assign alloc_resume[t] = head_alloc[t] && !live_q[t] &&
-        (!park_head[t].erased || outcome_intake_alloc_fault_grant_i[t]);
+    assign alloc_fault_request[t] = alloc_refault_q[t] ||
+        (head_alloc[t] && !park_hold[t] && !live_q[t] && park_head[t].erased);
+    assign alloc_resume[t] = head_alloc[t] && !park_hold[t] && !live_q[t] &&
+        (!park_head[t].erased || (outcome_intake_alloc_fault_grant_i[t] && !alloc_refault_q[t]));
     assign alloc_hit[t] = alloc_now[t] || alloc_resume[t];
 
     // Hold a readout while the tile holds none, else park it behind the held one
     assign readout_now[t] = readout_event && park_empty[t] && !readout_valid_q[t];
-    assign readout_resume[t] = head_readout[t] && !readout_valid_q[t];
+    assign readout_resume[t] = head_readout[t] && !park_hold[t] && !readout_valid_q[t];
 
     // Park every event that cannot take effect, and release the oldest one that can
     assign park_push[t] = (alloc_event && !alloc_now[t]) || (readout_event && !readout_now[t]);
@@ -305,6 +342,30 @@ module psc_frame_intake
 
     assign intake_state_alloc_info_o[t] = alloc_info;
 
+    // Keep the applied allocation; a repeated one replaces the products of one not erased
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        alloc_round_q[t]   <= '0;
+        alloc_erased_q[t]  <= 1'b0;
+        alloc_refault_q[t] <= 1'b0;
+      end else begin
+        if (alloc_hit[t]) begin
+          alloc_round_q[t]  <= alloc_info.round;
+          alloc_erased_q[t] <= alloc_info.erased;
+        end else if (alloc_replace[t]) begin
+          alloc_erased_q[t] <= alloc_erased_q[t] || event_q.erased;
+        end
+
+        if (alloc_replace[t] && !alloc_erased_q[t] && event_q.erased) begin
+          alloc_refault_q[t] <= 1'b1;
+        end else if (outcome_intake_alloc_fault_grant_i[t]) begin
+          alloc_refault_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    assign intake_state_realloc_o[t] = alloc_replace[t] && !alloc_erased_q[t];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         live_q[t] <= 1'b0;
@@ -343,23 +404,24 @@ module psc_frame_intake
     end
 
     // Park queue
-    psc_reg_fifo #(
-        .DATA_W($bits(frame_park_t)),
-        .DEPTH (FRAME_PARK_DEPTH)
-    ) u_park (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(1'b0),
-        .push_i (park_push[t]),
-        .data_i (park_word),
-        .pop_i  (park_pop[t]),
-        .data_o (park_head[t]),
+    psc_frame_park u_park (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .push_i(park_push[t]),
+        .data_i(park_word),
+        .pop_i(park_pop[t]),
+        .data_o(park_head[t]),
         .empty_o(park_empty[t]),
-        .count_o(park_count[t])
+        .count_o(park_count[t]),
+        .replace_valid_i(park_lookup[t]),
+        .replace_i(park_word),
+        .replace_hit_o(park_replace[t])
     );
 
+    assign park_hold[t] = park_replace[t];
     assign park_full[t] = (park_count[t] == $bits(park_count[t])'(FRAME_PARK_DEPTH));
-    assign intake_outcome_alloc_fault_round_o[t] = park_head[t].round;
+    assign intake_outcome_alloc_fault_round_o[t] = alloc_refault_q[t] ? alloc_round_q[t] :
+        park_head[t].round;
 
     // Gather the parked window ends of the next patch
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,6 +461,9 @@ module psc_frame_intake
           readout_round_q[t]  <= event_q.round;
         end else if (form[t]) begin
           readout_valid_q[t] <= 1'b0;
+        end else if (readout_replace[t]) begin
+          readout_parity_q[t] <= event_q.parity[0];
+          readout_erased_q[t] <= readout_erased_q[t] || event_q.erased;
         end
       end
     end
@@ -424,6 +489,12 @@ module psc_frame_intake
   assign intake_merge_split_valid_o = event_split && !event_stall;
   assign intake_outcome_split_fault_o = split_fault;
   assign intake_state_alloc_o = alloc_hit;
+  assign intake_state_realloc_info_o = '{
+          round: event_q.round,
+          basis: event_q.basis,
+          erased: event_q.erased,
+          parity: event_q.parity
+      };
   assign intake_outcome_alloc_fault_request_o = alloc_fault_request;
   assign intake_frame_live_o = live_q;
   assign intake_outcome_final_done_o = final_done_q;

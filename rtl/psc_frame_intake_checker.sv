@@ -47,7 +47,18 @@ module psc_frame_intake_checker
     input logic        [NUM_TILES-1:0] head_readout,
     input logic        [NUM_TILES-1:0] alloc_fault_request,
     input round_t      [NUM_TILES-1:0] readout_round_q,
-    input logic                        event_stall
+    input logic                        event_stall,
+
+    // Repeated events
+    input logic                         event_valid_q,
+    input logic                         event_repeat,
+    input logic         [NUM_TILES-1:0] park_hold,
+    input logic         [NUM_TILES-1:0] park_replace,
+    input logic         [NUM_TILES-1:0] readout_replace,
+    input logic         [NUM_TILES-1:0] alloc_replace,
+    input logic         [NUM_TILES-1:0] alloc_refault_q,
+    input logic         [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_i,
+    input frame_alloc_t [NUM_TILES-1:0] alloc_info
 );
 
   // Round a is later than round b, modulo 2^24
@@ -152,7 +163,8 @@ module psc_frame_intake_checker
 
     assert_alloc_resume :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      head_alloc[t] && !live_q[t] && !alloc_fault_request[t] |-> alloc_hit[t] && park_pop[t]);
+      head_alloc[t] && !live_q[t] && !alloc_fault_request[t] && !park_hold[t] |->
+          alloc_hit[t] && park_pop[t]);
 
     assert_alloc_after_readout :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -162,7 +174,7 @@ module psc_frame_intake_checker
 
     assert_readout_resume :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      head_readout[t] && !readout_valid_q[t] |=> readout_valid_q[t] && $past(
+      head_readout[t] && !readout_valid_q[t] && !park_hold[t] |=> readout_valid_q[t] && $past(
         park_pop[t]
     ));
 
@@ -224,6 +236,119 @@ module psc_frame_intake_checker
   cover_event_stall :
   cover property (@(posedge clk_i) disable iff (checks_off) event_stall);
 
+  // Tell a repeated ALLOC or READOUT by a round not after the newest one of its tile and kind
+  logic [NUM_TILES-1:0][1:0] kind_seen_q;
+  round_t [NUM_TILES-1:0][1:0] kind_newest_q;
+  logic take_kind;
+  logic take_index;
+  logic take_again;
+  logic expect_repeat_q;
+  tile_t take_tile;
+  round_t take_round;
+
+  assign take_tile = build_frame_event_i.tile;
+  assign take_round = build_frame_event_i.round;
+  assign take_kind = build_frame_event_valid_i && frame_build_event_ready_o &&
+      ((build_frame_event_i.kind == RAW_ALLOC) || (build_frame_event_i.kind == RAW_READOUT));
+  assign take_index = (build_frame_event_i.kind == RAW_READOUT);
+  assign take_again = take_kind && kind_seen_q[take_tile][take_index] && !round_after(
+      take_round, kind_newest_q[take_tile][take_index]
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_seen_q <= '0;
+      kind_newest_q <= '0;
+      expect_repeat_q <= 1'b0;
+    end else begin
+      if (take_kind && !take_again) begin
+        kind_seen_q[take_tile][take_index]   <= 1'b1;
+        kind_newest_q[take_tile][take_index] <= take_round;
+      end
+      if (build_frame_event_valid_i && frame_build_event_ready_o) begin
+        expect_repeat_q <= take_again;
+      end
+    end
+  end
+
+  // A repeated event always finds its earlier one, in one place, and a first one never does
+  assert_repeat_found :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    event_valid_q && expect_repeat_q |-> event_repeat && !event_stall && (park_push == '0));
+
+  assert_repeat_only :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    event_valid_q && !expect_repeat_q |-> !event_repeat);
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_repeat
+    assert_repeat_one_place :
+    assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
+        {park_replace[t], readout_replace[t], alloc_replace[t]}
+    ));
+
+    // The earlier event has not been used: a held readout is not formed in the same cycle
+    assert_readout_replace_unused :
+    assert property (@(posedge clk_i) disable iff (checks_off) readout_replace[t] |-> !form[t]);
+
+    // The fault of an allocation replaced by an erased one waits until it is logged
+    assert_refault_kept :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_refault_q[t] && !outcome_intake_alloc_fault_grant_i[t] |=> alloc_refault_q[t]);
+  end
+
+  // Nothing is applied twice: every allocation and every held readout of a tile is a later
+  // round than the one before
+  logic   [NUM_TILES-1:0] alloc_applied_q;
+  round_t [NUM_TILES-1:0] alloc_last_q;
+  logic   [NUM_TILES-1:0] readout_taken_q;
+  logic   [NUM_TILES-1:0] readout_held_q;
+  round_t [NUM_TILES-1:0] readout_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_applied_q <= '0;
+      alloc_last_q <= '0;
+      readout_taken_q <= '0;
+      readout_held_q <= '0;
+      readout_last_q <= '0;
+    end else begin
+      readout_held_q <= readout_valid_q;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (alloc_hit[t]) begin
+          alloc_applied_q[t] <= 1'b1;
+          alloc_last_q[t] <= alloc_info[t].round;
+        end
+        if (readout_valid_q[t] && !readout_held_q[t]) begin
+          readout_taken_q[t] <= 1'b1;
+          readout_last_q[t]  <= readout_round_q[t];
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_once
+    assert_alloc_once :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      alloc_hit[t] && alloc_applied_q[t] |-> round_after(
+        alloc_info[t].round, alloc_last_q[t]
+    ));
+
+    assert_readout_once :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      readout_valid_q[t] && !readout_held_q[t] && readout_taken_q[t] |-> round_after(
+        readout_round_q[t], readout_last_q[t]
+    ));
+  end
+
+  cover_readout_replace :
+  cover property (@(posedge clk_i) disable iff (checks_off) readout_replace != '0);
+
+  cover_alloc_replace :
+  cover property (@(posedge clk_i) disable iff (checks_off) alloc_replace != '0);
+
+  cover_park_replace :
+  cover property (@(posedge clk_i) disable iff (checks_off) park_replace != '0);
+
 endmodule
 
 // Binding into every frame unit intake stage
@@ -267,5 +392,14 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .head_readout(head_readout),
     .alloc_fault_request(alloc_fault_request),
     .readout_round_q(readout_round_q),
-    .event_stall(event_stall)
+    .event_stall(event_stall),
+    .event_valid_q(event_valid_q),
+    .event_repeat(event_repeat),
+    .park_hold(park_hold),
+    .park_replace(park_replace),
+    .readout_replace(readout_replace),
+    .alloc_replace(alloc_replace),
+    .alloc_refault_q(alloc_refault_q),
+    .outcome_intake_alloc_fault_grant_i(outcome_intake_alloc_fault_grant_i),
+    .alloc_info(intake_state_alloc_info_o)
 );

@@ -17,9 +17,10 @@ module psc_frame_merge
     output logic                           merge_frame_check_wait_o,
 
     // Raw seam parities of the builder
-    input logic       frame_merge_start_valid_i,
-    input logic       frame_merge_split_valid_i,
-    input raw_event_t frame_merge_event_i,
+    input  logic       frame_merge_start_valid_i,
+    input  logic       frame_merge_split_valid_i,
+    input  raw_event_t frame_merge_event_i,
+    output logic       merge_frame_split_quiet_o,
 
     // Seam window results
     input logic         frame_merge_seam_valid_i,
@@ -107,6 +108,13 @@ module psc_frame_merge
   slot_mask_t byproduct_q;
   logic [Slots-1:0][1:0] closure_q;
 
+  // Seam parities taken from the owner's events at S and E, kept for a repeated event
+  slot_mask_t start_product_q;
+  slot_mask_t start_erased_q;
+  slot_mask_t split_product_q;
+  slot_mask_t split_erased_q;
+  logic [Slots-1:0][1:0] split_closure_q;
+
   // Row s: the records whose split was pending when the command of slot s was checked
   slot_mask_t [Slots-1:0] split_wait_q;
 
@@ -151,7 +159,7 @@ module psc_frame_merge
         fold_vertical = fold_vertical | vertical_q[s];
         fold_value = fold_value | (byproduct_q[s] && !aborted_q[s]);
         if (!aborted_q[s]) begin
-          fold_closure[SideOwner] = fold_closure[SideOwner] | closure_q[s][vertical_q[s]];
+          fold_closure[SideOwner]   = fold_closure[SideOwner] | closure_q[s][vertical_q[s]];
           fold_closure[SidePartner] = fold_closure[SidePartner] | closure_q[s][!vertical_q[s]];
         end
       end
@@ -218,17 +226,41 @@ module psc_frame_merge
 
   assign merge_frame_check_wait_o = ((split_busy_tiles & frame_merge_check_tiles_i) != '0);
 
-  // Raw seam parities of the owner: the seam product at S and the seam readout at E
+  // Raw seam parities of the owner: the seam product at S and the seam readout at E. A repeated
+  // event replaces the parities that the earlier one gave, unless that one was erased
   slot_mask_t start_hit;
   slot_mask_t split_hit;
+  slot_mask_t start_repeat;
+  slot_mask_t split_repeat;
+  slot_mask_t start_change;
+  slot_mask_t split_change;
+  slot_mask_t split_known;
+  logic event_product;
+
+  assign event_product = !frame_merge_event_i.erased && frame_merge_event_i.parity[0];
 
   for (genvar s = 0; s < Slots; s++) begin : g_event_hit
-    assign start_hit[s] = frame_merge_start_valid_i && active_q[s] && !start_seen_q[s] &&
+    logic start_match;
+    logic split_match;
+
+    assign start_match = frame_merge_start_valid_i && active_q[s] &&
         (owner_q[s] == frame_merge_event_i.tile) && (start_q[s] == frame_merge_event_i.round);
-    assign split_hit[s] = frame_merge_split_valid_i && active_q[s] && !split_seen_q[s] &&
-        (owner_q[s] == frame_merge_event_i.tile) &&
+    assign split_match = frame_merge_split_valid_i && split_known[s];
+    assign split_known[s] = active_q[s] && (owner_q[s] == frame_merge_event_i.tile) &&
         (split_round_q[s] == frame_merge_event_i.round);
+
+    assign start_hit[s] = start_match && !start_seen_q[s];
+    assign split_hit[s] = split_match && !split_seen_q[s];
+    assign start_repeat[s] = start_match && start_seen_q[s];
+    assign split_repeat[s] = split_match && split_seen_q[s];
+    assign start_change[s] = start_repeat[s] && !start_erased_q[s];
+    assign split_change[s] = split_repeat[s] && !split_erased_q[s];
   end
+
+  // Tell the intake stage of a split round whose earlier event was erased, before the port
+  // decides whether the event waits for the fault register
+  assign merge_frame_split_quiet_o = (frame_merge_event_i.kind == RAW_SEAM_SPLIT) &&
+      ((split_known & split_seen_q & split_erased_q) != '0);
 
   // Seam window results, registered
   logic seam_valid_q;
@@ -335,8 +367,8 @@ module psc_frame_merge
   always_comb begin
     merge_frame_lost_o = '0;
     for (int s = 0; s < Slots; s++) begin
-      if ((split_hit[s] && frame_merge_event_i.erased) || (seam_hit[s] && seam_q.aborted) ||
-          end_lost[s]) begin
+      if (((split_hit[s] || split_change[s]) && frame_merge_event_i.erased) ||
+          (seam_hit[s] && seam_q.aborted) || end_lost[s]) begin
         merge_frame_lost_o = merge_frame_lost_o | tiles_q[s];
       end
     end
@@ -518,6 +550,11 @@ module psc_frame_merge
       untrusted_q <= '0;
       byproduct_q <= '0;
       closure_q <= '0;
+      start_product_q <= '0;
+      start_erased_q <= '0;
+      split_product_q <= '0;
+      split_erased_q <= '0;
+      split_closure_q <= '0;
       split_wait_q <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
@@ -536,19 +573,29 @@ module psc_frame_merge
           untrusted_q[s] <= 1'b0;
           byproduct_q[s] <= 1'b0;
           closure_q[s] <= '0;
+          start_product_q[s] <= 1'b0;
+          start_erased_q[s] <= 1'b0;
+          split_product_q[s] <= 1'b0;
+          split_erased_q[s] <= 1'b0;
+          split_closure_q[s] <= '0;
         end else begin
           if (retire[s]) begin
             active_q[s] <= 1'b0;
           end
 
           // Seam product at S; the product of an erased round S is 0
-          if (start_hit[s]) begin
+          if (start_hit[s] || start_change[s]) begin
             start_seen_q[s] <= 1'b1;
+            start_product_q[s] <= event_product;
+            start_erased_q[s] <= frame_merge_event_i.erased;
           end
 
           // Seam readout at E
-          if (split_hit[s]) begin
+          if (split_hit[s] || split_change[s]) begin
             split_seen_q[s] <= 1'b1;
+            split_product_q[s] <= frame_merge_event_i.parity[0];
+            split_erased_q[s] <= frame_merge_event_i.erased;
+            split_closure_q[s] <= frame_merge_event_i.closure;
           end
 
           if (split_find[s] || close_find[s]) begin
@@ -575,17 +622,19 @@ module psc_frame_merge
             formed_q[s] <= 1'b1;
           end
 
-          value_q[s] <= value_q[s] ^
-              (start_hit[s] && !frame_merge_event_i.erased && frame_merge_event_i.parity[0]) ^
+          value_q[s] <= value_q[s] ^ (start_hit[s] && event_product) ^
+              (start_change[s] && (start_product_q[s] ^ event_product)) ^
               (seam_hit[s] && !seam_q.aborted && seam_q.outcome_cut) ^ sample_value[s] ^
               fold_add[s];
           untrusted_q[s] <= untrusted_q[s] || sample_lost[s];
           byproduct_q[s] <= byproduct_q[s] ^ (split_hit[s] && frame_merge_event_i.parity[0]) ^
+              (split_change[s] && (split_product_q[s] ^ frame_merge_event_i.parity[0])) ^
               (seam_hit[s] && !seam_q.aborted && seam_q.byproduct);
 
           // Closure parities by side of the chain: the seam readouts at E and the seam windows'
           // closure flips
           closure_q[s] <= closure_q[s] ^ (split_hit[s] ? frame_merge_event_i.closure : '0) ^
+              (split_change[s] ? (split_closure_q[s] ^ frame_merge_event_i.closure) : '0) ^
               ((seam_hit[s] && !seam_q.aborted) ? seam_q.closure : '0);
         end
 
@@ -624,7 +673,6 @@ module psc_frame_merge
     frame_merge_check_cmd_i.reserved,
     seam_q.partner,
     seam_q.vertical,
-    frame_merge_event_i.kind,
     frame_merge_event_i.basis,
     frame_merge_event_i.parity[1]
   };

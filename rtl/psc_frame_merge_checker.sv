@@ -7,16 +7,20 @@ module psc_frame_merge_checker
     input logic rst_ni,
 
     // Inputs of the merge unit
-    input logic                      frame_merge_check_valid_i,
-    input logic [RESULT_INDEX_W-1:0] frame_merge_check_slot_i,
-    input logic                      frame_merge_check_merge_i,
-    input logic                      frame_merge_check_split_i,
-    input logic                      frame_merge_check_close_i,
-    input logic                      frame_merge_start_valid_i,
-    input logic                      frame_merge_split_valid_i,
-    input logic                      event_parity_x,
-    input logic [     NUM_TILES-1:0] frame_merge_seg_request_i,
-    input logic [     NUM_TILES-1:0] frame_merge_alloc_i,
+    input logic                        frame_merge_check_valid_i,
+    input logic   [RESULT_INDEX_W-1:0] frame_merge_check_slot_i,
+    input logic                        frame_merge_check_merge_i,
+    input logic                        frame_merge_check_split_i,
+    input logic                        frame_merge_check_close_i,
+    input logic                        frame_merge_start_valid_i,
+    input logic                        frame_merge_split_valid_i,
+    input logic                        event_parity_x,
+    input tile_t                       event_tile,
+    input round_t                      event_round,
+    input logic                        event_erased,
+    input logic                        merge_frame_split_quiet_o,
+    input logic   [     NUM_TILES-1:0] frame_merge_seg_request_i,
+    input logic   [     NUM_TILES-1:0] frame_merge_alloc_i,
 
     // Record state
     input logic  [RESULT_SLOTS-1:0]      active_q,
@@ -30,6 +34,9 @@ module psc_frame_merge_checker
     input logic  [RESULT_SLOTS-1:0]      close_find,
     input logic  [RESULT_SLOTS-1:0]      start_hit,
     input logic  [RESULT_SLOTS-1:0]      split_hit,
+    input logic  [RESULT_SLOTS-1:0]      start_repeat,
+    input logic  [RESULT_SLOTS-1:0]      split_repeat,
+    input logic  [RESULT_SLOTS-1:0]      split_erased_q,
     input logic                          seam_valid_q,
     input logic  [RESULT_SLOTS-1:0]      seam_hit,
     input logic                          seg_grant_valid,
@@ -83,15 +90,16 @@ module psc_frame_merge_checker
   // A SPLIT is accepted before the builder starts round E, so a merge never folds before it
   for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_split_early
     assert_split_before_readout :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      split_find[s] |-> !split_seen_q[s]);
+    assert property (@(posedge clk_i) disable iff (checks_off) split_find[s] |-> !split_seen_q[s]);
   end
 
   // A MERGE or MEASURE closes at most one merge of each tile that it names
   assert_close_count :
   assert property (@(posedge clk_i) disable iff (checks_off)
     frame_merge_check_valid_i && frame_merge_check_close_i |->
-        ($countones(close_find) <= (frame_merge_check_merge_i ? 2 : 1)));
+        ($countones(
+      close_find
+  ) <= (frame_merge_check_merge_i ? 2 : 1)));
 
   // Every seam parity of the builder and every seam result belongs to exactly one record
   assert_start_event_hit :
@@ -185,6 +193,88 @@ module psc_frame_merge_checker
   cover_fold_add_partner :
   cover property (@(posedge clk_i) disable iff (checks_off) (fold_add_partner & active_q) != '0);
 
+  // Tell a repeated seam event by a round not after the newest one of its owner and kind
+  function automatic logic round_after(input round_t a, input round_t b);
+    round_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[$bits(round_t)-1];
+  endfunction
+
+  logic [NUM_TILES-1:0] start_seen_tile_q;
+  logic [NUM_TILES-1:0] split_seen_tile_q;
+  round_t [NUM_TILES-1:0] start_newest_q;
+  round_t [NUM_TILES-1:0] split_newest_q;
+  logic start_again;
+  logic split_again;
+
+  assign start_again = frame_merge_start_valid_i && start_seen_tile_q[event_tile] && !round_after(
+      event_round, start_newest_q[event_tile]
+  );
+  assign split_again = frame_merge_split_valid_i && split_seen_tile_q[event_tile] && !round_after(
+      event_round, split_newest_q[event_tile]
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_seen_tile_q <= '0;
+      split_seen_tile_q <= '0;
+      start_newest_q <= '0;
+      split_newest_q <= '0;
+    end else begin
+      if (frame_merge_start_valid_i && !start_again) begin
+        start_seen_tile_q[event_tile] <= 1'b1;
+        start_newest_q[event_tile] <= event_round;
+      end
+      if (frame_merge_split_valid_i && !split_again) begin
+        split_seen_tile_q[event_tile] <= 1'b1;
+        split_newest_q[event_tile] <= event_round;
+      end
+    end
+  end
+
+  // A rebuild sends a seam event again only for a newly erased round
+  assume_repeat_erased :
+  assume property (@(posedge clk_i) disable iff (checks_off)
+    start_again || split_again |-> event_erased);
+
+  // A repeated event always finds the record of its earlier one, and a first one never does
+  assert_start_repeat_found :
+  assert property (@(posedge clk_i) disable iff (checks_off) start_again |-> $onehot(
+      start_repeat
+  ) && (start_hit == '0));
+
+  assert_start_repeat_only :
+  assert property (@(posedge clk_i) disable iff (checks_off) !start_again |-> start_repeat == '0);
+
+  assert_split_repeat_found :
+  assert property (@(posedge clk_i) disable iff (checks_off) split_again |-> $onehot(
+      split_repeat
+  ) && (split_hit == '0));
+
+  assert_split_repeat_only :
+  assert property (@(posedge clk_i) disable iff (checks_off) !split_again |-> split_repeat == '0);
+
+  // The earlier event has not been used: the outcome is not formed and the byproduct not folded
+  assert_start_repeat_unused :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (start_repeat & (formed_q | form)) == '0);
+
+  assert_split_repeat_unused :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (split_repeat & (folded_q | fold_mask)) == '0);
+
+  // The fault of an erased split round is logged once
+  assert_split_quiet :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    frame_merge_split_valid_i |->
+        (merge_frame_split_quiet_o == ((split_repeat & split_erased_q) != '0)));
+
+  cover_split_repeat :
+  cover property (@(posedge clk_i) disable iff (checks_off) split_repeat != '0);
+
+  cover_start_repeat :
+  cover property (@(posedge clk_i) disable iff (checks_off) start_repeat != '0);
+
   // Cover a lost tile window found in a record and after its record retired
   cover_end_lost :
   cover property (@(posedge clk_i) disable iff (checks_off) end_lost != '0);
@@ -206,6 +296,10 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .frame_merge_start_valid_i(frame_merge_start_valid_i),
     .frame_merge_split_valid_i(frame_merge_split_valid_i),
     .event_parity_x(frame_merge_event_i.parity[GRAPH_X]),
+    .event_tile(frame_merge_event_i.tile),
+    .event_round(frame_merge_event_i.round),
+    .event_erased(frame_merge_event_i.erased),
+    .merge_frame_split_quiet_o(merge_frame_split_quiet_o),
     .frame_merge_seg_request_i(frame_merge_seg_request_i),
     .frame_merge_alloc_i(frame_merge_alloc_i),
     .active_q(active_q),
@@ -219,6 +313,9 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .close_find(close_find),
     .start_hit(start_hit),
     .split_hit(split_hit),
+    .start_repeat(start_repeat),
+    .split_repeat(split_repeat),
+    .split_erased_q(split_erased_q),
     .seam_valid_q(seam_valid_q),
     .seam_hit(seam_hit),
     .seg_grant_valid(seg_grant_valid),

@@ -69,8 +69,11 @@ module psc_frame_out
   logic split_valid;
   logic split_fault;
   logic fault_busy;
+  logic split_quiet;
   logic [NUM_TILES-1:0] alloc_hit;
   frame_alloc_t [NUM_TILES-1:0] alloc_info;
+  logic [NUM_TILES-1:0] realloc;
+  frame_alloc_t realloc_info;
   logic [NUM_TILES-1:0] alloc_fault_request;
   round_t [NUM_TILES-1:0] alloc_fault_round;
   logic [NUM_TILES-1:0] alloc_fault_grant;
@@ -109,8 +112,11 @@ module psc_frame_out
       .intake_merge_split_valid_o(split_valid),
       .intake_outcome_split_fault_o(split_fault),
       .outcome_intake_fault_busy_i(fault_busy),
+      .merge_intake_split_quiet_i(split_quiet),
       .intake_state_alloc_o(alloc_hit),
       .intake_state_alloc_info_o(alloc_info),
+      .intake_state_realloc_o(realloc),
+      .intake_state_realloc_info_o(realloc_info),
       .intake_outcome_alloc_fault_request_o(alloc_fault_request),
       .intake_outcome_alloc_fault_round_o(alloc_fault_round),
       .outcome_intake_alloc_fault_grant_i(alloc_fault_grant),
@@ -138,6 +144,8 @@ module psc_frame_out
       .rst_ni(rst_ni),
       .intake_state_alloc_i(alloc_hit),
       .intake_state_alloc_info_i(alloc_info),
+      .intake_state_realloc_i(realloc),
+      .intake_state_realloc_info_i(realloc_info),
       .intake_state_commit_i(commit),
       .intake_state_commit_apply_i(commit_apply),
       .intake_state_end_hit_i(end_hit),
@@ -233,6 +241,7 @@ module psc_frame_out
         .frame_merge_start_valid_i(start_valid),
         .frame_merge_split_valid_i(split_valid),
         .frame_merge_event_i(event_word),
+        .merge_frame_split_quiet_o(split_quiet),
         .frame_merge_seam_valid_i(sched_frame_seam_valid_i && frame_sched_seam_ready_o),
         .frame_merge_seam_i(sched_frame_seam_i),
         .frame_merge_seg_request_i(segment_request),
@@ -272,6 +281,7 @@ module psc_frame_out
     // Take seam results without effect; variant B has no merges
     assign frame_sched_seam_ready_o = run;
     assign check_split_wait = 1'b0;
+    assign split_quiet = 1'b0;
     assign segment_apply = '0;
     assign fold = '0;
     assign seam_lost = '0;

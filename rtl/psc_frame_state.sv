@@ -10,6 +10,8 @@ module psc_frame_state
     // Allocations, commit records and window ends of the intake stage
     input logic         [NUM_TILES-1:0] intake_state_alloc_i,
     input frame_alloc_t [NUM_TILES-1:0] intake_state_alloc_info_i,
+    input logic         [NUM_TILES-1:0] intake_state_realloc_i,
+    input frame_alloc_t                 intake_state_realloc_info_i,
     input commit_rec_t  [NUM_TILES-1:0] intake_state_commit_i,
     input logic         [NUM_TILES-1:0] intake_state_commit_apply_i,
     input logic         [NUM_TILES-1:0] intake_state_end_hit_i,
@@ -55,7 +57,13 @@ module psc_frame_state
   logic [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_high_q;
   logic [NUM_TILES-1:0][NUM_GRAPHS-1:0] offset_q;
   graph_e [NUM_TILES-1:0] offset_graph_q;
+  logic [NUM_TILES-1:0][NUM_GRAPHS-1:0] start_offset_q;
   logic [NUM_TILES-1:0] untrusted_q;
+  logic [NUM_TILES-1:0] realloc;
+  logic realloc_erased;
+
+  assign realloc = intake_state_realloc_i;
+  assign realloc_erased = intake_state_realloc_info_i.erased;
 
   // Update the frames; a window end in the same cycle as a commit is the later window
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
@@ -64,6 +72,8 @@ module psc_frame_state
     logic [NUM_GRAPHS-1:0] alloc_parity;
     graph_e alloc_graph;
     logic [NUM_GRAPHS-1:0] start_offset;
+    logic [NUM_GRAPHS-1:0] restart_offset;
+    logic [NUM_GRAPHS-1:0] restart_change;
     logic [NUM_GRAPHS-1:0] offset_base;
     logic [NUM_GRAPHS-1:0] offset_next;
     logic [NUM_GRAPHS-1:0] frame_base;
@@ -88,8 +98,17 @@ module psc_frame_state
       start_offset[alloc_graph] = alloc_parity[alloc_graph] && !alloc_erased;
     end
 
+    // Swap the products of a replaced allocation into the offset; the offset is linear in them
+    always_comb begin
+      restart_offset = '0;
+      restart_offset[offset_graph_q[t]] = intake_state_realloc_info_i.parity[offset_graph_q[t]] &&
+          !realloc_erased;
+    end
+
+    assign restart_change = realloc[t] ? (start_offset_q[t] ^ restart_offset) : '0;
+
     // Correct the offset with the record's bottom time-boundary flips
-    assign offset_base = alloc_hit[t] ? start_offset : offset_q[t];
+    assign offset_base = alloc_hit[t] ? start_offset : (offset_q[t] ^ restart_change);
 
     always_comb begin
       offset_next = offset_base;
@@ -132,6 +151,7 @@ module psc_frame_state
         frame_high_q[t] <= '0;
         offset_q[t] <= '0;
         offset_graph_q[t] <= GRAPH_X;
+        start_offset_q[t] <= '0;
         untrusted_q[t] <= 1'b0;
       end else begin
         frame_x_q[t] <= frame_base[GRAPH_Z] ^ (commit_apply[t] && cut_full[GRAPH_Z]) ^ fold_x;
@@ -142,7 +162,16 @@ module psc_frame_state
         // Start a patch, untrusted when no product of the other graph arrived
         if (alloc_hit[t]) begin
           offset_graph_q[t] <= alloc_graph;
+          start_offset_q[t] <= start_offset;
           untrusted_q[t] <= alloc_erased;
+        end
+
+        // Replace the products of the patch's allocation, untrusted when they are erased
+        if (realloc[t]) begin
+          start_offset_q[t] <= restart_offset;
+          if (realloc_erased) begin
+            untrusted_q[t] <= 1'b1;
+          end
         end
 
         // Mark an aborted window, and both tiles of a merge that lost an erased split round, a
@@ -164,7 +193,8 @@ module psc_frame_state
   logic [NUM_TILES-1:0] alloc_untrusted;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc_untrusted
-    assign alloc_untrusted[t] = alloc_hit[t] && intake_state_alloc_info_i[t].erased;
+    assign alloc_untrusted[t] = (alloc_hit[t] && intake_state_alloc_info_i[t].erased) ||
+        (realloc[t] && realloc_erased);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,6 +216,10 @@ module psc_frame_state
     assign unused_tiles[t] = ^{commit_q[t].tile, intake_state_alloc_info_i[t].round};
   end
 
-  assign unused_inputs = ^unused_tiles;
+  assign unused_inputs = ^{
+    unused_tiles,
+    intake_state_realloc_info_i.round,
+    intake_state_realloc_info_i.basis
+  };
 
 endmodule
