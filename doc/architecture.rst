@@ -1237,7 +1237,7 @@ readout, so no more events than rounds are parked. The ring rule of the
 interface specification (section Window deadlines) keeps HARD +
 ``AHEAD_ROUNDS`` at or below 31, which gives 32. Outside that rule a full
 queue makes the event port wait, which delays every tile. The eight queues
-take about 7,700 flops (30 bits an entry).
+take about 7,900 flops (30 bits and a held flag an entry).
 
 The event port also waits while an erased split round finds the fault
 register occupied, which lasts until the health unit takes the record.
@@ -1268,6 +1268,29 @@ the offset at 0, marks the frame untrusted and logs ``FAULT_ALLOC_ERASED``
 with the tile and A. Such an event always waits in the park queue until the
 fault register is free, and an erased split round goes first, then the lowest
 tile's erased allocation, then the lowest tile's erased readout.
+
+A raw event that a rebuild sends again replaces the earlier event of the same
+tile, kind and round (interface specification, section Rebuilt windows). The
+intake stage compares an ALLOC or readout event with the rounds of its tile's
+park queue, its held readout and the allocation of its live patch, and
+overwrites the erased flag and products of the one entry that matches instead
+of parking or applying the event. To avoid releasing an entry in the cycle
+that it is overwritten, a park queue keeps its head in that cycle. The
+allocation of a live patch keeps its round and
+erased flag in the intake stage, and the frame stage keeps the products that
+went into the offset, so a replacement swaps the old products for the new.
+An allocation replaced with the erased flag asks for the fault register
+ahead of the parked allocations of its tile.
+
+A merge record keeps the seam product, seam readout parity, closure readouts
+and erased flags that it took from the owner's events at S and E, so a
+repeated seam event swaps its values into the outcome, byproduct and closure
+parities. The merge unit also tells the intake stage when a split event
+repeats an erased one, so that the event logs no second record and does not
+wait for the fault register. The bound checkers hold that every repeated
+event, told by a round no later than the newest of its tile and kind, finds
+its earlier one in exactly one place, that a first event never does, and
+that the earlier event has not been formed, folded or applied twice.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits

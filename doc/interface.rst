@@ -1522,7 +1522,49 @@ window is decoded again. The rules below apply.
 
 A repeated raw event of the same tile, kind and round replaces the earlier
 one in the frame unit. A rebuild sends one only for rounds that no committed
-window has passed, so the earlier one has not been used.
+window has passed, so the earlier one has not been used. The frame unit finds
+the earlier event where it is held and replaces the values below. A parked
+event keeps its place in the tile's park queue.
+
+.. list-table:: Repeated raw events
+   :header-rows: 1
+   :widths: 18 30 22 30
+
+   * - Kind
+     - Earlier event held as
+     - Values replaced
+     - Effect of the erased flag
+   * - ``RAW_ALLOC``
+     - parked allocation, or the allocation of the live patch
+     - erased flag, products
+     - offset 0, frame untrusted, ``FAULT_ALLOC_ERASED`` with the tile and A
+   * - ``RAW_READOUT``
+     - parked readout, or the readout that the tile holds
+     - erased flag, parity
+     - outcome 0 and untrusted, ``FAULT_READOUT_ERASED`` with the tile and M
+       when the outcome is formed
+   * - ``RAW_SEAM_START``
+     - merge record of the owner and S
+     - erased flag, seam product
+     - seam product 0
+   * - ``RAW_SEAM_SPLIT``
+     - merge record of the owner and E
+     - erased flag, seam readout parity, closure readouts
+     - both frames untrusted, ``FAULT_SPLIT_ERASED`` with the owner and E
+
+The replaced values take effect as if the repeated event had come first. When
+the allocation of the live patch is replaced with new products, the offset of
+the other graph takes the new products in place of the old ones, and the
+corrections that commit records have added stay in it. When it is replaced
+with the erased flag, the frame is marked untrusted and ``FAULT_ALLOC_ERASED``
+is logged at once.
+
+An erased flag is never cleared, because a rebuild erases rounds and never
+restores them. A repeated event whose earlier event was erased changes
+nothing and logs no fault, so the fault record of the earlier event is the
+only one for its round. A fault record is logged for the repeated event only
+when it erases an event that was not erased. No fault record is logged for an
+event that was not erased, so no record has to be withdrawn.
 
 Registers
 ---------

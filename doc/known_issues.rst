@@ -19,14 +19,11 @@ Features not built yet
        having the rows of both tiles rebuilt and being decoded again, as a
        tile window is.
    * - rebuild limits
-     - The frame unit does not yet replace an earlier raw event by a repeated
-       one of the same tile, kind and round, so a raw event that a rebuild
-       sends again is taken as a new event. A rebuild still fails, and the
-       window is aborted, when both headers of one round read uncorrectable.
-       A rebuild derives the layer tags again only within its own window, so
-       an allocation event whose new first round lies beyond it is sent
-       erased. No test reaches these cases yet, and the reference model
-       cannot predict them.
+     - A rebuild still fails, and the window is aborted, when both headers of
+       one round read uncorrectable. A rebuild derives the layer tags again
+       only within its own window, so an allocation event whose new first
+       round lies beyond it is sent erased. No test reaches these cases yet,
+       and the reference model cannot predict them.
    * - seam window deadline reference
      - The scheduler counts a seam window's deadlines from the newest queued
        window of each tile once that window commits far enough, not from the
@@ -47,11 +44,6 @@ Features not built yet
        ``top_seam_late_owner`` reported a commit record mismatch before its
        run hit the time limit. The others were not run to an end and are
        listed because their vectors changed.
-   * - raw events sent again by a rebuild
-     - A rebuild that newly erases a round sends that round's raw event again
-       (section Rebuilt windows of the interface specification), but the
-       frame unit takes the repeated event as a new one instead of letting it
-       replace the earlier event of the same tile, kind and round.
    * - SymbiYosys proofs, the pnr and coverage targets
      - Not written.
 
@@ -64,6 +56,16 @@ Weaknesses found by tests and reasoning
 
    * - item
      - reason
+   * - Repeated raw events
+     - The frame unit replaces the earlier event of a raw event that a
+       rebuild sends again, but no test sends a repeated event yet, so the
+       replacement paths, their assertions and their cover points have only
+       been compiled and linted, and the existing tests show that first
+       events behave as before. A repeated split round is replaced only
+       before its byproduct is folded. The fold waits for the seam window
+       that ends the merge, and the bound checker asserts that no repeated
+       split comes after it, but no test or proof shows that a rebuild of
+       the owner's window always comes first.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
