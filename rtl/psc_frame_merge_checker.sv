@@ -101,15 +101,16 @@ module psc_frame_merge_checker
       close_find
   ) <= (frame_merge_check_merge_i ? 2 : 1)));
 
-  // Every seam parity of the builder and every seam result belongs to exactly one record
+  // Every seam parity of the builder, first or repeated, and every seam result belongs to exactly
+  // one record
   assert_start_event_hit :
   assert property (@(posedge clk_i) disable iff (checks_off) frame_merge_start_valid_i |-> $onehot(
-      start_hit
+      start_hit | start_repeat
   ));
 
   assert_split_event_hit :
   assert property (@(posedge clk_i) disable iff (checks_off) frame_merge_split_valid_i |-> $onehot(
-      split_hit
+      split_hit | split_repeat
   ));
 
   assert_seam_event_parity :
