@@ -504,6 +504,12 @@ sends the allocation event with its erased flag when it builds round S or M,
 whichever comes first, and the frame unit marks the tile's frame untrusted and
 logs ``FAULT_ALLOC_ERASED`` with the tile and round A.
 
+A rebuild that erases round F later sends the allocation event again, with the
+products of the new first round that is not erased, or with its erased flag.
+The frame unit then takes the new products into the offset in place of the old
+ones, or marks the frame untrusted and logs ``FAULT_ALLOC_ERASED``, as the
+interface specification states in section Rebuilt windows.
+
 A split changes the product of the other graph's stabilizers of both tiles,
 because the seam readouts close the tiles' facing stabilizers in round E. The seam
 windows of a merge therefore also report two closure flip parities: the committed
