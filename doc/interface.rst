@@ -1552,12 +1552,12 @@ event keeps its place in the tile's park queue.
      - erased flag, seam readout parity, closure readouts
      - both frames untrusted, ``FAULT_SPLIT_ERASED`` with the owner and E
 
-The replaced values take effect as if the repeated event had come first. When
-the allocation of the live patch is replaced with new products, the offset of
-the other graph takes the new products in place of the old ones, and the
-corrections that commit records have added stay in it. When it is replaced
-with the erased flag, the frame is marked untrusted and ``FAULT_ALLOC_ERASED``
-is logged at once.
+The replaced values take effect as if the repeated event had come in place of
+the earlier one. When the allocation of the live patch is replaced with new
+products, the offset of the other graph takes the new products in place of
+the old ones, and the corrections that commit records have added stay in it.
+When it is replaced with the erased flag, the frame is marked untrusted and
+``FAULT_ALLOC_ERASED`` is logged at once.
 
 An erased flag is never cleared, because a rebuild erases rounds and never
 restores them. A repeated event whose earlier event was erased changes
