@@ -1274,13 +1274,14 @@ tile, kind and round (interface specification, section Rebuilt windows). The
 intake stage compares an ALLOC or readout event with the rounds of its tile's
 park queue, its held readout and the allocation of its live patch, and
 overwrites the erased flag and products of the one entry that matches instead
-of parking or applying the event. To avoid releasing an entry in the cycle
-that it is overwritten, a park queue keeps its head in that cycle. The
-allocation of a live patch keeps its round and
-erased flag in the intake stage, and the frame stage keeps the products that
-went into the offset, so a replacement swaps the old products for the new.
-An allocation replaced with the erased flag asks for the fault register
-ahead of the parked allocations of its tile.
+of parking or applying the event. Each park queue compares all of its held
+entries at once, 256 compares of 25 bits over the eight queues. To avoid
+releasing an entry in the cycle that it is overwritten, a park queue keeps its
+head in that cycle. The allocation of a live patch keeps its round and erased
+flag in the intake stage, and the frame stage keeps the products that went
+into the offset, so a replacement swaps the old products for the new. An
+allocation replaced with the erased flag asks for the fault register ahead of
+the parked allocations of its tile.
 
 A merge record keeps the seam product, seam readout parity, closure readouts
 and erased flags that it took from the owner's events at S and E, so a
