@@ -30,12 +30,13 @@ parameters.
    * - ``GRID_ROWS`` x ``GRID_COLS``
      - 2 x 4
      - 2 x 4
-     - tile grid (formal runs use 1 x 2)
+     - tile grid
 
 In variant B, generate blocks remove the seam decoders, the seam store and the
 merge state, and the command controller rejects MERGE and SPLIT with
 ``UNSUPPORTED``. ``MAX_DISTANCE`` is a package constant of 13 that sizes every
-table. The run-time distance of a tile is set by its ALLOC command and is odd
+table. The formal proofs build a small configuration of the package, which
+the section "Formal proofs" describes. The run-time distance of a tile is set by its ALLOC command and is odd
 between 3 and 13.
 
 Units
@@ -625,6 +626,17 @@ tile's windows lie at least two rounds apart. A window is added to the queue
 when its last layer has been built, and a window that could still be the final
 one of its patch stays in the plan until its readout round is known.
 
+The planned window has a deadline compare of its own. The first window of a
+patch is planned from the accepted ALLOC command, with the round A and the
+distance that it names, and not from the built round A. A window whose first
+rounds wait until they are erased is therefore late and aborted at the same
+rounds as any other window, although the builder has not started it. The
+readout round comes from the READOUT tag or, earlier, from the queued
+MEASURE of the layout table, and each goes to the patch whose ALLOC round it
+follows. Behind the planned patch, a tile holds one further patch and queues
+up to two more accepted ALLOCs, more than the layout table's four queued
+commands per tile can name.
+
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard
 deadline is aborted in the decoder, which then runs its clear pass (section
@@ -654,6 +666,11 @@ the tile's next job still waits for the rebuild to end. A rebuild that
 answers failed ends the window in the same way, with ``FAULT_WINDOW_ABORT``,
 if it is still the oldest window of the tile.
 
+The tile scheduler's rebuild request waits for the tile's rebuild port, which
+it shares with the seam scheduler. The port takes one request at a time and,
+when both wait, alternates between them, so a request waits for at most one
+rebuild of the other side. The answer goes back to the side that asked.
+
 Merges and seam windows
 -----------------------
 
@@ -668,8 +685,19 @@ decoder decodes at once. It is ready when both tiles have committed through
 its last layer, which for a merge of d rounds means through E. A longer merge
 gets sliding seam windows with the same commit and buffer rule. A seam decoder
 takes the seam-region bits from the two tiles' detector rows and the
-artificial defects from the seam store. Its deadlines count from the last
-layer of the later tile window that commits its last round.
+artificial defects from the seam store. Its deadlines count from a round L
+found on both tiles: on each, the tile window whose commit region holds the
+seam window's last layer, and L is the later of those two windows' last
+layers (interface specification, section Window deadlines).
+
+The seam scheduler finds these windows by asking the tile schedulers, one
+seam job queue entry per cycle, for the window that commits a given round.
+A tile keeps the first round, commit length and last layer of its last 32
+queued windows, also after they have left the queue, and answers two cycles
+later. Those 32 windows reach back past every round that a seam window can
+still need before the link replaces its rows. An entry whose tile has not yet
+queued that window asks again in its next turn, and its deadlines start once
+both tiles have answered.
 
 The seam decoder's row reader builds one virtual row per layer. For each layer
 it reads both tiles' row headers and the seam store word, and then only those
@@ -688,6 +716,31 @@ to end. It holds the job until the decoder is idle and meanwhile fetches the
 job's rows, which the decoder no longer reads for the window that it clears.
 After an abort or a restart, which release no commit record, it waits for the
 decoder to be idle as before.
+
+A seam decoder that reads an uncorrectable word reports
+``DEC_ROW_UNCORRECTABLE``, and its row reader tells the scheduler whether the
+word came from the owner's rows, the partner's rows or the seam store. For a
+tile word, the seam scheduler logs ``FAULT_RING_UNCORRECTABLE``, counts a
+``WINDOW_RESTART`` and asks the rebuild port of each tile whose word was
+uncorrectable to rebuild the rows of the seam window's rounds. The request
+names the seam window's first round, layers and distance, and is never the
+first window of a patch. The seam decoder clears its node tables meanwhile, as
+after any window. Once every rebuild has answered, the same job is dispatched
+again with its carry unchanged, because the decoder released nothing. The
+window keeps its soft and hard deadlines. A rebuild that answers failed
+aborts the window with ``FAULT_SEAM_ABORT``. While a tile's rebuild port
+serves a seam window, no seam window that reads that tile is dispatched, so
+no seam decoder reads rows that are being written.
+
+An uncorrectable seam store word cannot be rebuilt, because the store holds
+the only copy of the crossings, so that window is aborted with
+``FAULT_SEAM_ABORT``. A window that is fewer than 4 rounds from the round at
+which the ring rule below aborts it is aborted in the same way instead of
+rebuilt, and so is a window whose rebuild request has not been granted by
+then. The rebuild rewrites the ring rows of the window's rounds, which the
+builder soon takes for the rounds 64 later. The reader can have read a layer
+ahead of the row that failed, so a window may rebuild a tile whose bad word
+the decoder had not yet reached.
 
 The rows of a seam window stay intact until the rows of its first round + 64
 replace them, because both the tile rings and the seam store are indexed by
@@ -1344,8 +1397,13 @@ Errors and recovery
      - the round is erased in the rebuilt rows and in the raw ring
      - ``FAULT_LOG_UNCORRECTABLE``
    * - uncorrectable tile-bank detector word read by a seam decoder
-     - seam window aborted, both frames untrusted (not rebuilt)
-     - ``FAULT_SEAM_ABORT``
+     - rows of that tile, or of both tiles, rebuilt from the raw ring, seam
+       window decoded again under its own deadlines; aborted instead, with
+       both frames untrusted, if a rebuild answers failed or the window is
+       fewer than 4 rounds from its abort for ring reuse before its rebuild
+       starts
+     - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
+       ``FAULT_SEAM_ABORT``, ``CNT_WINDOW_ABORT``
    * - uncorrectable node table word
      - table swept, window decoded again
      - ``FAULT_ENGINE_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``
@@ -1368,6 +1426,177 @@ Errors and recovery
 
 The fault log is a FIFO of records {kind, tile, round} that software reads
 through the CSR port. It has an overflow flag.
+
+Formal proofs
+-------------
+
+Five properties are checked with SymbiYosys on a small configuration of the
+package. Commit order, layout timing and frame updates are proved for every
+cycle. The chain bound and the cluster parity of the union-find engine are
+checked from reset only, and that check does not finish. ``make formal`` runs
+every proof but the known failing ones, prints each result as it ends and
+fails on any failed, undecided or timed-out proof. ``make formal-NAME`` runs
+one proof, and the logs and counterexample traces are kept under
+``$(BUILD)/formal``. The proofs need ``sby``, ``yosys`` with ``read_slang``,
+``yices-smt2`` and ``yosys-abc`` on the path.
+
+Small configuration
+~~~~~~~~~~~~~~~~~~~
+
+The package takes its sizes from three macros, and every width follows from
+them. Without the macros the package keeps the product sizes, so the product
+build is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - product
+     - formal
+     - sets
+   * - ``PSC_NUM_TILES``
+     - 8
+     - 2
+     - ``NUM_TILES``, ``TILE_W``
+   * - ``PSC_MAX_DISTANCE``
+     - 13
+     - 3
+     - ``MAX_DISTANCE``, ``ROW_W``, ``HCOL_W`` and the stabilizer fields
+   * - ``PSC_MAX_LAYERS``
+     - 32
+     - 4
+     - ``MAX_LAYERS``, ``LAYER_W``, ``LAYER_COUNT_W``
+
+At distance 3 with four layers a node table holds 32 words, the work queues
+16, the touched list 16 (a table of fewer than 630 nodes lists half of its
+nodes) and the chain bound ``MAX_CHAIN`` is 5, one link per doubling of the
+table. The small configuration leaves out tiles 2 to 7, every distance above
+3, windows of more than four layers and the product sizes of the queues and
+the touched list. The payload offsets of the syndrome packets also follow
+``MAX_DISTANCE``, so the link receiver and the builder do not match the packet
+format of the interface specification in it, and no proof uses them. The
+round counters keep their 24 bits.
+
+Properties
+~~~~~~~~~~
+
+Each proof instantiates one unit in a harness module (``dv/formal``) that
+drives its inputs freely within the assumptions below. A checker module bound
+into the unit holds the proof's assertions. Each assertion is a clocked
+``assert property`` of one expression, which is the form that the synthesis
+reader of the proofs takes. The same properties are concurrent assertions in
+the units' own checkers, so every simulation test checks them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - engine and strength
+     - make target
+   * - every tile-round commits once and in order: a retired window that
+       does not open a patch starts at the round after the last committed
+       round
+     - ``psc_sched_tile`` with two window slots
+     - k-induction with yices, proved at depth 6
+     - ``formal-commit``
+   * - layout changes only at round boundaries: the active record that the
+       builder reads changes only in the cycle that ends its promote, the
+       promoted command was due at the requested round, and a promote is
+       answered two cycles after its request
+     - ``psc_layout_table``, both tiles
+     - k-induction with yices, proved at depth 6
+     - ``formal-layout``
+   * - frame updates are neither lost nor duplicated: each commit record
+       that the unit takes is applied once, none is taken over a record not
+       yet applied, and each frame bit is the XOR of the cut parities of the
+       records applied since the tile's ALLOC
+     - ``psc_frame_out`` in variant B, both tiles
+     - k-induction with yices, proved at depth 4
+     - ``formal-frame``
+   * - parent chains reach a root within ``MAX_CHAIN`` links, and the
+       parity of every root is the XOR of its members' defects, at the end
+       of every growth step
+     - ``psc_uf_engine``, both graphs
+     - bounded model check with ABC ``bmc3`` from reset to 80 cycles, which
+       does not finish (see below and the known issues)
+     - ``formal-uf``
+
+The commit, layout and frame proofs add lemmas to the bound checker so that
+induction can start from any state that meets them: the queue contents follow
+each other, the shadow record names the head entry, and the held commit
+record is the one that was taken. The lemmas are proved with the property.
+
+Assumptions
+~~~~~~~~~~~
+
+Every harness holds reset in the first cycle. The other assumptions restate
+the protocol of the unit's neighbours, each of which the neighbour's own
+checker asserts in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - assumption
+     - reason
+   * - commit
+     - the decoder answers only a job that it holds
+     - a tile decoder sends one done per job taken
+   * - commit
+     - the scheduler retires a window only when the tile offers it
+     - the window scheduler grants a retire only on the tile's request
+   * - layout
+     - the builder keeps one promote in flight, with no request in the two
+       cycles after one
+     - the builder lane waits for the promote's done pulse
+   * - layout
+     - the controller pushes only ALLOC, MERGE, SPLIT and MEASURE, and only
+       into a queue with room
+     - the command checks queue only timed commands and reject a command
+       whose queue is full
+   * - frame
+     - none beyond reset
+     -
+   * - uf
+     - Jobs have distance 3, one to four layers and a commit region within
+       the window. Row reads are answered in order, only after their request
+       and without an uncorrectable word. The peel units neither read nor
+       write the tables, and reset stays released after the first cycle.
+     - The scheduler sends only such jobs, and the window store answers
+       every read in order. Peeling comes after the growth steps that the
+       check reads.
+
+The frame proof leaves out variant A, whose merge unit folds split byproducts
+and closure parities into the frames. The commit proof says nothing about the
+first window of a patch, whose first round comes from the builder.
+
+Union-find check
+~~~~~~~~~~~~~~~~
+
+The union-find check follows, at the end of every growth step, the parent
+chain of one node that the solver picks and the members of one root that it
+picks. The first growth step of the first window ends 48 cycles after reset,
+behind the sweep of both tables, and no trace of 59 cycles or fewer ends a
+growth step after a union. The check did not get past 50 cycles within
+several minutes, nor past 52 when narrowed to one fixed two-layer job, so it
+never reaches a state with a joined cluster. It is listed as failing and
+stays out of ``make formal`` (``FORMAL_KNOWN_FAILING``). In simulation the
+engine checker asserts both properties on the product configuration at every
+step end (``assert_chain_bound``, ``assert_cluster_parity``) and the chain
+bound on every find (``assert_find_chain``).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each of the three proofs was run once against a copy of the RTL with one
+deliberate test fault per fault below, and each run failed with a
+counterexample in bounded mode: a promote that ignores the head command's
+round (layout, 4 cycles), a plan that skips one round between windows
+(commit, 6 cycles), a commit record that stays valid after it is applied
+(frame, 7 cycles) and a record taken over a held one (frame, 6 cycles). The
+union-find check had no planted fault, because it does not reach a state
+after a union.
 
 Budgets at d = 13
 -----------------

@@ -13,22 +13,12 @@ Features not built yet
 
    * - item
      - reason
-   * - rebuild for a seam window
-     - A seam window that reads an uncorrectable detector-ring word of a tile
-       bank is aborted (``FAULT_SEAM_ABORT``, untrusted outcome) instead of
-       having the rows of both tiles rebuilt and being decoded again, as a
-       tile window is.
    * - rebuild limits
      - A rebuild still fails, and the window is aborted, when both headers of
        one round read uncorrectable. A rebuild derives the layer tags again
        only within its own window, so an allocation event whose new first
        round lies beyond it is sent erased. No test reaches these cases yet,
        and the reference model cannot predict them.
-   * - seam window deadline reference
-     - The scheduler counts a seam window's deadlines from the newest queued
-       window of each tile once that window commits far enough, not from the
-       tile window that commits the seam window's last round, so a deadline
-       can come later than specified.
    * - seam-edge rank in the tile decoder
      - The lattice and decoding rules rank the seam edges of a tile window
        by the facing detector when a cluster picks its root (section Tile
@@ -44,8 +34,46 @@ Features not built yet
        ``top_seam_late_owner`` reported a commit record mismatch before its
        run hit the time limit. The others were not run to an end and are
        listed because their vectors changed.
-   * - SymbiYosys proofs, the pnr and coverage targets
+   * - the pnr and coverage targets
      - Not written.
+
+Failing tests
+-------------
+
+These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
+``make known`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top_alloc_erased_merge``
+     - With every round before the merge start dropped, FRAME replies give a
+       committed-through round of A - 2 instead of A - 1, the frame is not
+       marked untrusted, the merge and readout outcomes are trusted, and no
+       ``FAULT_ALLOC_ERASED`` record is logged. This is the erased allocation
+       event item above.
+   * - ``top_live_change_drop``, ``top_live_change_corrupt``
+     - With packet M of a tile's readout dropped or corrupted and the tile
+       allocated again at M + 1, the new patch's packets that arrive before
+       M is built count as stray (9 and 5) and their rounds are erased (6 and
+       3 erased rounds where 2 and 1 are expected). This is the link receiver
+       live range issue below.
+   * - ``top_late_unstarted``
+     - A two-round patch from A = 28 whose packet A is dropped, with
+       ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
+       hold stays low until round A is erased and built (1,363 cycles seen
+       low while a window was late). This is the late flag issue below.
+   * - ``top_seam_rebuild``
+     - A double-bit upset in the detector row header of tile 1 round S,
+       placed after its tile windows have read it, aborts the seam window
+       (``FAULT_SEAM_ABORT``) instead of a rebuild and a second decode. This is
+       the rebuild for a seam window above. The test expects the record
+       ``FAULT_RING_UNCORRECTABLE`` to name tile 1, whose word was lost, and
+       the seam window's first round; the specification does not yet say
+       which tile a seam window's record names.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -66,6 +94,21 @@ Weaknesses found by tests and reasoning
        that ends the merge, and the bound checker asserts that no repeated
        split comes after it, but no test or proof shows that a rebuild of
        the owner's window always comes first.
+   * - Scope of the formal proofs
+     - The proofs run on the small configuration of two tiles, distance 3
+       and four layers. The frame proof covers variant B only, so the
+       byproduct and closure folds of variant A are checked only by
+       simulation. The commit-order proof says nothing about the first window
+       of a patch, whose first round comes from the builder. The chain-bound
+       and cluster-parity check of the union-find engine is bounded, not a
+       proof, as the next line says.
+   * - Union-find formal check
+     - ``make formal-uf`` is a bounded model check of the engine from reset
+       and does not finish. It did not get past 50 cycles within several
+       minutes, and a growth step after a union needs more than 59, so it
+       checks no state with a joined cluster. It stays out of ``make formal``
+       through ``FORMAL_KNOWN_FAILING``. The chain bound and the cluster
+       parities are checked in simulation only.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
@@ -103,9 +146,6 @@ Weaknesses found by tests and reasoning
        of a round until the next packet of the stream. A jump of the coasting
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
-   * - Protocol model run time
-     - ``make model`` takes 140 s for the messages model on an idle machine,
-       but up to 304 s under load, past the 300 s limit of one model.
    * - Timing at 480 MHz
      - ``make synth`` (slow corner, ideal clock, before placement) of the
        commit before this release's changes missed the clock by 273 ps in
@@ -151,9 +191,8 @@ Weaknesses found by tests and reasoning
        smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can fill, and
        the event port then waits and delays every tile. The depth also assumes
        that a readout outcome's pending splits have folded by M + HARD, which a
-       seam window that ends late (seam window deadline reference, above) can
-       break. The event port also waits while an erased split round finds the
-       fault register occupied. ``top_alloc_behind_wait`` runs a tile two
+       seam window that ends late can break. The event port also waits while
+       an erased split round finds the fault register occupied. ``top_alloc_behind_wait`` runs a tile two
        patches ahead; no test fills a queue, and no top-level test checks the
        other tiles' windows and deadlines during such a backlog yet. The parked
        window end is covered by assertions only.
@@ -162,11 +201,53 @@ Weaknesses found by tests and reasoning
        ends late near a merge. A split event of a later patch replaces it as
        soon as it arrives, also while an earlier patch of the tile still
        waits for its outcome. Found by reading, not tested.
-   * - Late flag of a patch not yet started
-     - A window of a two-round patch whose ALLOC round waits until it is
-       erased is late from A + 4 but is known to the scheduler only once
-       round A is built, about two rounds later, so hold rises late in that
-       case.
+   * - Port wait test
+     - ``top_wait_others`` passed also on the design before the frame unit's
+       park queues, so it does not show that port wait as a failure. The wait
+       showed there in the first
+       merge's reaction time of 3,382 cycles (1,424 for the second), which
+       still meets the requirement of 3,840, and no window of the other tiles
+       is aborted. With the
+       first patch of tile 0 at a noise rate of 1.8 % or 2 % instead of 1.6 %,
+       windows of tiles 1, 2, 4, 5 and 6 from about round 44 on give no
+       commit record on this design, but tile 0's decoder is then slow enough
+       that the window of its second patch can miss its own deadline, which
+       the model does not predict, so those rates are not used.
+   * - Seam deadline test
+     - ``top_seam_soft`` holds the merges of ``top_seam_late_owner`` and fails
+       on the same seam-edge ties (see the seam-edge rank item above). Its
+       hold check passed: hold was high whenever a seam window was late by
+       the specified rule, so the test does not show the seam deadline
+       reference above.
+   * - Commit region lookup
+     - Each tile compares a round with the commit regions of its last 32
+       queued windows, 32 subtractions of 24 bits per tile, to find a seam
+       window's deadline reference. Neither its area nor its timing has been
+       measured, because synthesis was not run on this change. A kept window
+       that was written 2^24 rounds earlier matches the same round number
+       again. That needs a tile that queued fewer than 32 windows in 2^24
+       rounds (about 17 s at one round per microsecond) and then merged, and
+       the tile checker's single-match assertion would report it. Found by
+       reasoning.
+   * - Seam rebuild near the ring limit
+     - A seam window's rebuild starts only while the window is at least 4
+       rounds from its abort for ring reuse, but it cannot be stopped once
+       the builder has taken it. A rebuild that then runs for more than 4
+       rounds, behind a builder lane busy with erased rounds at a short round
+       period, could write a detector row after the builder has built the
+       round 64 later into the same slot. Found by reasoning, not reached by a
+       test.
+   * - Seam window rebuild not tested at the top level
+     - The rebuild of a seam window's tile rows has no top-level test in the
+       repository yet. The recovery and merge tests pass with the port
+       arbiter and seam scheduler assertions bound, but none of them makes a
+       seam decoder read an uncorrectable tile word. One run by hand of
+       ``merge_edges_d5`` with double-bit upsets in the round 22 row headers
+       of tiles 0 and 1, placed 15,000 cycles after START so that only the
+       seam window read them, restarted that seam window once, counted two
+       uncorrectable reads and passed every check of the scenario, whose
+       fault log is not checked. The timing of such an upset depends on the
+       decoders' speed.
    * - Single faults near a seam
      - ``test_seam_replay`` (run by ``make test`` as part of the model test)
        replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
@@ -222,6 +303,16 @@ Weaknesses found by tests and reasoning
        runs in both simulators, the register testbench and the top-level
        testbench each need a Verilator build per variant of the ten-decoder
        design, and the mutants run at the same time as the tests.
+   * - Link receiver testbench speed in Verilator
+     - The directed link cases take more processor time in Verilator than in
+       the simulator. Run by hand with the arguments of
+       ``make test-link_directed``, side by side on a busy machine, they took
+       64.6 s against 43.0 s (184.5 s in Verilator before the testbench was
+       reworked). Almost all of the rest is the receiver's own logic, mostly
+       the replay unit's per-slot state of 8 tiles of 64 slots, which
+       Verilator evaluates in full at every rising edge. The same testbench
+       built with -O2 for the C++ compiler instead of Verilator's default
+       -Os took 49.1 s in a later run.
    * - Link receiver request timing
      - The specification does not fix the cycle at which a replay request or
        an erasure follows a round tick, so the link testbench accepts a

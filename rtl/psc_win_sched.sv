@@ -39,18 +39,19 @@ module psc_win_sched
     input  dec_done_t [NUM_TILES-1:0] dec_sched_done_i,
 
     // Seam decoders
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
-    output seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
-    input  dec_done_t   [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
-    input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    output seam_job_t       [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input  dec_done_t       [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
+    input  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    input  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_sched_row_error_i,
 
-    // Rebuilds of the rows of a window that met an uncorrectable detector word
+    // Rebuilds of the rows of a tile or seam window that met an uncorrectable detector word
     output logic         [NUM_TILES-1:0] sched_build_rebuild_valid_o,
     output rebuild_req_t [NUM_TILES-1:0] sched_build_rebuild_o,
     input  logic         [NUM_TILES-1:0] build_sched_rebuilt_valid_i,
@@ -139,6 +140,38 @@ module psc_win_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Allocations
+  // ---------------------------------------------------------------------------
+
+  // Take each accepted ALLOC to its tile
+  logic alloc_valid_q;
+  tile_t alloc_tile_q;
+  round_t alloc_round_q;
+  distance_t alloc_distance_q;
+  logic [NUM_TILES-1:0] alloc_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_tile_q <= '0;
+      alloc_round_q <= '0;
+      alloc_distance_q <= '0;
+    end else begin
+      alloc_valid_q <= cmd_sched_valid_i && cmd_sched_accept_i &&
+          (cmd_sched_cmd_i.opcode == OP_ALLOC);
+      if (cmd_sched_valid_i) begin
+        alloc_tile_q <= tile_t'(cmd_sched_cmd_i.tile_a);
+        alloc_round_q <= cmd_sched_cmd_i.round;
+        alloc_distance_q <= cmd_sched_cmd_i.distance;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc
+    assign alloc_valid[t] = alloc_valid_q && (alloc_tile_q == tile_t'(t));
+  end
+
+  // ---------------------------------------------------------------------------
   // Merges
   // ---------------------------------------------------------------------------
 
@@ -189,14 +222,14 @@ module psc_win_sched
     end
 
     assign split_round = split_round_q;
-    assign unused_cmd = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.distance,
-        cmd_sched_cmd_i.reserved};
+    assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
   end else begin : g_no_merge
     logic unused_cmd;
 
     assign split_valid = '0;
     assign split_round = '0;
-    assign unused_cmd  = ^{cmd_sched_valid_i, cmd_sched_cmd_i, cmd_sched_accept_i};
+    assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.tile_b, cmd_sched_cmd_i.basis,
+        cmd_sched_cmd_i.length, cmd_sched_cmd_i.reserved};
   end
 
   // ---------------------------------------------------------------------------
@@ -210,10 +243,41 @@ module psc_win_sched
   layers_t [NUM_TILES-1:0] head_commit_layers;
   logic [NUM_TILES-1:0] head_final;
   round_t [NUM_TILES-1:0] committed_round;
-  round_t [NUM_TILES-1:0] queued_commit_end;
-  round_t [NUM_TILES-1:0] queued_last_round;
+  round_t cover_round;
+  logic [NUM_TILES-1:0] cover_found;
+  round_t [NUM_TILES-1:0] cover_last;
   logic [NUM_TILES-1:0] tile_late;
   logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
+
+  // Rebuild requests of the tile and seam windows, one builder port per tile
+  logic [NUM_TILES-1:0] tile_rebuild_valid;
+  rebuild_req_t [NUM_TILES-1:0] tile_rebuild;
+  logic [NUM_TILES-1:0] tile_rebuild_grant;
+  logic [NUM_TILES-1:0] tile_rebuilt_valid;
+  logic [NUM_TILES-1:0] seam_rebuild_valid;
+  rebuild_req_t [NUM_TILES-1:0] seam_rebuild;
+  logic [NUM_TILES-1:0] seam_rebuild_grant;
+  logic [NUM_TILES-1:0] seam_rebuilt_valid;
+  logic [NUM_TILES-1:0] seam_rebuild_busy;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_rebuild
+    psc_sched_rebuild_arb u_arb (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_ni),
+        .tile_arb_request_valid_i   (tile_rebuild_valid[t]),
+        .tile_arb_request_i         (tile_rebuild[t]),
+        .arb_tile_grant_o           (tile_rebuild_grant[t]),
+        .arb_tile_rebuilt_valid_o   (tile_rebuilt_valid[t]),
+        .seam_arb_request_valid_i   (seam_rebuild_valid[t]),
+        .seam_arb_request_i         (seam_rebuild[t]),
+        .arb_seam_grant_o           (seam_rebuild_grant[t]),
+        .arb_seam_rebuilt_valid_o   (seam_rebuilt_valid[t]),
+        .sched_build_rebuild_valid_o(sched_build_rebuild_valid_o[t]),
+        .sched_build_rebuild_o      (sched_build_rebuild_o[t]),
+        .build_sched_rebuilt_valid_i(build_sched_rebuilt_valid_i[t]),
+        .arb_seam_busy_o            (seam_rebuild_busy[t])
+    );
+  end
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     psc_sched_tile #(
@@ -231,6 +295,9 @@ module psc_win_sched
         .build_sched_released_round_i   (build_sched_released_round_i[t]),
         .layout_sched_measure_valid_i   (layout_sched_measure_valid_i[t]),
         .layout_sched_measure_round_i   (layout_sched_measure_round_i[t]),
+        .cmd_tile_alloc_valid_i         (alloc_valid[t]),
+        .cmd_tile_alloc_round_i         (alloc_round_q),
+        .cmd_tile_alloc_distance_i      (alloc_distance_q),
         .merge_tile_split_valid_i       (split_valid[t]),
         .merge_tile_split_round_i       (split_round),
         .sched_dec_job_valid_o          (sched_dec_job_valid_o[t]),
@@ -245,11 +312,13 @@ module psc_win_sched
         .tile_sched_head_commit_layers_o(head_commit_layers[t]),
         .tile_sched_head_final_o        (head_final[t]),
         .tile_sched_committed_round_o   (committed_round[t]),
-        .tile_sched_queued_commit_end_o (queued_commit_end[t]),
-        .tile_sched_queued_last_round_o (queued_last_round[t]),
-        .sched_build_rebuild_valid_o    (sched_build_rebuild_valid_o[t]),
-        .sched_build_rebuild_o          (sched_build_rebuild_o[t]),
-        .build_sched_rebuilt_valid_i    (build_sched_rebuilt_valid_i[t]),
+        .seam_tile_cover_round_i        (cover_round),
+        .tile_seam_cover_found_o        (cover_found[t]),
+        .tile_seam_cover_last_o         (cover_last[t]),
+        .sched_build_rebuild_valid_o    (tile_rebuild_valid[t]),
+        .sched_build_rebuild_o          (tile_rebuild[t]),
+        .sched_tile_rebuild_grant_i     (tile_rebuild_grant[t]),
+        .build_sched_rebuilt_valid_i    (tile_rebuilt_valid[t]),
         .build_sched_rebuilt_failed_i   (build_sched_rebuilt_failed_i[t]),
         .sched_link_released_round_o    (sched_link_released_round_o[t]),
         .link_sched_abort_i             (link_sched_abort_i[t]),
@@ -439,39 +508,47 @@ module psc_win_sched
     psc_seam_sched #(
         .ENTRIES(SeamEntries)
     ) u_seam_sched (
-        .clk_i                        (clk_i),
-        .rst_ni                       (rst_ni),
-        .link_sched_round_i           (link_sched_round_i),
-        .sched_soft_field_i           (soft_field_q),
-        .sched_hard_field_i           (hard_field_q),
-        .sched_hard_floor_i           (hard_floor_q),
-        .sched_ahead_rounds_i         (ahead_rounds_q),
-        .build_sched_built_valid_i    (build_sched_built_valid_i),
-        .build_sched_built_i          (build_sched_built_i),
-        .tile_seam_committed_round_i  (committed_round),
-        .tile_seam_queued_commit_end_i(queued_commit_end),
-        .tile_seam_queued_last_round_i(queued_last_round),
-        .sched_seam_job_valid_o       (sched_seam_job_valid_o),
-        .seam_sched_job_ready_i       (seam_sched_job_ready_i),
-        .sched_seam_job_o             (sched_seam_job_o),
-        .sched_seam_abort_o           (sched_seam_abort_o),
-        .seam_sched_done_valid_i      (seam_sched_done_valid_i),
-        .sched_seam_done_ready_o      (sched_seam_done_ready_o),
-        .seam_sched_done_i            (seam_sched_done_i),
-        .seam_sched_commit_valid_i    (seam_sched_commit_valid_i),
-        .sched_seam_commit_ready_o    (sched_seam_commit_ready_o),
-        .seam_sched_commit_i          (seam_sched_commit_i),
-        .sched_frame_seam_valid_o     (sched_frame_seam_valid_o),
-        .frame_sched_seam_ready_i     (frame_sched_seam_ready_i),
-        .sched_frame_seam_o           (sched_frame_seam_o),
-        .seam_health_fault_valid_o    (sched_health_seam_fault_valid_o),
-        .health_seam_fault_ready_i    (health_sched_seam_fault_ready_i),
-        .seam_health_fault_o          (sched_health_seam_fault_o),
-        .seam_sched_done_o            (seam_done),
-        .seam_sched_abort_o           (seam_abort),
-        .seam_sched_restart_o         (seam_restart),
-        .seam_sched_late_events_o     (seam_late_events),
-        .seam_sched_late_o            (seam_late)
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_ni),
+        .link_sched_round_i         (link_sched_round_i),
+        .sched_soft_field_i         (soft_field_q),
+        .sched_hard_field_i         (hard_field_q),
+        .sched_hard_floor_i         (hard_floor_q),
+        .sched_ahead_rounds_i       (ahead_rounds_q),
+        .build_sched_built_valid_i  (build_sched_built_valid_i),
+        .build_sched_built_i        (build_sched_built_i),
+        .tile_seam_committed_round_i(committed_round),
+        .seam_tile_cover_round_o    (cover_round),
+        .tile_seam_cover_found_i    (cover_found),
+        .tile_seam_cover_last_i     (cover_last),
+        .sched_seam_job_valid_o     (sched_seam_job_valid_o),
+        .seam_sched_job_ready_i     (seam_sched_job_ready_i),
+        .sched_seam_job_o           (sched_seam_job_o),
+        .sched_seam_abort_o         (sched_seam_abort_o),
+        .seam_sched_done_valid_i    (seam_sched_done_valid_i),
+        .sched_seam_done_ready_o    (sched_seam_done_ready_o),
+        .seam_sched_done_i          (seam_sched_done_i),
+        .seam_sched_commit_valid_i  (seam_sched_commit_valid_i),
+        .sched_seam_commit_ready_o  (sched_seam_commit_ready_o),
+        .seam_sched_commit_i        (seam_sched_commit_i),
+        .seam_sched_row_error_i     (seam_sched_row_error_i),
+        .seam_arb_rebuild_valid_o   (seam_rebuild_valid),
+        .seam_arb_rebuild_o         (seam_rebuild),
+        .arb_seam_rebuild_grant_i   (seam_rebuild_grant),
+        .arb_seam_rebuilt_valid_i   (seam_rebuilt_valid),
+        .build_seam_rebuilt_failed_i(build_sched_rebuilt_failed_i),
+        .arb_seam_busy_i            (seam_rebuild_busy),
+        .sched_frame_seam_valid_o   (sched_frame_seam_valid_o),
+        .frame_sched_seam_ready_i   (frame_sched_seam_ready_i),
+        .sched_frame_seam_o         (sched_frame_seam_o),
+        .seam_health_fault_valid_o  (sched_health_seam_fault_valid_o),
+        .health_seam_fault_ready_i  (health_sched_seam_fault_ready_i),
+        .seam_health_fault_o        (sched_health_seam_fault_o),
+        .seam_sched_done_o          (seam_done),
+        .seam_sched_abort_o         (seam_abort),
+        .seam_sched_restart_o       (seam_restart),
+        .seam_sched_late_events_o   (seam_late_events),
+        .seam_sched_late_o          (seam_late)
     );
   end else begin : g_no_seam
     logic unused_seam;
@@ -490,10 +567,13 @@ module psc_win_sched
     assign seam_restart = 1'b0;
     assign seam_late_events = '0;
     assign seam_late = '0;
-    assign unused_seam = ^{seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
+    assign cover_round = '0;
+    assign seam_rebuild_valid = '0;
+    assign seam_rebuild = '0;
+    assign unused_seam = ^{seam_sched_row_error_i, seam_rebuild_grant, seam_rebuilt_valid,
+        seam_rebuild_busy, seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
-        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, queued_commit_end,
-        queued_last_round};
+        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last};
   end
 
   // ---------------------------------------------------------------------------

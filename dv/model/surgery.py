@@ -1,10 +1,11 @@
 # Lattice surgery model: merged histories, rows, windows and frames
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
 
-from builder import TAG_ERASED, build, tag_bottom
+from builder import TAG_ERASED, build, first_present, tag_bottom
 from decoder import GraphDecoder, GraphResult, Window, plan_windows
 from lattice import (EDGE_DL, EDGE_DR, EDGE_TD, EDGE_TU, EDGE_UL, EDGE_UR, FAR_BOUNDARY_HIGH,
                      FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP, FAR_OUTCOME_CUT,
@@ -1117,6 +1118,29 @@ class MergeResult:
     seam_records: list = field(default_factory=list)
 
 
+# Raw words that a rebuild meets lost: the raw header of a round of the window, or a payload
+# word of the row before the window
+REBUILD_HEADER = "header"
+REBUILD_BEFORE = "before"
+
+
+@dataclass(frozen=True)
+class Rebuild:
+    """A tile window restarted for an uncorrectable detector-ring word, whose rebuild meets
+    the raw word of a round lost."""
+    tile: int
+    window: int
+    kind: str
+    round: int
+
+
+@dataclass
+class AllocEvent:
+    sent_round: int
+    product_round: int
+    erased: bool
+
+
 @dataclass
 class ReadoutResult:
     patch: PatchSpec
@@ -1146,8 +1170,9 @@ class SurgeryRun:
     """
 
     def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=(),
-                 seam_aborts=()):
+                 seam_aborts=(), rebuilds=()):
         self.patches = list(patches)
+        self.rebuilds = list(rebuilds)
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
@@ -1165,7 +1190,8 @@ class SurgeryRun:
             splits = [g.merge.end for g in rows.merges]
             self.windows[key] = plan_patch_windows(patch.alloc_round, patch.distance, splits,
                                                    patch.measure_round)
-            self.commits[key] = self._decode_patch(patch, rows, self.windows[key])
+            rebuilt = self._rebuilt_rows(history, rows, self.windows[key])
+            self.commits[key] = self._decode_patch(patch, rows, self.windows[key], rebuilt)
         self.seam_records = {}
         self.seam_deadline_layer = {}
         for seam in self.history.seams:
@@ -1182,6 +1208,7 @@ class SurgeryRun:
                     aborted.add(start)
             context = SeamContext(seam, owner, partner, self.store)
             self.seam_records[merge.key] = decode_seam(context, aborted)
+        self._alloc_events()
         self._frames()
 
     def pulsed(self, last_layer):
@@ -1207,12 +1234,53 @@ class SurgeryRun:
                 return start, start + layers - 1
         raise ValueError(f"no window of tile {tile} commits round {round_number}")
 
-    def _decode_patch(self, patch, rows, windows):
+    def _rebuilt_rows(self, history, rows, windows):
+        """(first round, rows) of the window whose rebuild meets a lost raw word, and of every
+        later window, which read the rebuilt rows; None without such a rebuild."""
+        patch = history.patch
+        found = None
+        for rebuild in self.rebuilds:
+            if (rebuild.tile != patch.tile
+                    or not patch.alloc_round <= rebuild.window < patch.measure_round):
+                continue
+            if found is not None:
+                raise NotImplementedError(f"tile {patch.tile}: two rebuilds in one patch")
+            plan = [w for w in windows if w[0] == rebuild.window]
+            if not plan or plan[0][0] == patch.alloc_round or rows.merges:
+                raise NotImplementedError(f"tile {patch.tile}: rebuild of window "
+                                          f"{rebuild.window} not modelled")
+            start, layers = plan[0][0], plan[0][1]
+            if rebuild.kind == REBUILD_HEADER:
+                if not start <= rebuild.round < rebuild.round + 1 < start + layers:
+                    raise ValueError(f"round {rebuild.round} and the next are not in window "
+                                     f"{start}")
+                erased = copy.copy(history)
+                erased.erased = history.erased.copy()
+                erased.erased[history.index(rebuild.round)] = True
+                found = (start, MergedRows(erased, self.history.seams))
+            elif rebuild.kind == REBUILD_BEFORE:
+                if rebuild.round != start - 1 or history.erased[history.index(start)]:
+                    raise NotImplementedError(f"tile {patch.tile}: lost row {rebuild.round} "
+                                              f"before window {start} not modelled")
+                lost = copy.deepcopy(rows)
+                t = start - rows.first_round
+                for g in range(NUM_GRAPHS):
+                    lost.rows.det[g][t] = 0
+                lost.rows.erasure[t] = False
+                lost.tags[t] |= TAG_ERASED
+                found = (start, lost)
+            else:
+                raise ValueError(f"unknown rebuild kind {rebuild.kind}")
+        return found
+
+    def _decode_patch(self, patch, rows, windows, rebuilt=None):
         lattice = rows.lattice
         zero = np.zeros((NUM_GRAPHS, lattice.rows, lattice.hcols), dtype=np.uint8)
         carry = zero
         records = []
+        original = rows
         for start, layers, commit, final in windows:
+            rows = rebuilt[1] if rebuilt is not None and start >= rebuilt[0] else original
             if self.pulsed(start + layers - 1):
                 record = tile_record(rows, patch.tile, start, layers, commit, final)
                 record.aborted = True
@@ -1230,11 +1298,36 @@ class SurgeryRun:
 
     # Frame unit
 
+    def _alloc_events(self):
+        """Allocation event of every patch: sent when the builder builds the first round that
+        is not erased, or erased and sent at the first merge start or the readout round when
+        every round before it is erased."""
+        self.alloc_event = {}
+        for history in self.history.tiles:
+            patch = history.patch
+            key = (patch.tile, patch.alloc_round)
+            starts = [m.start for m in self.merges if patch.tile in (m.owner, m.partner)
+                      and patch.alloc_round <= m.start <= patch.measure_round]
+            limit = min(starts + [patch.measure_round])
+            first = patch.alloc_round + first_present(history.erased)
+            if first < limit:
+                self.alloc_event[key] = AllocEvent(first, first, False)
+            elif limit == patch.measure_round:
+                raise NotImplementedError(f"tile {patch.tile}: every round of the patch at "
+                                          f"{patch.alloc_round} erased before its readout")
+            else:
+                self.alloc_event[key] = AllocEvent(limit, None, True)
+
     def _taints(self):
         """Rounds at which each patch's frame turns untrusted through an event outside its
         own windows, as {patch key: [round]}; the event comes after the windows whose last
         layer lies before that round."""
         taints = {key: [] for key in self.commits}
+
+        # Allocation events sent erased
+        for key, event in self.alloc_event.items():
+            if event.erased:
+                taints[key].append((event.sent_round, None))
         for merge in self.merges:
             keys = [self._patch_key(tile, merge.start) for tile in (merge.owner, merge.partner)]
             rounds = []
@@ -1265,17 +1358,17 @@ class SurgeryRun:
         seams = {seam.merge.key: seam for seam in self.history.seams}
         by_patch = {(h.patch.tile, h.patch.alloc_round): h for h in self.history.tiles}
 
-        # Offsets: raw product at A, or at A + 1 when A is erased, and the committed bottom
-        # flips
+        # Offsets: raw product at the first round that is not erased, and the committed
+        # bottom flips
         offsets = {}
         for key, records in self.commits.items():
             history = by_patch[key]
-            patch = history.patch
             values = [0, 0]
-            other = other_graph(basis_graph(patch.alloc_basis))
-            event = 1 if history.erased[0] else 0
-            if not history.erased[event]:
-                values[other] = int(np.bitwise_xor.reduce(history.raw[other][event].reshape(-1)))
+            other = other_graph(basis_graph(history.patch.alloc_basis))
+            event = self.alloc_event[key]
+            if not event.erased:
+                t = history.index(event.product_round)
+                values[other] = int(np.bitwise_xor.reduce(history.raw[other][t].reshape(-1)))
             for record in records:
                 values[other] ^= record.offset[other]
             offsets[key] = values

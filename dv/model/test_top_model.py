@@ -663,7 +663,10 @@ class GeneratorTest(unittest.TestCase):
                 "seam_abort_pending", "backlog_short", "tile_abort_in_merge",
                 "erased_alloc_merge", "upset_merge", "seam_double", "split_erased",
                 "merge_no_split", "seam_late_owner", "restart_split", "restart_peel",
-                "seam_tie_d3") + tuple(
+                "alloc_erased_a", "alloc_erased_b", "alloc_erased_long",
+                "alloc_erased_merge", "live_change_drop", "live_change_corrupt",
+                "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
+                "rebuild_before", "seam_rebuild", "seam_tie_d3") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
@@ -745,6 +748,8 @@ class GeneratorTest(unittest.TestCase):
                 commits.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
             elif kind == "seam":
                 self.assertEqual(len(fields), 7)
+            elif kind == "seam_deadline":
+                self.assertEqual(len(fields), 4)
             elif kind == "merge":
                 self.assertEqual(len(fields), 7)
                 self.assertEqual(int(fields[3]) - int(fields[2]), 4 if fields[4] == "1" else 1)
@@ -759,7 +764,7 @@ class GeneratorTest(unittest.TestCase):
                 self.assertEqual(len(fields), 1)
             elif kind == "fault":
                 self.assertEqual(len(fields), 4)
-                self.assertIn(int(fields[1]), range(1, 8))
+                self.assertIn(int(fields[1]), range(1, 9))
                 self.assertTrue(fields[3] == "any" or fields[3].isdigit())
             elif kind in ("counter", "counter_min"):
                 self.assertEqual(len(fields), 3)

@@ -13,9 +13,14 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
   readout_erased_$(v) soft_late_$(v) hard_abort_$(v) upset_base_$(v) raw_double_$(v) \
   detector_double_$(v) node_double_$(v) recovery_short_$(v)) upset_merge seam_double split_erased \
   restart_split restart_peel
+TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
+TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
+TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
+  seam_rebuild
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
-  recovery_a recovery_b
+  $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
+  $(TOP_BLOCKER_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -219,6 +224,59 @@ $(eval $(call top_test,top_restart_split,1,$(call top_vec,restart_split),,1))
 # E peels a tree there: that window decodes again
 $(eval $(call top_test,top_restart_peel,1,$(call top_vec,restart_peel),,1))
 
+# Erased allocation rounds. Rounds A and A + 1 of tile 1 dropped in both variants, and rounds A
+# to A + 3 of tile 2: the allocation event carries the products of the first round that
+# arrived. Every round of tile 1 before a merge start dropped: the event goes out erased at S,
+# the frame and both outcomes are untrusted and FAULT_ALLOC_ERASED names the tile and A
+$(eval $(call top_test,top_alloc_erased_a,1,$(call top_vec,alloc_erased_a),,1))
+$(eval $(call top_test,top_alloc_erased_b,0,$(call top_vec,alloc_erased_b),,1))
+$(eval $(call top_test,top_alloc_erased_long,1,$(call top_vec,alloc_erased_long),,1))
+$(eval $(call top_test,top_alloc_erased_merge,1,$(call top_vec,alloc_erased_merge),,1))
+TOP_ALLOC_ERASED_TESTS := top_alloc_erased_a top_alloc_erased_b top_alloc_erased_long \
+  top_alloc_erased_merge
+$(foreach t,$(filter-out %_b,$(TOP_ALLOC_ERASED_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
+top_alloc_erased_b_VL_BUILD := top_static_b
+
+# Readouts at M and a new patch of the same tile from M + 1: packet M dropped on two tiles, or
+# corrupted once and replayed on tile 0 and corrupted in every transmission on tile 1. The new
+# patch's packets that arrive before M is built are accepted: no stray or late packet, no
+# further erased round
+$(eval $(call top_test,top_live_change_drop,1,$(call top_vec,live_change_drop),,1))
+$(eval $(call top_test,top_live_change_corrupt,1,$(call top_vec,live_change_corrupt),,1))
+TOP_LIVE_CHANGE_TESTS := top_live_change_drop top_live_change_corrupt
+$(foreach t,$(TOP_LIVE_CHANGE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
+# The tile 0 chain of top_alloc_behind_wait, with a slower final window of its first patch,
+# beside tiles that need the raw-event port while tile 0 runs ahead: two merges whose reaction
+# times are checked against the requirement, ALLOCs, a two-round patch and a readout with a new
+# patch after it, each window at the default hard deadline of 8 rounds and none aborted
+$(eval $(call top_test,top_wait_others,1,$(call top_vec,wait_others),$(TOP_REACTION),1))
+
+# SOFT_DEADLINE of one round from round 20 to 40 and a two-round patch from A = 28 whose packet
+# A is dropped: hold is checked high from round 31, when its window turns late, although the
+# patch has not started
+$(eval $(call top_test,top_late_unstarted,1,$(call top_vec,late_unstarted),,1))
+
+# The merges of top_seam_late_owner with SOFT_DEADLINE of one round while their seam windows
+# queue: hold is checked against each seam window's deadline, counted from the later tile
+# window that commits its last round
+$(eval $(call top_test,top_seam_soft,1,$(call top_vec,seam_soft),,1))
+
+# Rebuild limits: tile 2's window 19..32 restarts for a double-bit upset in the detector row
+# header of round 32, and its rebuild meets a lost raw header of round 28 in the window, or a
+# lost payload word of round 18 before it. The window is decoded again with the round erased
+# or with round 19 as the reference, FAULT_RING_UNCORRECTABLE and FAULT_LOG_UNCORRECTABLE
+$(eval $(call top_test,top_rebuild_header,1,$(call top_vec,rebuild_header),,1))
+$(eval $(call top_test,top_rebuild_before,1,$(call top_vec,rebuild_before),,1))
+
+# Double-bit upset in the detector row header of tile 1 round S = 30, placed after the tile
+# windows that hold it have read it: the seam window meets it, both tiles' rows are rebuilt and
+# the seam window is decoded again, with results and records as without the upset
+$(eval $(call top_test,top_seam_rebuild,1,$(call top_vec,seam_rebuild),,1))
+TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuild_header \
+  top_rebuild_before top_seam_rebuild
+$(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -251,13 +309,23 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
-  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS)
+  $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
+  $(TOP_BLOCKER_TESTS)
 
 # Tests that fail because the design is not finished; they stay out of the test gate. The
 # tile decoder still roots a cluster at its first boundary edge in canonical order, while the
 # model ranks the seam edges by the facing detector, so every scenario with such a tie fails
+# top_seam_soft: the merges of top_seam_late_owner, with its seam-edge ties
+# top_alloc_erased_merge: the frame unit does not yet take an erased allocation event
+# top_live_change_*: packets of a new patch that arrive before the old readout round M is built
+# are dropped as stray and erased
+# top_late_unstarted: hold rises only once round A of a patch is built, not when its window
+# turns late
+# top_seam_rebuild: a seam window that reads an uncorrectable detector-ring word is aborted
 TOP_KNOWN_FAILING := top_seam_tie_d3 top_merge_back_to_back top_seam_late_owner \
-  top_backlog_short top_backlog top_recovery_short_a top_recovery_a
+  top_backlog_short top_backlog top_recovery_short_a top_recovery_a top_seam_soft \
+  top_alloc_erased_merge top_live_change_drop top_live_change_corrupt top_late_unstarted \
+  top_seam_rebuild
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
