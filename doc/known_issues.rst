@@ -86,10 +86,11 @@ Weaknesses found by tests and reasoning
      - reason
    * - Repeated raw events
      - The frame unit replaces the earlier event of a raw event that a
-       rebuild sends again, but no test sends a repeated event yet, so the
-       replacement paths, their assertions and their cover points have only
-       been compiled and linted, and the existing tests show that first
-       events behave as before. A repeated split round is replaced only
+       rebuild sends again, but no test sends a repeated event yet. The
+       replacement cover points stay at 0 in ``top_rebuild_header`` and
+       ``top_rebuild_before``, whose rebuilds erase rounds without raw
+       events, so the existing tests show only that first events behave as
+       before. A repeated split round is replaced only
        before its byproduct is folded. The fold waits for the seam window
        that ends the merge, and the bound checker asserts that no repeated
        split comes after it, but no test or proof shows that a rebuild of
