@@ -14,14 +14,11 @@ Features not built yet
    * - item
      - reason
    * - rebuild limits
-     - The frame unit does not yet replace an earlier raw event by a repeated
-       one of the same tile, kind and round, so a raw event that a rebuild
-       sends again is taken as a new event. A rebuild still fails, and the
-       window is aborted, when both headers of one round read uncorrectable.
-       A rebuild derives the layer tags again only within its own window, so
-       an allocation event whose new first round lies beyond it is sent
-       erased. No test reaches these cases yet, and the reference model
-       cannot predict them.
+     - A rebuild still fails, and the window is aborted, when both headers of
+       one round read uncorrectable. A rebuild derives the layer tags again
+       only within its own window, so an allocation event whose new first
+       round lies beyond it is sent erased. No test reaches these cases yet,
+       and the reference model cannot predict them.
    * - seam-edge rank in the tile decoder
      - The lattice and decoding rules rank the seam edges of a tile window
        by the facing detector when a cluster picks its root (section Tile
@@ -37,11 +34,6 @@ Features not built yet
        ``top_seam_late_owner`` reported a commit record mismatch before its
        run hit the time limit. The others were not run to an end and are
        listed because their vectors changed.
-   * - raw events sent again by a rebuild
-     - A rebuild that newly erases a round sends that round's raw event again
-       (section Rebuilt windows of the interface specification), but the
-       frame unit takes the repeated event as a new one instead of letting it
-       replace the earlier event of the same tile, kind and round.
    * - the pnr and coverage targets
      - Not written.
 
@@ -86,6 +78,17 @@ Weaknesses found by tests and reasoning
 
    * - item
      - reason
+   * - Repeated raw events
+     - The frame unit replaces the earlier event of a raw event that a
+       rebuild sends again, but no test sends a repeated event yet. The
+       replacement cover points stay at 0 in ``top_rebuild_header`` and
+       ``top_rebuild_before``, whose rebuilds erase rounds without raw
+       events, so the existing tests show only that first events behave as
+       before. A repeated split round is replaced only
+       before its byproduct is folded. The fold waits for the seam window
+       that ends the merge, and the bound checker asserts that no repeated
+       split comes after it, but no test or proof shows that a rebuild of
+       the owner's window always comes first.
    * - Scope of the formal proofs
      - The proofs run on the small configuration of two tiles, distance 3
        and four layers. The frame proof covers variant B only, so the
