@@ -6,8 +6,9 @@ module psc_formal_frame_inv
     input logic clk_i,
     input logic rst_ni,
 
+    input logic        [NUM_TILES-1:0] dec_frame_commit_valid_i,
+    input logic        [NUM_TILES-1:0] frame_dec_commit_ready_o,
     input commit_rec_t [NUM_TILES-1:0] dec_frame_commit_i,
-    input logic        [NUM_TILES-1:0] commit_take,
     input logic        [NUM_TILES-1:0] commit_valid_q,
     input commit_rec_t [NUM_TILES-1:0] commit_q,
     input logic        [NUM_TILES-1:0] commit_apply,
@@ -18,12 +19,14 @@ module psc_formal_frame_inv
 
   // Keep each taken record's cut parity until it is applied, and a frame built from them
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    logic commit_take;
     logic pending_q;
     logic [NUM_GRAPHS-1:0] pending_cut_q;
     logic [NUM_GRAPHS-1:0] expected_q;
     logic [NUM_GRAPHS-1:0] take_cut;
     logic [NUM_GRAPHS-1:0] expected_base;
 
+    assign commit_take = dec_frame_commit_valid_i[t] && frame_dec_commit_ready_o[t];
     assign take_cut = dec_frame_commit_i[t].cut_parity ^ dec_frame_commit_i[t].cut_parity_late;
     assign expected_base = alloc_hit[t] ? '0 : expected_q;
 
@@ -33,7 +36,7 @@ module psc_formal_frame_inv
         pending_cut_q <= '0;
         expected_q <= '0;
       end else begin
-        if (commit_take[t]) begin
+        if (commit_take) begin
           pending_q <= 1'b1;
           pending_cut_q <= take_cut;
         end else if (commit_apply[t]) begin
@@ -46,7 +49,7 @@ module psc_formal_frame_inv
     // Each taken record is applied once, and no record is taken over one not yet applied
     assert property (@(posedge clk_i) !rst_ni || !commit_apply[t] || pending_q);
 
-    assert property (@(posedge clk_i) !rst_ni || !commit_take[t] || !pending_q || commit_apply[t]);
+    assert property (@(posedge clk_i) !rst_ni || !commit_take || !pending_q || commit_apply[t]);
 
     // Frame bits are the parities of exactly the applied records since the ALLOC
     assert property (@(posedge clk_i) !rst_ni || (frame_x_q[t] == expected_q[GRAPH_Z]));
@@ -65,12 +68,13 @@ endmodule
 bind psc_frame_out psc_formal_frame_inv u_formal_frame (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .dec_frame_commit_valid_i(dec_frame_commit_valid_i),
+    .frame_dec_commit_ready_o(frame_dec_commit_ready_o),
     .dec_frame_commit_i(dec_frame_commit_i),
-    .commit_take(commit_take),
-    .commit_valid_q(commit_valid_q),
-    .commit_q(commit_q),
+    .commit_valid_q(u_intake.commit_valid_q),
+    .commit_q(commit),
     .commit_apply(commit_apply),
     .alloc_hit(alloc_hit),
-    .frame_x_q(frame_x_q),
-    .frame_z_q(frame_z_q)
+    .frame_x_q(frame_x),
+    .frame_z_q(frame_z)
 );
