@@ -115,6 +115,27 @@ module psc_frame_intake_checker
     assert_commit_apply_once :
     assert property (@(posedge clk_i) disable iff (checks_off)
       commit_apply[t] |-> commit_valid_q[t] && !commit_hold[t]);
+
+    // Track a taken record until it is applied
+    logic record_taken_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        record_taken_q <= 1'b0;
+      end else if (dec_frame_commit_valid_i[t] && frame_dec_commit_ready_o[t]) begin
+        record_taken_q <= 1'b1;
+      end else if (commit_apply[t]) begin
+        record_taken_q <= 1'b0;
+      end
+    end
+
+    assert_commit_applied_taken :
+    assert property (@(posedge clk_i) disable iff (checks_off) commit_apply[t] |-> record_taken_q);
+
+    assert_commit_not_lost :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      dec_frame_commit_valid_i[t] && frame_dec_commit_ready_o[t]
+        |-> !record_taken_q || commit_apply[t]);
   end
 
   assert_end_held :
