@@ -1,7 +1,7 @@
 # Formal proofs of the small configuration
 
 SBY ?= sby
-FORMAL_PROOFS ?= layout commit frame uf
+FORMAL_PROOFS ?= layout commit frame uf_union uf
 FORMAL_TIMEOUT ?= 900
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sv dv/formal/*.sby)
