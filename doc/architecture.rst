@@ -1351,10 +1351,12 @@ Formal proofs
 
 Five properties are checked with SymbiYosys on a small configuration of the
 package. Commit order, layout timing and frame updates are proved for every
-cycle. The chain bound and the cluster parity of the union-find engine are
-checked from reset only, and that check does not finish. ``make formal`` runs
-every proof but the known failing ones, prints each result as it ends and
-fails on any failed, undecided or timed-out proof. ``make formal-NAME`` runs
+cycle. The chain bound and the cluster parity of the union-find engine are not
+proved: they are checked on the union stage for a bounded number of cycles
+from any legal forest of four nodes, and on the whole engine from reset by a
+check that does not finish. ``make formal`` runs every proof but the known
+failing ones, prints each result as it ends and fails on any failed,
+undecided or timed-out proof. ``make formal-NAME`` runs
 one proof, and the logs and counterexample traces are kept under
 ``$(BUILD)/formal``. The proofs need ``sby``, ``yosys`` with ``read_slang``,
 ``yices-smt2`` and ``yosys-abc`` on the path.
@@ -1433,6 +1435,14 @@ the units' own checkers, so every simulation test checks them too.
      - ``psc_frame_out`` in variant B, both tiles
      - k-induction with yices, proved at depth 4
      - ``formal-frame``
+   * - parent chains reach a root within ``MAX_CHAIN`` links, every root's
+       size is its number of members, a node at depth h sits in a cluster of
+       at least 2^h nodes, and the parity of every root is the XOR of its
+       members' defects, whenever the union stage has settled
+     - ``psc_uf_union`` and ``psc_uf_pipe`` on a node table that starts as
+       any forest meeting these rules, with clusters among nodes 0 to 3
+     - bounded model check with ABC ``bmc3`` to 20 cycles, about 3 minutes
+     - ``formal-uf_union``
    * - parent chains reach a root within ``MAX_CHAIN`` links, and the
        parity of every root is the XOR of its members' defects, at the end
        of every growth step
@@ -1443,8 +1453,12 @@ the units' own checkers, so every simulation test checks them too.
 
 The commit, layout and frame proofs add lemmas to the bound checker so that
 induction can start from any state that meets them: the queue contents follow
-each other, the shadow record names the head entry, and the held commit
-record is the one that was taken. The lemmas are proved with the property.
+each other, the shadow record names the head entry, and the record held by the
+frame unit's intake stage is the one that was taken. The frame checker is
+bound into ``psc_frame_out`` and reads the held record's valid flag of the
+intake stage by a hierarchical name, the applied record and the ALLOC at the
+ports between the intake and state stages, and the frame bits at the outputs
+of the state stage. The lemmas are proved with the property.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1477,6 +1491,14 @@ checker asserts in simulation.
    * - frame
      - none beyond reset
      -
+   * - uf_union
+     - Fused records name at least one edge, carry boundary flags only on
+       their edges, join nodes 0 to 3 only and are sent only while the fused
+       buffer has room. The table starts as a legal forest in which every
+       node from 4 up is a singleton.
+     - The pipeline fuses only edges that it grew, and the graph control
+       admits an operation only when its fused record will fit. The other
+       nodes keep the counting within reach of the solver.
    * - uf
      - Jobs have distance 3, one to four layers and a commit region within
        the window. Row reads are answered in order, only after their request
@@ -1490,32 +1512,60 @@ The frame proof leaves out variant A, whose merge unit folds split byproducts
 and closure parities into the frames. The commit proof says nothing about the
 first window of a patch, whose first round comes from the builder.
 
-Union-find check
-~~~~~~~~~~~~~~~~
+Union-find checks
+~~~~~~~~~~~~~~~~~
 
-The union-find check follows, at the end of every growth step, the parent
-chain of one node that the solver picks and the members of one root that it
-picks. The first growth step of the first window ends 48 cycles after reset,
-behind the sweep of both tables, and no trace of 59 cycles or fewer ends a
-growth step after a union. The check did not get past 50 cycles within
-several minutes, nor past 52 when narrowed to one fixed two-layer job, so it
-never reaches a state with a joined cluster. It is listed as failing and
-stays out of ``make formal`` (``FORMAL_KNOWN_FAILING``). In simulation the
-engine checker asserts both properties on the product configuration at every
-step end (``assert_chain_bound``, ``assert_cluster_parity``) and the chain
-bound on every find (``assert_find_chain``).
+The union stage check (``psc_formal_union``) drives fused records freely into
+``psc_uf_union`` and issues link hops and union operations to
+``psc_uf_pipe`` in the order that the graph control uses in a growth phase.
+The node table is a register array that answers a read in the next cycle with
+an encoded word. It starts as any forest that meets the four rules of the
+property, and the rules are asserted for every node in every cycle in which
+the union stage has settled, that is, when the union unit is idle, the
+pipeline is empty and no pointer write is left. A settled state after a union
+is first reached at cycle 17 (a cover run of 22 cycles), so the 20 cycles of
+the check take in one union of two clusters of any legal shape with the path
+compression of its finds, but not a fused record of several edges or a second
+union. Clusters form among nodes 0 to 3 only, because the solver did not get
+past 11 cycles in 5 minutes with eight nodes. With four nodes, 21 cycles took
+about 5 minutes. A chain in four nodes has at most three links, so the chain
+bound itself fails there only on a cycle or a link that leaves the nodes. The
+size rule is what carries the bound to a larger table, where a chain of h
+links needs a cluster of 2^h nodes.
+
+The check is not an induction. Between two settled states a union writes the
+table over several cycles while two unions are in flight and the decided one
+corrects roots that a later find has read, so the forest rules do not hold in
+every cycle. An induction would need lemmas that tie the slots, the last
+decided union and the pending pointer writes to the table, and these have not
+been written.
+
+The engine check follows, at the end of every growth step, the parent chain
+of one node that the solver picks and the members of one root that it picks.
+The first growth step of the first window ends 48 cycles after reset, behind
+the sweep of both tables, and no trace of 59 cycles or fewer ends a growth
+step after a union. The check did not get past 50 cycles within several
+minutes, nor past 52 when narrowed to one fixed two-layer job, so it never
+reaches a state with a joined cluster. ABC ``pdr`` on the same harness was
+undecided after 15 minutes. It is listed as failing and stays out of ``make
+formal`` (``FORMAL_KNOWN_FAILING``). In simulation the engine checker asserts
+both properties on the product configuration at every step end
+(``assert_chain_bound``, ``assert_cluster_parity``) and the chain bound on
+every find (``assert_find_chain``).
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each of the three proofs was run once against a copy of the RTL with one
-deliberate test fault per fault below, and each run failed with a
-counterexample in bounded mode: a promote that ignores the head command's
-round (layout, 4 cycles), a plan that skips one round between windows
-(commit, 6 cycles), a commit record that stays valid after it is applied
-(frame, 7 cycles) and a record taken over a held one (frame, 6 cycles). The
-union-find check had no planted fault, because it does not reach a state
-after a union.
+Each proof was run against a copy of the RTL with one deliberate test fault
+per fault below, and each run failed with a counterexample in bounded mode: a
+promote that ignores the head command's round (layout, 4 cycles), a plan that
+skips one round between windows (commit, 6 cycles), a commit record that stays
+valid after it is applied (frame, 7 cycles), a record taken over a held one
+(frame, 6 cycles), a state stage that drops the applied record's cut parity
+from the X frame (frame, 7 cycles), a union that drops the child's parity from
+the new root (uf_union, 17 cycles) and a union that links the larger cluster
+under the smaller (uf_union, 17 cycles, on the size rule). The engine check had
+no planted fault, because it does not reach a state after a union.
 
 Budgets at d = 13
 -----------------

@@ -107,16 +107,25 @@ Weaknesses found by tests and reasoning
        and four layers. The frame proof covers variant B only, so the
        byproduct and closure folds of variant A are checked only by
        simulation. The commit-order proof says nothing about the first window
-       of a patch, whose first round comes from the builder. The chain-bound
-       and cluster-parity check of the union-find engine is bounded, not a
-       proof, as the next line says.
-   * - Union-find formal check
-     - ``make formal-uf`` is a bounded model check of the engine from reset
-       and does not finish. It did not get past 50 cycles within several
-       minutes, and a growth step after a union needs more than 59, so it
-       checks no state with a joined cluster. It stays out of ``make formal``
-       through ``FORMAL_KNOWN_FAILING``. The chain bound and the cluster
-       parities are checked in simulation only.
+       of a patch, whose first round comes from the builder. The chain bound
+       and the cluster parity of the union-find engine are not proved, as the
+       next line says.
+   * - Union-find formal checks
+     - Neither check proves the chain bound or the cluster parity.
+       ``make formal-uf_union`` checks them on the union stage and the node
+       table pipeline for 20 cycles from any legal forest whose clusters lie
+       among nodes 0 to 3, which takes in one union but not a fused record of
+       several edges or a second union. It runs in ``make formal`` as a
+       bounded check. With eight nodes the solver did not get past 11 cycles
+       in 5 minutes, and no induction was set up, because the forest rules do
+       not hold while a union writes the table. ``make formal-uf`` is a
+       bounded model check of the whole engine from reset and does not
+       finish. It did not get past 50 cycles within several minutes, a growth
+       step after a union needs more than 59, and ABC ``pdr`` was undecided
+       after 15 minutes, so it checks no state with a joined cluster. It stays
+       out of ``make formal`` through ``FORMAL_KNOWN_FAILING``. On the product
+       configuration the chain bound and the cluster parities are checked in
+       simulation only.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
