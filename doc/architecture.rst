@@ -1536,9 +1536,10 @@ links needs a cluster of 2^h nodes.
 The check is not an induction. Between two settled states a union writes the
 table over several cycles while two unions are in flight and the decided one
 corrects roots that a later find has read, so the forest rules do not hold in
-every cycle. An induction would need lemmas that tie the slots, the last
-decided union and the pending pointer writes to the table, and these have not
-been written.
+every cycle. k-induction with yices at depth 24 fails with a counterexample to
+induction, as expected without lemmas that tie the slots, the last decided
+union and the pending pointer writes to the table. These lemmas have not been
+written. ABC ``pdr`` on the same harness was undecided after 18 minutes.
 
 The engine check follows, at the end of every growth step, the parent chain
 of one node that the solver picks and the members of one root that it picks.

@@ -117,8 +117,9 @@ Weaknesses found by tests and reasoning
        among nodes 0 to 3, which takes in one union but not a fused record of
        several edges or a second union. It runs in ``make formal`` as a
        bounded check. With eight nodes the solver did not get past 11 cycles
-       in 5 minutes, and no induction was set up, because the forest rules do
-       not hold while a union writes the table. ``make formal-uf`` is a
+       in 5 minutes. k-induction at depth 24 fails and ABC ``pdr`` was
+       undecided after 18 minutes, because the forest rules do not hold while
+       a union writes the table and no lemmas tie the unions in flight to it. ``make formal-uf`` is a
        bounded model check of the whole engine from reset and does not
        finish. It did not get past 50 cycles within several minutes, a growth
        step after a union needs more than 59, and ABC ``pdr`` was undecided
