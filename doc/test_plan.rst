@@ -1,0 +1,278 @@
+Test plan
+=========
+
+The testbenches check every result of the design against the reference model.
+The test plan adds cover points, which show that the runs of CI reach each
+function and corner case of the specification, and a floor for line and branch
+coverage of the RTL. Both are measured over the Verilator runs of the CI test
+gate by ``make coverage``.
+
+Coverage target
+---------------
+
+``make coverage`` merges the coverage data of every Verilator run of the test
+gate and prints the line and branch percentages of each unit and of the whole
+RTL. It fails when the whole RTL is below 90 % of lines or of branches, or when
+a cover point of the plan was not hit in any run. Bound checkers, their bind
+lists and the testbenches are not counted. The exclusions and their reasons
+are in ``lint/coverage.vlt``.
+
+Every Verilator test build counts lines, branches and cover points, so you
+need no separate build for coverage. The runs of one unit test give the
+coverage of that unit, and the top-level runs give the rest.
+
+Cover points
+------------
+
+The cover points are named ``cover property`` statements of the checker
+``psc_top_cover``, which is bound to ``psc_top`` in both top-level
+testbenches. They sample the top-level ports, the checked command of the
+command unit, the active layout records and the event and fault inputs of the
+health unit. The coverage report finds a cover point by its label.
+
+The file ``dv/coverage/plan.txt`` lists the labels that the report checks, one
+a line. When you add, rename or remove a cover point, you must change this
+table and that list together, because the report reads only the list.
+
+Commands and results
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - cover point
+     - shows
+     - test that hits it
+   * - ``cmd_alloc_accepted``
+     - an ALLOC accepted
+     - ``top_realloc``, ``top_static_a``
+   * - ``cmd_merge_accepted``
+     - a MERGE accepted
+     - ``top_merge_edges_d3``, ``top_review_r7``
+   * - ``cmd_split_accepted``
+     - a SPLIT accepted
+     - ``top_merge_edges_d3``, ``top_review_r7``
+   * - ``cmd_measure_accepted``
+     - a MEASURE accepted
+     - ``top_realloc``, ``top_static_a``
+   * - ``cmd_frame_accepted``
+     - a FRAME accepted
+     - ``top_alloc_behind_wait``, ``top_merge_edges_d13``
+   * - ``cmd_fence_accepted``
+     - a FENCE accepted
+     - ``top_alloc_behind_wait``, ``top_merge_edges_d13``
+   * - ``result_outcome``
+     - an OUTCOME result
+     - ``top_merge_edges_d3``, ``top_review_r7``
+   * - ``result_outcome_untrusted``
+     - an OUTCOME result marked untrusted
+     - ``top_aborts``, ``top_seam_abort_pending``
+   * - ``result_frame``
+     - a FRAME result
+     - ``top_alloc_behind_wait``, ``top_merge_edges_d13``
+   * - ``result_fence``
+     - a FENCE result
+     - ``top_alloc_behind_wait``, ``top_merge_edges_d13``
+   * - ``result_error``
+     - an ERROR result
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_bad_opcode``
+     - error code BAD_OPCODE
+     - ``top_mutant``, ``top_slots``
+   * - ``error_bad_field``
+     - error code BAD_FIELD
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_bad_distance``
+     - error code BAD_DISTANCE
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_not_adjacent``
+     - error code NOT_ADJACENT
+     - ``top_mutant``, ``top_slots``
+   * - ``error_bad_basis``
+     - error code BAD_BASIS
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_tile_busy``
+     - error code TILE_BUSY
+     - ``top_merge_no_split``, ``top_mutant``
+   * - ``error_not_allocated``
+     - error code NOT_ALLOCATED
+     - ``top_mutant``, ``top_slots``
+   * - ``error_not_merged``
+     - error code NOT_MERGED
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_past_round``
+     - error code PAST_ROUND
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_queue_full``
+     - error code QUEUE_FULL
+     - ``top_mutant``, ``top_static_a``
+   * - ``error_unsupported``
+     - error code UNSUPPORTED (variant B)
+     - ``top_static_b`` is meant to hit it
+
+Packets and erased rounds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - cover point
+     - shows
+     - test that hits it
+   * - ``packet_bad_crc``
+     - a packet dropped for a wrong CRC
+     - ``top_mutant``, ``top_replay_erased_a``
+   * - ``packet_stray``
+     - a stray packet dropped
+     - ``top_reset``, ``top_smoke``
+   * - ``packet_duplicate``
+     - a duplicate packet dropped
+     - ``top_regs_traffic_a`` is meant to hit it
+   * - ``packet_late``
+     - a late packet dropped
+     - ``top_regs_traffic_a`` is meant to hit it
+   * - ``packet_replay_request``
+     - a replay request sent on the replay port
+     - ``top_missing_erased_a``, ``top_mutant``
+   * - ``packet_replayed``
+     - a packet with the replay flag taken on the syndrome port
+     - ``top_mutant``, ``top_static_a``
+   * - ``packet_erased_at_deadline``
+     - a tile-round erased by the link at the replay deadline
+     - ``top_missing_erased_a``, ``top_replay_erased_a``
+   * - ``packet_replay_queue_full``
+     - a replay request dropped because the replay queue is full
+     - not hit: only the link unit test ``link_random`` fills the queue
+   * - ``round_erased_raw_log``
+     - a tile-round erased by the builder for an uncorrectable raw log word
+     - ``top_raw_double_a``
+
+Faults and RAM errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A RAM read counts as corrected or uncorrectable when the ECC event of its RAM
+kind is raised. Scrub reads count too. The raw log and the detector ring share
+one bank per tile and are told apart by the ring bit of the bank address. The
+node tables, engine queues and peeling queues of the seam decoders count with
+those of the tile decoders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - cover point
+     - shows
+     - test that hits it
+   * - ``fault_window_abort``
+     - fault record WINDOW_ABORT
+     - ``top_aborts``, ``top_seam_abort_pending``
+   * - ``fault_log_uncorrectable``
+     - fault record LOG_UNCORRECTABLE
+     - ``top_raw_double_a``
+   * - ``fault_ring_uncorrectable``
+     - fault record RING_UNCORRECTABLE
+     - ``top_detector_double_a``, ``top_restart_split``
+   * - ``fault_engine_uncorrectable``
+     - fault record ENGINE_UNCORRECTABLE
+     - ``top_node_double_a``, ``top_restart_peel``
+   * - ``fault_seam_abort``
+     - fault record SEAM_ABORT
+     - ``top_seam_abort_pending``, ``top_seam_double``
+   * - ``fault_readout_erased``
+     - fault record READOUT_ERASED
+     - ``top_readout_erased_a``
+   * - ``fault_split_erased``
+     - fault record SPLIT_ERASED
+     - ``top_split_erased``
+   * - ``fault_alloc_erased``
+     - fault record ALLOC_ERASED
+     - not hit: the frame unit does not log it yet
+   * - ``ram_raw_corrected``
+     - a corrected read of a tile bank's raw log
+     - ``top_upset_raw_a``
+   * - ``ram_raw_uncorrectable``
+     - an uncorrectable read of a tile bank's raw log
+     - ``top_raw_double_a``
+   * - ``ram_detector_corrected``
+     - a corrected read of a tile bank's detector ring
+     - ``top_upset_det_a``
+   * - ``ram_detector_uncorrectable``
+     - an uncorrectable read of a tile bank's detector ring
+     - ``top_detector_double_a``, ``top_restart_split``
+   * - ``ram_seam_store_corrected``
+     - a corrected read of the seam store
+     - ``top_upset_seam``
+   * - ``ram_seam_store_uncorrectable``
+     - an uncorrectable read of the seam store
+     - ``top_seam_double``
+   * - ``ram_node_table_corrected``
+     - a corrected read of a node table
+     - ``top_upset_node_a``, ``top_upset_seam``
+   * - ``ram_node_table_uncorrectable``
+     - an uncorrectable read of a node table
+     - ``top_node_double_a``
+   * - ``ram_engine_queue_corrected``
+     - a corrected read of an engine queue (list or parked)
+     - ``top_upset_queue_a``, ``top_upset_seam``
+   * - ``ram_engine_queue_uncorrectable``
+     - an uncorrectable read of an engine queue
+     - not hit: no test plants a double-bit upset there
+   * - ``ram_peel_queue_corrected``
+     - a corrected read of a peeling queue
+     - ``top_upset_peel_a``, ``top_upset_seam``
+   * - ``ram_peel_queue_uncorrectable``
+     - an uncorrectable read of a peeling queue
+     - ``top_restart_peel``
+
+Merges and windows
+~~~~~~~~~~~~~~~~~~
+
+The merge corner cases are taken from the active layout record of each tile.
+A merge starts when the current round reaches its round S, and a replay is
+outstanding from the request on the replay port until the tile's replayed
+packet arrives or the link erases a round of the tile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - cover point
+     - shows
+     - test that hits it
+   * - ``merge_replay_outstanding``
+     - a merge starts while a replay of a member tile is outstanding
+     - not hit by ``top_merge_replay``
+   * - ``merge_erased_first_round``
+     - round S of a merged tile erased by the link
+     - not hit by ``top_merge_erased_first``
+   * - ``split_at_distance``
+     - a split at round E = S + d of the tile's distance
+     - not hit by ``top_split_at_d``
+   * - ``merge_back_to_back_neighbours``
+     - a tile merged with a second neighbour at most one round after its split from the first
+     - not hit by ``top_merge_east_edge``
+   * - ``four_merges_live``
+     - all eight tiles in merges past their round S at once
+     - ``top_review_r7``
+   * - ``hold_asserted``
+     - hold_logical_clock_o rises
+     - ``top_missing_erased_a``, ``top_soft_late_a``
+   * - ``window_late``
+     - a window becomes late
+     - ``top_aborts``, ``top_soft_late_a``
+   * - ``window_aborted``
+     - a window aborted
+     - ``top_aborts``, ``top_seam_abort_pending``
+   * - ``window_restarted``
+     - a window decoded again after an uncorrectable word
+     - ``top_detector_double_a``, ``top_restart_split``
+   * - ``reset_mid_traffic``
+     - rst_ni asserted while the round timer runs
+     - ``top_reset``
+
+A chain that crosses a commit boundary and a seam at once has no cover point,
+because no signal at the top level or in a bound checker marks it. The test
+``top_chain_commit_seam`` plants such a chain, and its commit records and
+outcomes are checked against the reference model.
