@@ -62,6 +62,15 @@ Weaknesses found by tests and reasoning
 
    * - item
      - reason
+   * - cover points not hit
+     - ``make coverage`` fails while a cover point of the test plan is not
+       hit. The merge corner cases ``merge_replay_outstanding``,
+       ``merge_erased_first_round``, ``split_at_distance`` and
+       ``merge_back_to_back_neighbours`` were not hit by the tests written for
+       them, which pass, so the cover points or the tests must be checked
+       against the timing of the active layout records. No top-level test
+       fills the replay queue or plants a double-bit upset in an engine
+       queue, and the frame unit does not log ``FAULT_ALLOC_ERASED`` yet.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
