@@ -114,6 +114,15 @@ Weaknesses found by tests and reasoning
        out of ``make formal`` through ``FORMAL_KNOWN_FAILING``. On the product
        configuration the chain bound and the cluster parities are checked in
        simulation only.
+   * - cover points not hit
+     - ``make coverage`` fails while a cover point of the test plan is not
+       hit. The merge corner cases ``merge_replay_outstanding``,
+       ``merge_erased_first_round``, ``split_at_distance`` and
+       ``merge_back_to_back_neighbours`` were not hit by the tests written for
+       them, which pass, so the cover points or the tests must be checked
+       against the timing of the active layout records. No top-level test
+       fills the replay queue or plants a double-bit upset in an engine
+       queue. ``fault_alloc_erased`` is hit only by ``top_alloc_erased_merge``.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
