@@ -17,8 +17,15 @@ module psc_formal_commit
     input logic         layout_sched_measure_valid_i,
     input round_t       layout_sched_measure_round_i,
 
+    input logic      cmd_tile_alloc_valid_i,
+    input round_t    cmd_tile_alloc_round_i,
+    input distance_t cmd_tile_alloc_distance_i,
+
     input logic   merge_tile_split_valid_i,
     input round_t merge_tile_split_round_i,
+
+    input round_t seam_tile_cover_round_i,
+    input logic   sched_tile_rebuild_grant_i,
 
     input logic sched_dec_job_ready_i,
 
@@ -44,8 +51,8 @@ module psc_formal_commit
   logic         [LAYER_COUNT_W-1:0] tile_sched_head_commit_layers;
   logic                             tile_sched_head_final;
   round_t                           tile_sched_committed_round;
-  round_t                           tile_sched_queued_commit_end;
-  round_t                           tile_sched_queued_last_round;
+  logic                             tile_seam_cover_found;
+  round_t                           tile_seam_cover_last;
   logic                             sched_build_rebuild_valid;
   rebuild_req_t                     sched_build_rebuild;
   round_t                           sched_link_released_round;
@@ -67,6 +74,9 @@ module psc_formal_commit
       .build_sched_released_round_i   (build_sched_released_round_i),
       .layout_sched_measure_valid_i   (layout_sched_measure_valid_i),
       .layout_sched_measure_round_i   (layout_sched_measure_round_i),
+      .cmd_tile_alloc_valid_i         (cmd_tile_alloc_valid_i),
+      .cmd_tile_alloc_round_i         (cmd_tile_alloc_round_i),
+      .cmd_tile_alloc_distance_i      (cmd_tile_alloc_distance_i),
       .merge_tile_split_valid_i       (merge_tile_split_valid_i),
       .merge_tile_split_round_i       (merge_tile_split_round_i),
       .sched_dec_job_valid_o          (sched_dec_job_valid),
@@ -81,10 +91,12 @@ module psc_formal_commit
       .tile_sched_head_commit_layers_o(tile_sched_head_commit_layers),
       .tile_sched_head_final_o        (tile_sched_head_final),
       .tile_sched_committed_round_o   (tile_sched_committed_round),
-      .tile_sched_queued_commit_end_o (tile_sched_queued_commit_end),
-      .tile_sched_queued_last_round_o (tile_sched_queued_last_round),
+      .seam_tile_cover_round_i        (seam_tile_cover_round_i),
+      .tile_seam_cover_found_o        (tile_seam_cover_found),
+      .tile_seam_cover_last_o         (tile_seam_cover_last),
       .sched_build_rebuild_valid_o    (sched_build_rebuild_valid),
       .sched_build_rebuild_o          (sched_build_rebuild),
+      .sched_tile_rebuild_grant_i     (sched_tile_rebuild_grant_i),
       .build_sched_rebuilt_valid_i    (build_sched_rebuilt_valid_i),
       .build_sched_rebuilt_failed_i   (build_sched_rebuilt_failed_i),
       .sched_link_released_round_o    (sched_link_released_round),
