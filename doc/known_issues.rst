@@ -49,25 +49,12 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
 
    * - test
      - reason
-   * - ``top_alloc_erased_merge``
-     - With every round before the merge start dropped, FRAME replies give a
-       committed-through round of A - 2 instead of A - 1, the frame is not
-       marked untrusted, the merge and readout outcomes are trusted, and no
-       ``FAULT_ALLOC_ERASED`` record is logged. This is the erased allocation
-       event item above.
-   * - ``top_late_unstarted``
-     - A two-round patch from A = 28 whose packet A is dropped, with
-       ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
-       hold stays low until round A is erased and built (1,363 cycles seen
-       low while a window was late). This is the late flag issue below.
-   * - ``top_seam_rebuild``
-     - A double-bit upset in the detector row header of tile 1 round S,
-       placed after its tile windows have read it, aborts the seam window
-       (``FAULT_SEAM_ABORT``) instead of a rebuild and a second decode. This is
-       the rebuild for a seam window above. The test expects the record
-       ``FAULT_RING_UNCORRECTABLE`` to name tile 1, whose word was lost, and
-       the seam window's first round; the specification does not yet say
-       which tile a seam window's record names.
+   * - ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
+       ``top_seam_late_owner``, ``top_seam_soft``, ``top_backlog_short``,
+       ``top_backlog``, ``top_recovery_short_a``, ``top_recovery_a``
+     - Their vectors hold seam-edge ties that the reference model now breaks
+       by the facing detector, and the tile decoder does not yet (the
+       seam-edge rank item above).
 
 Weaknesses found by tests and reasoning
 ---------------------------------------

@@ -322,8 +322,7 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
 # turns late
 # top_seam_rebuild: a seam window that reads an uncorrectable detector-ring word is aborted
 TOP_KNOWN_FAILING := top_seam_tie_d3 top_merge_back_to_back top_seam_late_owner \
-  top_backlog_short top_backlog top_recovery_short_a top_recovery_a top_seam_soft \
-  top_alloc_erased_merge top_late_unstarted top_seam_rebuild
+  top_backlog_short top_backlog top_recovery_short_a top_recovery_a top_seam_soft
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
