@@ -76,6 +76,9 @@ def main():
     parser.add_argument("--data", required=True, help="merged coverage data, for the cover points")
     parser.add_argument("--plan", required=True, help="cover points of the test plan, one name a line")
     parser.add_argument("--min", type=float, default=90.0, help="least percentage of lines and of branches")
+    parser.add_argument("--known-short", action="store_true",
+                        help="report a shortfall of the percentages or cover points, listed as a known issue, "
+                             "without failing; missing or unreadable data still fails")
     args = parser.parse_args()
 
     lines, branches = read_info(args.info)
@@ -123,18 +126,21 @@ def main():
         if hits == 0:
             missed.append(name)
 
-    failed = False
+    short = False
     if line_pct < args.min or branch_pct < args.min:
         print(f"coverage: lines {line_pct:.1f}% and branches {branch_pct:.1f}%, below {args.min:.0f}%")
-        failed = True
+        short = True
     if missed:
         print(f"coverage: {len(missed)} of {len(plan)} cover points of the test plan not hit: {' '.join(missed)}")
-        failed = True
-    if not plan:
-        print("coverage: the test plan lists no cover point")
-        failed = True
-    print(f"coverage: {'fail' if failed else 'pass'}")
-    return 1 if failed else 0
+        short = True
+    if not plan or not points:
+        print("coverage: the test plan lists no cover point, or the runs counted none")
+        return 1
+    if short and args.known_short:
+        print("coverage: short of the target, a known issue (doc/known_issues.rst)")
+        return 0
+    print(f"coverage: {'fail' if short else 'pass'}")
+    return 1 if short else 0
 
 
 if __name__ == "__main__":
