@@ -18,6 +18,7 @@ module psc_peel
     input dec_job_t                    engine_peel_job_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input layer_tag_t [MAX_LAYERS-1:0] engine_peel_tags_i,
+    input logic [MAX_LAYERS-1:0][MAX_HCOLS-1:0] engine_peel_facing_i,
 
     // Defect stream
     input  logic       engine_peel_defect_valid_i,
@@ -65,6 +66,11 @@ module psc_peel
   localparam int unsigned EdgeSlots = 1 << EDGE_IDX_W;
   // Mark of a node reached by the search pass, a parent edge value no tree uses
   localparam logic [EDGE_IDX_W-1:0] ParentEdgeSearch = 3'd6;
+  // Root rank classes of a boundary edge
+  localparam int unsigned RankClassW = 2;
+  localparam logic [RankClassW-1:0] RankFacingSet = 2'd0;
+  localparam logic [RankClassW-1:0] RankOther = 2'd1;
+  localparam logic [RankClassW-1:0] RankFacingClear = 2'd2;
 
   // Node table read in flight
   typedef struct packed {
@@ -97,6 +103,7 @@ module psc_peel
   logic [EDGE_IDX_W-1:0] root_edge_q;
   logic root_boundary_q;
   logic boundary_found_q;
+  logic [RankClassW-1:0] boundary_class_q;
   node_addr_t boundary_node_q;
   logic [EDGE_IDX_W-1:0] boundary_edge_q;
   logic [QUEUE_ADDR_W-1:0] head_q;
@@ -159,12 +166,21 @@ module psc_peel
   logic [EDGE_IDX_W-1:0] node_parent_edge_f2_q;
   logic [NODE_EDGES-1:0] node_full_f2_q;
   logic [QUEUE_ADDR_W-1:0] node_index_f2_q;
+  logic node_facing_layer_f2_q;
+  logic [MAX_HCOLS-1:0] node_facing_f2_q;
   logic [NODE_EDGES-1:0] node_sent_f2_q;
   logic [NODE_EDGES-1:0] node_read_mask_f2;
   logic [NODE_EDGES-1:0] node_remaining_f2;
   logic [NODE_EDGES-1:0] node_boundary_mask_f2;
   logic [EDGE_IDX_W-1:0] node_next_edge_f2;
   logic [EDGE_IDX_W-1:0] node_boundary_edge_f2;
+  logic [RankClassW-1:0] node_boundary_class_f2;
+  logic [NODE_EDGES-1:0] node_facing_edge_f2;
+  logic [NODE_EDGES-1:0] node_facing_set_f2;
+  logic [NODE_EDGES-1:0] node_class_mask_f2;
+  logic node_boundary_better_f2;
+  seam_phase_e node_phase_f1;
+  side_e node_side_f1;
   logic node_edge_want_f2;
   logic node_edge_accept_f2;
   logic node_done_f2;
@@ -413,6 +429,10 @@ module psc_peel
     end
   end
 
+  // Merge state of the popped node's layer
+  assign node_phase_f1 = engine_peel_tags_i[node_f1_q.layer].seam_phase;
+  assign node_side_f1 = engine_peel_tags_i[node_f1_q.layer].merged_side;
+
   // Select the candidate edges of the node in stage 2
   always_comb begin
     for (int unsigned i = 0; i < NODE_EDGES; i++) begin
@@ -433,13 +453,36 @@ module psc_peel
         node_next_edge_f2 = EDGE_IDX_W'(i);
       end
     end
+  end
+
+  // Rank the boundary edges: facing seam edges with the detector set, other edges, the rest
+  always_comb begin
+    for (int unsigned i = 0; i < NODE_EDGES; i++) begin
+      node_facing_edge_f2[i] = !SEAM_MODE && node_facing_layer_f2_q && (i != int'(EDGE_TD))
+          && (i != int'(EDGE_TU)) && (adj_far_kind[i] == FAR_SEAM);
+      node_facing_set_f2[i] = node_facing_f2_q[adj_far_node[i].hcol];
+    end
+    if ((node_boundary_mask_f2 & node_facing_edge_f2 & node_facing_set_f2) != '0) begin
+      node_boundary_class_f2 = RankFacingSet;
+      node_class_mask_f2 = node_boundary_mask_f2 & node_facing_edge_f2 & node_facing_set_f2;
+    end else if ((node_boundary_mask_f2 & ~node_facing_edge_f2) != '0) begin
+      node_boundary_class_f2 = RankOther;
+      node_class_mask_f2 = node_boundary_mask_f2 & ~node_facing_edge_f2;
+    end else begin
+      node_boundary_class_f2 = RankFacingClear;
+      node_class_mask_f2 = node_boundary_mask_f2;
+    end
     node_boundary_edge_f2 = '0;
     for (int i = NODE_EDGES - 1; i >= 0; i--) begin
-      if (node_boundary_mask_f2[i]) begin
+      if (node_class_mask_f2[i]) begin
         node_boundary_edge_f2 = EDGE_IDX_W'(i);
       end
     end
   end
+
+  assign node_boundary_better_f2 = node_done_f2 && !rebuild_q && (node_boundary_mask_f2 != '0)
+      && (!boundary_found_q || ({node_boundary_class_f2, node_f2_q, node_boundary_edge_f2}
+      < {boundary_class_q, boundary_node_q, boundary_edge_q}));
 
   assign node_edge_want_f2 = (state_q == PEEL_SEARCH) && adj_valid && (node_remaining_f2 != '0);
   assign node_done_f2 = (state_q == PEEL_SEARCH) && adj_valid
@@ -453,6 +496,9 @@ module psc_peel
       node_parent_edge_f2_q <= node_parent_edge_f1_q;
       node_full_f2_q <= node_full_f1_q;
       node_index_f2_q <= node_index_f1_q;
+      node_facing_layer_f2_q <= (node_phase_f1 != SEAM_NONE)
+          && (((node_side_f1 == SIDE_NORTH) || (node_side_f1 == SIDE_SOUTH)) != (GRAPH == GRAPH_X));
+      node_facing_f2_q <= engine_peel_facing_i[node_f1_q.layer];
       node_sent_f2_q <= '0;
     end else if (node_edge_accept_f2) begin
       node_sent_f2_q[node_next_edge_f2] <= 1'b1;
@@ -674,9 +720,7 @@ module psc_peel
           end
           reads_pending_q <= reads_pending_q + ReadCountW'(read_accept)
               - ReadCountW'(rsp_valid_r0_q);
-          if (node_done_f2 && !rebuild_q && (node_boundary_mask_f2 != '0) && (!boundary_found_q
-              || ({node_f2_q, node_boundary_edge_f2}
-              < {boundary_node_q, boundary_edge_q}))) begin
+          if (node_boundary_better_f2) begin
             boundary_found_q <= 1'b1;
           end
         end
@@ -704,9 +748,8 @@ module psc_peel
       root_node_q <= boundary_node_q;
       root_edge_q <= boundary_edge_q;
     end
-    if (node_done_f2 && !rebuild_q && (node_boundary_mask_f2 != '0) && (!boundary_found_q
-        || ({node_f2_q, node_boundary_edge_f2}
-        < {boundary_node_q, boundary_edge_q}))) begin
+    if (node_boundary_better_f2) begin
+      boundary_class_q <= node_boundary_class_f2;
       boundary_node_q <= node_f2_q;
       boundary_edge_q <= node_boundary_edge_f2;
     end

@@ -25,8 +25,12 @@ module psc_peel_checker
     input correction_t peel_trace_o,
     input logic        peel_engine_done_o,
     input logic        peel_engine_uncorrectable_o,
+    input layer_tag_t [MAX_LAYERS-1:0] engine_peel_tags_i,
+    input logic [MAX_LAYERS-1:0][MAX_HCOLS-1:0] engine_peel_facing_i,
 
     // Internal state
+    input logic                         graph_x,
+    input logic                         seam_mode,
     input logic                         idle,
     input logic                         searching,
     input logic                         fail,
@@ -55,6 +59,7 @@ module psc_peel_checker
     input logic       [ NODE_EDGES-1:0] node_full,
     input logic       [ NODE_EDGES-1:0] adj_exists,
     input far_kind_e  [ NODE_EDGES-1:0] adj_far_kind,
+    input node_t      [ NODE_EDGES-1:0] adj_far_node,
     input logic                         node_valid,
     input logic       [QUEUE_ADDR_W-1:0] node_index,
     input logic       [ EDGE_IDX_W-1:0] node_parent_edge,
@@ -175,14 +180,36 @@ module psc_peel_checker
   // Trees
   //--------------------------------------------------------------------------------------------
 
-  // Find the node's first grown boundary edge
+  // Find the node's grown boundary edge of the lowest rank {class, node, edge}. Class 0 is a
+  // spacelike seam edge of the graph that the layer's merge does not measure, into a facing node
+  // whose detector is set, class 2 the same with the detector clear, class 1 every other edge.
   always_comb begin
+    logic [LAYER_W-1:0] layer;
+    seam_phase_e phase;
+    side_e side;
+    logic other;
+    int rank_class;
+    int key;
+    layer = node[NODE_ADDR_W-1-:LAYER_W];
+    phase = engine_peel_tags_i[layer].seam_phase;
+    side = engine_peel_tags_i[layer].merged_side;
+    other = !seam_mode && (phase != SEAM_NONE)
+        && (((side == SIDE_NORTH) || (side == SIDE_SOUTH)) != graph_x);
+    rank_class = 1;
+    key = 0;
     boundary_here = 1'b0;
     boundary_key  = 0;
-    for (int k = NODE_EDGES - 1; k >= 0; k--) begin
+    for (int k = 0; k < NODE_EDGES; k++) begin
       if (adj_exists[k] && (adj_far_kind[k] != FAR_NODE) && node_full[k]) begin
-        boundary_here = 1'b1;
-        boundary_key  = int'({node, 3'(k)});
+        rank_class = 1;
+        if (other && (k != int'(EDGE_TD)) && (k != int'(EDGE_TU)) && (adj_far_kind[k] == FAR_SEAM)) begin
+          rank_class = engine_peel_facing_i[layer][adj_far_node[k].hcol] ? 0 : 2;
+        end
+        key = (rank_class << (NODE_ADDR_W + EDGE_IDX_W)) | int'({node, 3'(k)});
+        if (!boundary_here || (key < boundary_key)) begin
+          boundary_here = 1'b1;
+          boundary_key  = key;
+        end
       end
     end
   end
@@ -242,14 +269,15 @@ module psc_peel_checker
               min_found
           );
         if (min_found) begin
-          assert (int'({boundary_node, boundary_edge}) == min_key)
+          assert (int'({boundary_node, boundary_edge}) == (min_key & ((1 << (NODE_ADDR_W + 3)) - 1)))
           else
             $error(
-                "peel: boundary root %h.%0d, expected %h.%0d",
+                "peel: boundary root %h.%0d, expected %h.%0d of class %0d",
                 boundary_node,
                 boundary_edge,
-                min_key >> 3,
-                min_key & 7
+                (min_key >> 3) & ((1 << NODE_ADDR_W) - 1),
+                min_key & 7,
+                min_key >> (NODE_ADDR_W + 3)
             );
         end
       end
@@ -342,6 +370,10 @@ bind psc_peel psc_peel_checker u_psc_peel_checker (
     .peel_trace_o               (peel_trace_o),
     .peel_engine_done_o         (peel_engine_done_o),
     .peel_engine_uncorrectable_o(peel_engine_uncorrectable_o),
+    .engine_peel_tags_i         (engine_peel_tags_i),
+    .engine_peel_facing_i       (engine_peel_facing_i),
+    .graph_x                    (GRAPH == GRAPH_X),
+    .seam_mode                  (SEAM_MODE),
     .idle                       (state_q == PEEL_IDLE),
     .searching                  (state_q == PEEL_SEARCH),
     .fail                       (fail),
@@ -370,6 +402,7 @@ bind psc_peel psc_peel_checker u_psc_peel_checker (
     .node_full                  (node_full_f2_q),
     .adj_exists                 (adj_exists),
     .adj_far_kind               (adj_far_kind),
+    .adj_far_node               (adj_far_node),
     .node_valid                 (adj_valid),
     .node_index                 (node_index_f2_q),
     .node_parent_edge           (node_parent_edge_f2_q),

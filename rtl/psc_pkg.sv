@@ -352,6 +352,12 @@ package psc_pkg;
     logic [ROW_WORD_W-1:0] word;
   } row_req_t;
 
+  // Read of the seam owner's word 15 by the partner tile's decoder
+  typedef struct packed {
+    tile_t tile;
+    logic [SLOT_W-1:0] slot;
+  } peer_req_t;
+
   typedef struct packed {
     logic uncorrectable;
     logic [WORD_W-1:0] data;

@@ -83,6 +83,10 @@ module psc_seam_decoder
     end
   end
 
+  // Owner word port, unused in seam mode
+  logic peer_req_valid;
+  peer_req_t peer_req;
+
   psc_seam_reader u_reader (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -116,6 +120,11 @@ module psc_seam_decoder
       .dec_store_req_o       (row_req),
       .store_dec_rsp_valid_i (row_rsp_valid),
       .store_dec_rsp_i       (row_rsp),
+      .dec_peer_req_valid_o  (peer_req_valid),
+      .peer_dec_req_ready_i  (1'b0),
+      .dec_peer_req_o        (peer_req),
+      .peer_dec_rsp_valid_i  (1'b0),
+      .peer_dec_rsp_i        ('0),
       .dec_sched_done_valid_o(seam_sched_done_valid_o),
       .sched_dec_done_ready_i(sched_seam_done_ready_i),
       .dec_sched_done_o      (seam_sched_done_o),
@@ -134,6 +143,6 @@ module psc_seam_decoder
   );
 
   logic unused_seam_xor;
-  assign unused_seam_xor = ^{seam_xor_valid, seam_xor};
+  assign unused_seam_xor = ^{seam_xor_valid, seam_xor, peer_req_valid, peer_req};
 
 endmodule

@@ -22,6 +22,13 @@ module psc_tile_decoder
     input  logic     store_dec_rsp_valid_i,
     input  row_rsp_t store_dec_rsp_i,
 
+    // Seam owner's word 15 of a split round, for a partner tile
+    output logic      dec_peer_req_valid_o,
+    input  logic      peer_dec_req_ready_i,
+    output peer_req_t dec_peer_req_o,
+    input  logic      peer_dec_rsp_valid_i,
+    input  row_rsp_t  peer_dec_rsp_i,
+
     // Results
     output logic        dec_sched_done_valid_o,
     input  logic        sched_dec_done_ready_i,
@@ -72,6 +79,7 @@ module psc_tile_decoder
   dec_status_e status;
   dec_job_t engine_job;
   layer_tag_t [MAX_LAYERS-1:0] tags;
+  logic [NUM_GRAPHS-1:0][MAX_LAYERS-1:0][MAX_HCOLS-1:0] facing;
   logic job_accept;
   logic abort;
   logic [ENGINE_ECC_SOURCES-1:0] engine_ecc_corrected;
@@ -145,8 +153,14 @@ module psc_tile_decoder
       .dec_store_req_o                (dec_store_req_o),
       .store_dec_rsp_valid_i          (store_dec_rsp_valid_i),
       .store_dec_rsp_i                (store_dec_rsp_i),
+      .dec_peer_req_valid_o           (dec_peer_req_valid_o),
+      .peer_dec_req_ready_i           (peer_dec_req_ready_i),
+      .dec_peer_req_o                 (dec_peer_req_o),
+      .peer_dec_rsp_valid_i           (peer_dec_rsp_valid_i),
+      .peer_dec_rsp_i                 (peer_dec_rsp_i),
       .job_o                          (engine_job),
       .tags_o                         (tags),
+      .facing_o                       (facing),
       .engine_peel_start_o            (peel_start),
       .engine_peel_abort_o            (peel_abort),
       .engine_peel_defect_valid_o     (defect_valid),
@@ -182,6 +196,7 @@ module psc_tile_decoder
         .engine_peel_abort_i            (peel_abort[g]),
         .engine_peel_job_i              (engine_job),
         .engine_peel_tags_i             (tags),
+        .engine_peel_facing_i           (facing[g]),
         .engine_peel_defect_valid_i     (defect_valid[g]),
         .peel_engine_defect_ready_o     (defect_ready[g]),
         .engine_peel_defect_node_i      (defect_node[g]),

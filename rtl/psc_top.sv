@@ -157,6 +157,11 @@ module psc_top
   row_req_t [NUM_TILES-1:0] dec_req;
   logic [NUM_TILES-1:0] dec_rsp_valid;
   row_rsp_t [NUM_TILES-1:0] dec_rsp;
+  logic [NUM_TILES-1:0] peer_req_valid;
+  logic [NUM_TILES-1:0] peer_req_ready;
+  peer_req_t [NUM_TILES-1:0] peer_req;
+  logic [NUM_TILES-1:0] peer_rsp_valid;
+  row_rsp_t [NUM_TILES-1:0] peer_rsp;
 
   // Store ECC events
   logic [NUM_TILES-1:0] ecc_corrected;
@@ -399,6 +404,11 @@ module psc_top
       .dec_store_req_i                    (dec_req),
       .store_dec_rsp_valid_o              (dec_rsp_valid),
       .store_dec_rsp_o                    (dec_rsp),
+      .dec_peer_req_valid_i               (peer_req_valid),
+      .store_peer_req_ready_o             (peer_req_ready),
+      .dec_peer_req_i                     (peer_req),
+      .store_peer_rsp_valid_o             (peer_rsp_valid),
+      .store_peer_rsp_o                   (peer_rsp),
       .build_store_built_valid_i          (built_valid),
       .build_store_built_i                (built),
       .dec_store_xor_valid_i              (seam_xor_valid),
@@ -567,6 +577,11 @@ module psc_top
         .dec_store_req_o        (dec_req[t]),
         .store_dec_rsp_valid_i  (dec_rsp_valid[t]),
         .store_dec_rsp_i        (dec_rsp[t]),
+        .dec_peer_req_valid_o   (peer_req_valid[t]),
+        .peer_dec_req_ready_i   (peer_req_ready[t]),
+        .dec_peer_req_o         (peer_req[t]),
+        .peer_dec_rsp_valid_i   (peer_rsp_valid[t]),
+        .peer_dec_rsp_i         (peer_rsp[t]),
         .dec_sched_done_valid_o (done_valid[t]),
         .sched_dec_done_ready_i (done_ready[t]),
         .dec_sched_done_o       (done[t]),

@@ -31,8 +31,26 @@ module psc_top_checker
     input raw_event_t                   raw_event,
     input logic                         window_end_valid,
     input logic                         window_end_ready,
-    input window_end_t                  window_end
+    input window_end_t                  window_end,
+    input logic         [NUM_TILES-1:0] peer_req_valid,
+    input logic         [NUM_TILES-1:0] peer_req_ready,
+    input peer_req_t    [NUM_TILES-1:0] peer_req,
+    input logic         [NUM_TILES-1:0] peer_rsp_valid
 );
+
+  localparam int unsigned BankReadLatency = 4;
+
+  // Owner word reads: held until taken, answered by the owner's bank a fixed time after the grant
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_peer
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      peer_req_valid[t] && !peer_req_ready[t] |=> peer_req_valid[t] && $stable(peer_req[t]));
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      peer_req_valid[t] |-> peer_req[t].tile != tile_t'(t));
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      peer_req_valid[t] && peer_req_ready[t] |-> ##BankReadLatency peer_rsp_valid[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      peer_rsp_valid[t] |-> $past(peer_req_valid[t] && peer_req_ready[t], BankReadLatency));
+  end
 
   // Ports stay closed until the sweep ends
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -131,5 +149,9 @@ bind psc_top psc_top_checker u_checker (
     .raw_event(raw_event),
     .window_end_valid(window_end_valid),
     .window_end_ready(window_end_ready),
-    .window_end(window_end)
+    .window_end(window_end),
+    .peer_req_valid(peer_req_valid),
+    .peer_req_ready(peer_req_ready),
+    .peer_req(peer_req),
+    .peer_rsp_valid(peer_rsp_valid)
 );

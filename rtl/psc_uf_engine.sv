@@ -25,9 +25,17 @@ module psc_uf_engine
     input  logic     store_dec_rsp_valid_i,
     input  row_rsp_t store_dec_rsp_i,
 
+    // Seam owner's word 15 of a split round
+    output logic      dec_peer_req_valid_o,
+    input  logic      peer_dec_req_ready_i,
+    output peer_req_t dec_peer_req_o,
+    input  logic      peer_dec_rsp_valid_i,
+    input  row_rsp_t  peer_dec_rsp_i,
+
     // Window fields for the peel units
-    output dec_job_t                    job_o,
-    output layer_tag_t [MAX_LAYERS-1:0] tags_o,
+    output dec_job_t                                             job_o,
+    output layer_tag_t [MAX_LAYERS-1:0]                          tags_o,
+    output logic       [NUM_GRAPHS-1:0][MAX_LAYERS-1:0][MAX_HCOLS-1:0] facing_o,
 
     // Peel units, one per graph
     output logic       [NUM_GRAPHS-1:0] engine_peel_start_o,
@@ -91,7 +99,9 @@ module psc_uf_engine
 
   // The reader reads nothing of the job in its start cycle, so the held job serves it and the
   // start strobe stays off its job-dependent logic
-  psc_uf_reader u_reader (
+  psc_uf_reader #(
+      .SEAM_MODE(SEAM_MODE)
+  ) u_reader (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .start_i              (job_start),
@@ -105,7 +115,13 @@ module psc_uf_engine
       .dec_store_req_o      (dec_store_req_o),
       .store_dec_rsp_valid_i(store_dec_rsp_valid_i),
       .store_dec_rsp_i      (store_dec_rsp_i),
+      .dec_peer_req_valid_o (dec_peer_req_valid_o),
+      .peer_dec_req_ready_i (peer_dec_req_ready_i),
+      .dec_peer_req_o       (dec_peer_req_o),
+      .peer_dec_rsp_valid_i (peer_dec_rsp_valid_i),
+      .peer_dec_rsp_i       (peer_dec_rsp_i),
       .tags_o               (tags),
+      .facing_o             (facing_o),
       .det_valid_o          (det_valid),
       .det_index_o          (det_index),
       .det_data_o           (det_data),

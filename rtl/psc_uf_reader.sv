@@ -3,7 +3,9 @@
 module psc_uf_reader
   import psc_pkg::*;
   import psc_uf_pkg::*;
-(
+#(
+    parameter bit SEAM_MODE = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,12 +24,22 @@ module psc_uf_reader
     input  logic     store_dec_rsp_valid_i,
     input  row_rsp_t store_dec_rsp_i,
 
+    // Seam owner's word 15 of a split round, read by the partner tile
+    output logic      dec_peer_req_valid_o,
+    input  logic      peer_dec_req_ready_i,
+    output peer_req_t dec_peer_req_o,
+    input  logic      peer_dec_rsp_valid_i,
+    input  row_rsp_t  peer_dec_rsp_i,
+
     // Layer tags and detector words
     output layer_tag_t [ MAX_LAYERS-1:0] tags_o,
     output logic       [ NUM_GRAPHS-1:0] det_valid_o,
     output logic       [DET_INDEX_W-1:0] det_index_o,
     output logic       [     WORD_W-1:0] det_data_o,
     output logic                         rows_done_o,
+
+    // Facing detectors of the other graph in merged rounds, closed in round E
+    output logic [NUM_GRAPHS-1:0][MAX_LAYERS-1:0][MAX_HCOLS-1:0] facing_o,
 
     // Zero-weight scan, one layer at a time
     output logic                   scan_valid_o,
@@ -40,12 +52,15 @@ module psc_uf_reader
   localparam int unsigned OutW = $clog2(ROW_OUTSTANDING + 1);
   localparam int unsigned PtrW = $clog2(ROW_OUTSTANDING);
   localparam int unsigned ErasureW = ERASURE_WORDS * WORD_W;
+  localparam int unsigned GridCols = 4;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     RQ_IDLE,
     RQ_HEADERS,
     RQ_DET,
     RQ_DET_WAIT,
+    RQ_PEER_SELECT,
+    RQ_PEER_WAIT,
     RQ_SCAN_SELECT,
     RQ_SCAN_FETCH,
     RQ_SCAN_WAIT,
@@ -68,6 +83,10 @@ module psc_uf_reader
   logic scan_finished_q;
   logic [NUM_GRAPHS-1:0] scan_acked_q;
   logic [ErasureW-1:0] erasure_q;
+  logic [NUM_GRAPHS-1:0][MAX_LAYERS-1:0][MAX_HCOLS-1:0] facing_det_q;
+  logic [MAX_LAYERS-1:0][MAX_HCOLS-1:0] closure_q;
+  logic peer_req_valid_q;
+  logic peer_wait_q;
 
   pending_t [ROW_OUTSTANDING-1:0] pending_q;
   logic [PtrW-1:0] pending_head_q;
@@ -88,6 +107,11 @@ module psc_uf_reader
   logic [MAX_LAYERS-1:0] need_scan;
   logic [MAX_LAYERS-1:0] scan_candidates;
   logic [LAYER_W-1:0] next_scan;
+  logic [MAX_LAYERS-1:0] split_owner;
+  logic [MAX_LAYERS-1:0] split_partner;
+  logic [MAX_LAYERS-1:0] peer_candidates;
+  logic [LAYER_W-1:0] next_peer;
+  tile_t peer_tile;
   logic [HCOL_W-1:0] hcol_last;
   logic [DET_STRIDE-1:0] hcol_mask;
   pending_t head;
@@ -141,6 +165,54 @@ module psc_uf_reader
       end
     end
   end
+
+  // Split rounds whose facing detectors take the seam readouts, from the own or the owner's row
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      logic split;
+      split = !SEAM_MODE && (LAYER_COUNT_W'(l) < job_i.num_layers)
+          && (header_q[l].tag.seam_phase == SEAM_SPLIT) && !header_q[l].tag.erased;
+      split_owner[l] = split && header_q[l].tag.seam_owner;
+      split_partner[l] = split && !header_q[l].tag.seam_owner;
+      peer_candidates[l] = split_partner[l] && (LAYER_COUNT_W'(l) >= layer_q);
+    end
+    next_peer = '0;
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      if (peer_candidates[l]) begin
+        next_peer = LAYER_W'(l);
+      end
+    end
+  end
+
+  // Owner tile: west of a partner on a ZZ seam, north of it on an XX seam
+  assign peer_tile = (header_q[next_peer].tag.merged_side == SIDE_NORTH)
+      ? job_i.tile - tile_t'(GridCols) : job_i.tile - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_req_valid_q <= 1'b0;
+      peer_wait_q <= 1'b0;
+    end else begin
+      if ((state_q == RQ_PEER_SELECT) && (peer_candidates != '0) && !stop_i) begin
+        peer_req_valid_q <= 1'b1;
+      end else if (peer_dec_req_ready_i) begin
+        peer_req_valid_q <= 1'b0;
+      end
+      if (peer_req_valid_q && peer_dec_req_ready_i) begin
+        peer_wait_q <= 1'b1;
+      end else if (peer_dec_rsp_valid_i) begin
+        peer_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == RQ_PEER_SELECT) && (peer_candidates != '0)) begin
+      dec_peer_req_o <= '{tile: peer_tile, slot: job_i.first_round[SLOT_W-1:0] + SLOT_W'(next_peer)};
+    end
+  end
+
+  assign dec_peer_req_valid_o = peer_req_valid_q;
 
   // Lowest row word still to read in this layer
   always_comb begin
@@ -254,16 +326,47 @@ module psc_uf_reader
     return mask;
   endfunction
 
+  // Seam readouts k' and k' + 1 of each facing node h, with k' = 2h or 2h + 1 by row and graph
+  function automatic logic [MAX_HCOLS-1:0] seam_closure(input logic [WORD_W-1:0] word,
+                                                        input side_e side, input logic distance_odd,
+                                                        input logic [DET_STRIDE-1:0] hcols);
+    logic [MAX_HCOLS-1:0] closure;
+    logic other_x;
+    logic row_odd;
+    logic odd;
+    other_x = (side == SIDE_EAST) || (side == SIDE_WEST);
+    row_odd = ((side == SIDE_EAST) || (side == SIDE_SOUTH)) && distance_odd;
+    odd = row_odd ^ other_x;
+    for (int h = 0; h < MAX_HCOLS; h++) begin
+      closure[h] = hcols[h] && (odd ? (word[SEAM_ROW_DET+2*h+1] ^ word[SEAM_ROW_DET+2*h+2])
+          : (word[SEAM_ROW_DET+2*h] ^ word[SEAM_ROW_DET+2*h+1]));
+    end
+    return closure;
+  endfunction
+
+  // Fold the facing row's byte of a detector word
+  function automatic logic [MAX_HCOLS-1:0] facing_byte(input logic [WORD_W-1:0] word);
+    logic [MAX_HCOLS-1:0] bits;
+    bits = '0;
+    for (int b = 0; b < 4; b++) begin
+      bits |= word[DET_STRIDE*b+:MAX_HCOLS];
+    end
+    return bits;
+  endfunction
+
   // Take each response in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     logic [2:0] det_word;
     logic [ROW_WORD_W-1:0] erasure_word;
     logic graph;
     logic [WORD_W-1:0] data;
+    logic [WORD_W-1:0] facing_bits;
     if (!rst_ni) begin
       header_q <= '0;
       headers_in_q <= '0;
       erasure_q <= '0;
+      facing_det_q <= '0;
+      closure_q <= '0;
       det_valid_q <= '0;
       det_index_q <= '0;
       det_data_q <= '0;
@@ -271,6 +374,8 @@ module psc_uf_reader
       det_valid_q <= '0;
       if (start_i && (state_q == RQ_IDLE)) begin
         headers_in_q <= '0;
+        facing_det_q <= '0;
+        closure_q <= '0;
       end
       if ((state_q == RQ_SCAN_SELECT) && (scan_candidates != '0)) begin
         erasure_q <= '0;
@@ -292,6 +397,18 @@ module psc_uf_reader
           end
           det_valid_q[graph] <= 1'b1;
           det_index_q <= {head.layer, det_word[1:0]};
+          facing_bits = data & det_mask(
+              det_word[1:0], job_i.distance, hcol_mask
+          ) & facing_mask(
+              header_q[head.layer].tag.seam_phase,
+              header_q[head.layer].tag.merged_side,
+              graph,
+              det_word[1:0],
+              job_i.distance
+          );
+          if (!SEAM_MODE && (facing_bits != '0)) begin
+            facing_det_q[graph][head.layer] <= facing_byte(facing_bits);
+          end
           det_data_q <= data & det_mask(
               det_word[1:0], job_i.distance, hcol_mask
           ) & ~facing_mask(
@@ -303,12 +420,25 @@ module psc_uf_reader
           );
         end else if (head.word < ROW_WORD_W'(ROW_WORD_SEAM)) begin
           erasure_q[WORD_W*int'(erasure_word)+:WORD_W] <= data;
+        end else if (!SEAM_MODE) begin
+          closure_q[head.layer] <= seam_closure(
+              data, header_q[head.layer].tag.merged_side, job_i.distance[0], hcol_mask
+          );
         end
+      end
+      if ((state_q == RQ_PEER_WAIT) && peer_dec_rsp_valid_i && !peer_dec_rsp_i.uncorrectable) begin
+        closure_q[layer_q[LAYER_W-1:0]] <= seam_closure(
+            peer_dec_rsp_i.data,
+            header_q[layer_q[LAYER_W-1:0]].tag.merged_side,
+            job_i.distance[0],
+            hcol_mask
+        );
       end
     end
   end
 
-  assign row_error_o = store_dec_rsp_valid_i && store_dec_rsp_i.uncorrectable
+  assign row_error_o = ((store_dec_rsp_valid_i && store_dec_rsp_i.uncorrectable)
+      || (peer_dec_rsp_valid_i && peer_dec_rsp_i.uncorrectable))
       && (state_q != RQ_DRAIN) && (state_q != RQ_IDLE);
 
   // Request sequence: headers, detector words, then erasure words of each scanned layer
@@ -352,7 +482,8 @@ module psc_uf_reader
             if (headers_in_q > layer_q) begin
               words_q <= (header_q[layer_q[LAYER_W-1:0]].summary
                   | ((layer_q == '0) ? carry_words : '0))
-                  & ROW_WORDS'({DET_WORDS * NUM_GRAPHS{1'b1}} << ROW_WORD_DET_Z);
+                  & (ROW_WORDS'({DET_WORDS * NUM_GRAPHS{1'b1}} << ROW_WORD_DET_Z)
+                  | (ROW_WORDS'(split_owner[layer_q[LAYER_W-1:0]]) << ROW_WORD_SEAM));
               words_loaded_q <= 1'b1;
             end
           end else if (words_q == '0) begin
@@ -368,9 +499,24 @@ module psc_uf_reader
         end
         RQ_DET_WAIT: begin
           if (pending_count_q == '0) begin
+            layer_q <= '0;
+            state_q <= RQ_PEER_SELECT;
+          end
+        end
+        RQ_PEER_SELECT: begin
+          if (peer_candidates == '0) begin
             rows_done_q <= 1'b1;
             layer_q <= '0;
             state_q <= RQ_SCAN_SELECT;
+          end else begin
+            layer_q <= LAYER_COUNT_W'(next_peer);
+            state_q <= RQ_PEER_WAIT;
+          end
+        end
+        RQ_PEER_WAIT: begin
+          if (peer_dec_rsp_valid_i) begin
+            layer_q <= layer_q + 1'b1;
+            state_q <= RQ_PEER_SELECT;
           end
         end
         RQ_SCAN_SELECT: begin
@@ -408,7 +554,7 @@ module psc_uf_reader
           end
         end
         RQ_DRAIN: begin
-          if ((pending_count_q == '0) && !held_valid_q) begin
+          if ((pending_count_q == '0) && !held_valid_q && !peer_req_valid_q && !peer_wait_q) begin
             state_q <= RQ_IDLE;
           end
         end
@@ -427,6 +573,18 @@ module psc_uf_reader
   assign det_index_o = det_index_q;
   assign det_data_o = det_data_q;
   assign rows_done_o = rows_done_q;
+
+  // Close the facing detectors of the graph that a layer's merge does not measure
+  always_comb begin
+    for (int g = 0; g < NUM_GRAPHS; g++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        logic other;
+        other = ((header_q[l].tag.merged_side == SIDE_EAST)
+            || (header_q[l].tag.merged_side == SIDE_WEST)) == (g == int'(GRAPH_X));
+        facing_o[g][l] = facing_det_q[g][l] ^ (other ? closure_q[l] : '0);
+      end
+    end
+  end
   assign scan_valid_o = scan_valid_q;
   assign scan_layer_o = layer_q[LAYER_W-1:0];
   assign erasure_o = erasure_q[DATA_QUBITS-1:0];
@@ -434,7 +592,7 @@ module psc_uf_reader
   assign idle_o = (state_q == RQ_IDLE) && (pending_count_q == '0);
 
   logic unused_erasure;
-  assign unused_erasure = ^{erasure_q[ErasureW-1:DATA_QUBITS], job_i.tile, job_i.first_round[ROUND_W-1:SLOT_W],
+  assign unused_erasure = ^{erasure_q[ErasureW-1:DATA_QUBITS], job_i.first_round[ROUND_W-1:SLOT_W],
                             job_i.commit_layers, job_i.final_window, job_i.clear_carry};
 
 endmodule

@@ -40,6 +40,13 @@ module psc_win_store
     output logic     [NUM_BANKS-1:0] store_dec_rsp_valid_o,
     output row_rsp_t [NUM_BANKS-1:0] store_dec_rsp_o,
 
+    // Seam owner's word 15 read by the partner tile's decoder
+    input  logic      [NUM_BANKS-1:0] dec_peer_req_valid_i,
+    output logic      [NUM_BANKS-1:0] store_peer_req_ready_o,
+    input  peer_req_t [NUM_BANKS-1:0] dec_peer_req_i,
+    output logic      [NUM_BANKS-1:0] store_peer_rsp_valid_o,
+    output row_rsp_t  [NUM_BANKS-1:0] store_peer_rsp_o,
+
     // Built rounds, which hand seam store words to new merges
     input logic         [NUM_BANKS-1:0] build_store_built_valid_i,
     input built_round_t [NUM_BANKS-1:0] build_store_built_i,
@@ -157,10 +164,25 @@ module psc_win_store
   end
 
   if (SURGERY_EN) begin : g_seam
+    localparam int unsigned BankReadLatency = 4;
+    localparam int unsigned BankIndexW = $clog2(NUM_BANKS);
+
+    // Peer read of one bank in flight, by requesting decoder
+    typedef struct packed {
+      logic peer;
+      logic [BankIndexW-1:0] requester;
+    } peer_flight_t;
+
     logic [NUM_SEAM_ENGINES-1:0][NUM_BANKS-1:0] engine_bank_want;
+    logic [NUM_BANKS-1:0][NUM_BANKS-1:0] peer_bank_want;
     logic [NUM_BANKS-1:0] last_engine_q;
     logic [NUM_BANKS-1:0] hold_q;
     logic [NUM_BANKS-1:0] held_engine_q;
+    logic [NUM_BANKS-1:0] held_peer_q;
+    logic [NUM_BANKS-1:0][BankIndexW-1:0] held_requester_q;
+    logic [NUM_BANKS-1:0] bank_peer;
+    logic [NUM_BANKS-1:0][BankIndexW-1:0] bank_requester;
+    peer_flight_t [NUM_BANKS-1:0][BankReadLatency:1] flight_q;
     logic [NUM_SEAM_ENGINES-1:0] store_req_valid;
     logic [NUM_SEAM_ENGINES-1:0] store_req_ready;
     logic [NUM_SEAM_ENGINES-1:0][SEAM_STORE_ADDR_W-1:0] store_req_addr;
@@ -177,36 +199,73 @@ module psc_win_store
       assign store_req_valid[e] = seam_store_req_valid_i[e] && seam_store_req_i[e].seam_store;
       assign store_req_addr[e]  = {seam_store_req_i[e].merge_slot, seam_store_req_i[e].slot};
     end
+    for (genvar r = 0; r < NUM_BANKS; r++) begin : g_peer_route
+      for (genvar t = 0; t < NUM_BANKS; t++) begin : g_want
+        assign peer_bank_want[t][r] = dec_peer_req_valid_i[r]
+            && (dec_peer_req_i[r].tile == tile_t'(t));
+      end
+    end
 
-    // Alternate the engines at a bank, keeping a request that waits until it is taken
+    // A peer read goes ahead of the engines at a bank, which alternate, and a request that waits
+    // is kept until it is taken
     for (genvar t = 0; t < NUM_BANKS; t++) begin : g_bank_select
       logic engine;
+      logic peer;
+      logic [BankIndexW-1:0] requester;
+      logic grant;
 
       always_comb begin
+        requester = '0;
+        for (int r = NUM_BANKS - 1; r >= 0; r--) begin
+          if (peer_bank_want[t][r]) begin
+            requester = BankIndexW'(r);
+          end
+        end
         if (hold_q[t]) begin
+          peer = held_peer_q[t];
           engine = held_engine_q[t];
+          requester = held_requester_q[t];
         end else begin
+          peer = (peer_bank_want[t] != '0);
           engine = engine_bank_want[1][t] && (!engine_bank_want[0][t] || !last_engine_q[t]);
         end
       end
 
-      assign bank_seam_valid[t] = engine_bank_want[0][t] || engine_bank_want[1][t];
-      assign bank_seam_engine[t] = engine;
-      assign bank_seam_req[t] = '{
+      assign bank_seam_valid[t] = engine_bank_want[0][t] || engine_bank_want[1][t]
+          || (peer_bank_want[t] != '0);
+      assign bank_peer[t] = peer;
+      assign bank_requester[t] = requester;
+      assign bank_seam_engine[t] = engine && !peer;
+      assign bank_seam_req[t] = peer ? '{
+              slot: dec_peer_req_i[requester].slot,
+              word: ROW_WORD_W'(ROW_WORD_SEAM)
+          } : '{
               slot: seam_store_req_i[engine].slot,
               word: seam_store_req_i[engine].word
           };
+      assign grant = bank_seam_valid[t] && bank_seam_ready[t];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           last_engine_q[t] <= 1'b0;
           hold_q[t] <= 1'b0;
           held_engine_q[t] <= 1'b0;
+          held_peer_q[t] <= 1'b0;
+          held_requester_q[t] <= '0;
+          flight_q[t] <= '0;
         end else begin
           hold_q[t] <= bank_seam_valid[t] && !bank_seam_ready[t];
           held_engine_q[t] <= engine;
-          if (bank_seam_valid[t] && bank_seam_ready[t]) begin
+          held_peer_q[t] <= peer;
+          held_requester_q[t] <= requester;
+          if (grant && !peer) begin
             last_engine_q[t] <= engine;
+          end
+
+          // Track peer reads to their response, which the bank gives a fixed time after the grant
+          flight_q[t][1] <= '{peer: grant && peer, requester: requester};
+          for (int k = 2; k <= BankReadLatency; k++) begin
+            flight_q[t][k] <= flight_q[t][k-1];
           end
         end
       end
@@ -214,9 +273,26 @@ module psc_win_store
 
     always_comb begin
       store_seam_req_ready_o = store_req_ready;
+      store_peer_req_ready_o = '0;
       for (int t = 0; t < NUM_BANKS; t++) begin
         if (bank_seam_valid[t] && bank_seam_ready[t]) begin
-          store_seam_req_ready_o[bank_seam_engine[t]] = 1'b1;
+          if (bank_peer[t]) begin
+            store_peer_req_ready_o[bank_requester[t]] = 1'b1;
+          end else begin
+            store_seam_req_ready_o[bank_seam_engine[t]] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Return each peer read to its decoder
+    always_comb begin
+      store_peer_rsp_valid_o = '0;
+      store_peer_rsp_o = '0;
+      for (int t = 0; t < NUM_BANKS; t++) begin
+        if (bank_seam_rsp_valid[t] && flight_q[t][BankReadLatency].peer) begin
+          store_peer_rsp_valid_o[flight_q[t][BankReadLatency].requester] = 1'b1;
+          store_peer_rsp_o[flight_q[t][BankReadLatency].requester] = bank_seam_rsp[t];
         end
       end
     end
@@ -250,7 +326,8 @@ module psc_win_store
       store_seam_rsp_o = store_rsp;
       for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
         for (int t = 0; t < NUM_BANKS; t++) begin
-          if (bank_seam_rsp_valid[t] && (bank_seam_rsp_engine[t] == 1'(e))) begin
+          if (bank_seam_rsp_valid[t] && !flight_q[t][BankReadLatency].peer
+              && (bank_seam_rsp_engine[t] == 1'(e))) begin
             store_seam_rsp_valid_o[e] = 1'b1;
             store_seam_rsp_o[e] = bank_seam_rsp[t];
           end
@@ -269,12 +346,16 @@ module psc_win_store
     assign store_seam_req_ready_o = '0;
     assign store_seam_rsp_valid_o = '0;
     assign store_seam_rsp_o = '0;
+    assign store_peer_req_ready_o = '0;
+    assign store_peer_rsp_valid_o = '0;
+    assign store_peer_rsp_o = '0;
     assign store_unit_seam_ecc_corrected_o = 1'b0;
     assign store_unit_seam_ecc_uncorrectable_o = 1'b0;
 
     logic unused_seam;
     assign unused_seam = ^{build_store_built_valid_i, build_store_built_i, dec_store_xor_valid_i,
                            dec_store_xor_i, seam_store_req_valid_i, seam_store_req_i,
+                           dec_peer_req_valid_i, dec_peer_req_i,
                            bank_seam_ready, bank_seam_rsp_valid, bank_seam_rsp_engine,
                            bank_seam_rsp};
   end
