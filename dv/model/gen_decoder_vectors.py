@@ -133,10 +133,28 @@ def region_kinds(record, merge):
     return kinds
 
 
-def write_merge_window(out, sequence, distance, record, slots, words, carry_in, carry_out):
+def owner_seam_words(run, tile, start, layers):
+    """Seam owner's word 15 of each split round E in a partner tile's window, as (layer, owner,
+    word)."""
+    found = []
+    for merge in run.merges:
+        if merge.partner != tile or not start <= merge.end < start + layers:
+            continue
+        for (owner, alloc), rows in run.rows.items():
+            offset = merge.end - rows.first_round
+            if owner == merge.owner and 0 <= offset < len(rows):
+                word = int(merged_words(rows)[offset, WORD_SEAM])
+                found.append((merge.end - start, owner, word))
+    return found
+
+
+def write_merge_window(out, sequence, distance, record, slots, words, carry_in, carry_out,
+                       owner_seam):
     """One tile window of a merged patch, with the extended commit record and crossings.
 
-    Beyond the lines of a static window it has "expect_merge segment_valid segment_layer
+    Beyond the lines of a static window it has "owner_seam layer owner word" for each split round
+    of a merge in which the tile is the partner, with the seam owner's word 15 of that round,
+    "expect_merge segment_valid segment_layer
     late_z late_x facing offset_z offset_x high_z high_x high_late_z high_late_x" and one
     "expect_xor merge_slot round_slot defects" for each merged round whose crossings XOR to
     nonzero, lowest round first, with the 26-bit defects of a seam store word.
@@ -147,6 +165,8 @@ def write_merge_window(out, sequence, distance, record, slots, words, carry_in, 
     for layer in range(record.layers):
         text = " ".join(f"{int(word):08x}" for word in words[layer])
         out.write(f"row {layer:x} {text}\n")
+    for layer, owner, word in owner_seam:
+        out.write(f"owner_seam {layer:x} {owner:x} {word:08x}\n")
     for g in range(NUM_GRAPHS):
         out.write(f"carry_in {g:x} {carry_hex(carry_in[g])}\n")
     out.write(f"expect_commit {record.cut[0]:x} {record.cut[1]:x}\n")
@@ -263,7 +283,8 @@ def merge_main(arguments, began):
                     offset = start - rows.first_round
                     crossing_words = write_merge_window(
                         out, sequence, lattice.distance, record, slots,
-                        words[offset:offset + layers], carry, carry_out)
+                        words[offset:offset + layers], carry, carry_out,
+                        owner_seam_words(run, tile, start, layers))
                     carry = carry_out
                     sequence += 1
                     totals["windows"] += 1

@@ -124,6 +124,10 @@ package psc_tb_decode_pkg;
     commit_rec_t expect_merge;
     logic [SEAM_DEFECT_W-1:0] expect_xor[int unsigned];
 
+    // Seam owner's word 15 of a split round, by layer, for a partner tile's window
+    logic [WORD_W-1:0] owner_seam[int unsigned];
+    tile_t owner_tile[int unsigned];
+
     function new(string file_name, int unsigned line_number);
       this.file_name = file_name;
       this.line_number = line_number;
@@ -457,6 +461,16 @@ package psc_tb_decode_pkg;
           current.expect_merge.offset_parity = {merge_fields[6][0], merge_fields[5][0]};
           current.expect_merge.cut_high = {merge_fields[8][0], merge_fields[7][0]};
           current.expect_merge.cut_high_late = {merge_fields[10][0], merge_fields[9][0]};
+        end
+      end else if (keyword == "owner_seam") begin
+        fields = $sscanf(line, "owner_seam %h %h %h", layer, values[0], values[1]);
+        if (fields != 3 || layer >= current.num_layers || values[0] >= NUM_TILES
+            || current.owner_seam.exists(layer)) begin
+          $display("ERROR: %s:%0d: bad owner_seam line", file_name, line_number);
+          errors++;
+        end else begin
+          current.owner_seam[layer] = WORD_W'(values[1]);
+          current.owner_tile[layer] = tile_t'(values[0]);
         end
       end else if (keyword == "expect_xor") begin
         fields = $sscanf(line, "expect_xor %h %h %h", xor_slot, xor_round, xor_defects);

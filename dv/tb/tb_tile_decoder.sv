@@ -55,6 +55,11 @@ module tb_tile_decoder;
   seam_xor_t dec_seam_xor;
   logic [DEC_ECC_SOURCES-1:0] dec_ecc_corrected;
   logic [DEC_ECC_SOURCES-1:0] dec_ecc_uncorrectable;
+  logic dec_peer_req_valid;
+  logic peer_dec_req_ready;
+  peer_req_t dec_peer_req;
+  logic peer_dec_rsp_valid;
+  row_rsp_t peer_dec_rsp;
 
   // Settings
   string vector_list;
@@ -129,6 +134,7 @@ module tb_tile_decoder;
   int unsigned high_windows;
   int unsigned merge_windows;
   int unsigned crossing_words;
+  int unsigned owner_reads;
 
   // Node table ECC: reads of upset words seen at the RAM ports, events seen at the outputs
   int unsigned ecc_event_corrected[DEC_ECC_SOURCES];
@@ -194,6 +200,11 @@ module tb_tile_decoder;
       .dec_store_req_o       (dec_store_req),
       .store_dec_rsp_valid_i (store_dec_rsp_valid),
       .store_dec_rsp_i       (store_dec_rsp),
+      .dec_peer_req_valid_o  (dec_peer_req_valid),
+      .peer_dec_req_ready_i  (peer_dec_req_ready),
+      .dec_peer_req_o        (dec_peer_req),
+      .peer_dec_rsp_valid_i  (peer_dec_rsp_valid),
+      .peer_dec_rsp_i        (peer_dec_rsp),
       .dec_sched_done_valid_o(dec_sched_done_valid),
       .sched_dec_done_ready_i(sched_dec_done_ready),
       .dec_sched_done_o      (dec_sched_done),
@@ -220,6 +231,57 @@ module tb_tile_decoder;
       .store_dec_rsp_valid_o(store_dec_rsp_valid),
       .store_dec_rsp_o      (store_dec_rsp)
   );
+
+  // Answer reads of the seam owner's word 15 from the window's vectors, after 1 to 4 cycles
+  initial begin
+    owner_reads = 0;
+  end
+
+  always @(posedge clk or negedge rst_ni) begin
+    static int unsigned wait_cycles = 0;
+    static bit answer_pending = 1'b0;
+    static row_rsp_t answer;
+    int unsigned layer;
+    if (!rst_ni) begin
+      peer_dec_req_ready <= 1'b0;
+      peer_dec_rsp_valid <= 1'b0;
+      peer_dec_rsp <= '0;
+      answer_pending = 1'b0;
+    end else begin
+      if (dec_peer_req_valid === 1'b1 && peer_dec_req_ready) begin
+        owner_reads++;
+        layer = (int'(dec_peer_req.slot) - int'(current_window.first_round % RING_SLOTS)
+            + RING_SLOTS) % RING_SLOTS;
+        answer = '{uncorrectable: 1'b0, data: '0};
+        if (answer_pending) begin
+          fail("owner word read while one is outstanding");
+        end else if (!current_window.owner_seam.exists(layer)) begin
+          fail($sformatf("%s: owner word read of slot %0d, layer %0d, which is no split round of a partner",
+                         current_window.name(), dec_peer_req.slot, layer));
+        end else begin
+          if (dec_peer_req.tile !== current_window.owner_tile[layer]) begin
+            fail($sformatf("%s: owner word read of tile %0d, expected %0d", current_window.name(),
+                           dec_peer_req.tile, current_window.owner_tile[layer]));
+          end
+          answer.data = current_window.owner_seam[layer];
+        end
+        answer_pending = 1'b1;
+        wait_cycles = $urandom_range(3);
+      end
+      if (answer_pending && wait_cycles == 0) begin
+        peer_dec_rsp_valid <= 1'b1;
+        peer_dec_rsp <= answer;
+        answer_pending = 1'b0;
+      end else begin
+        peer_dec_rsp_valid <= 1'b0;
+        peer_dec_rsp <= row_rsp_t'({1'b0, WORD_W'($urandom)});
+        if (answer_pending) begin
+          wait_cycles--;
+        end
+      end
+      peer_dec_req_ready <= ($urandom_range(99) >= stall_percent);
+    end
+  end
 
   function automatic void fail(input string text);
     errors++;
@@ -1485,6 +1547,7 @@ module tb_tile_decoder;
     end
     $display("windows with an offset parity: %0d, with a high cut parity: %0d", offset_windows,
              high_windows);
+    $display("owner word reads answered: %0d", owner_reads);
     $display("windows with merge fields: %0d, crossing words compared: %0d", merge_windows,
              crossing_words);
     if (require_cover != "") begin

@@ -61,6 +61,11 @@ module tb_win_store;
   logic [NUM_SEAM_ENGINES-1:0] seam_rsp_valid;
   row_rsp_t [NUM_SEAM_ENGINES-1:0] seam_rsp;
 
+  // Owner word reads of the decoders, not driven here
+  logic [NumBanks-1:0] peer_req_ready;
+  logic [NumBanks-1:0] peer_rsp_valid;
+  row_rsp_t [NumBanks-1:0] peer_rsp;
+
   // Events of the banks themselves, before the seam store's are folded into bank 0
   logic [NumBanks-1:0] bank_corrected;
   logic [NumBanks-1:0] bank_uncorrectable;
@@ -258,6 +263,11 @@ module tb_win_store;
       .dec_store_req_i                (dec_req),
       .store_dec_rsp_valid_o          (dec_rsp_valid),
       .store_dec_rsp_o                (dec_rsp),
+      .dec_peer_req_valid_i           ('0),
+      .store_peer_req_ready_o         (peer_req_ready),
+      .dec_peer_req_i                 ('0),
+      .store_peer_rsp_valid_o         (peer_rsp_valid),
+      .store_peer_rsp_o               (peer_rsp),
       .build_store_built_valid_i      (built_valid),
       .build_store_built_i            (built),
       .dec_store_xor_valid_i          (xor_valid),
@@ -1075,6 +1085,9 @@ module tb_win_store;
         seam_claim(built[t]);
       end
     end
+
+    // Check no owner word response without its read
+    check(peer_rsp_valid === '0, $sformatf("owner word response %b with no read", peer_rsp_valid));
 
     // Responses
     for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
