@@ -250,8 +250,7 @@ module tb_tile_decoder;
     end else begin
       if (dec_peer_req_valid === 1'b1 && peer_dec_req_ready) begin
         owner_reads++;
-        layer = (int'(dec_peer_req.slot) - int'(current_window.first_round % RING_SLOTS)
-            + RING_SLOTS) % RING_SLOTS;
+        layer = int'(SLOT_W'(dec_peer_req.slot - current_window.first_round[SLOT_W-1:0]));
         answer = '{uncorrectable: 1'b0, data: '0};
         if (answer_pending) begin
           fail("owner word read while one is outstanding");
