@@ -332,8 +332,10 @@ selection from the node address with no multiply.
        rules", section Seam windows)
 
 An erased round has every detector bit zero and the erased flag of its tag
-set. Tile windows ignore word 15. The seam decoders read it together with the
-facing plaquette rows of both tiles.
+set. A tile window reads word 15 only in the split round E of a merge, where
+the seam readouts close its facing detectors for the root rank of peeling.
+The seam decoders read it together with the facing plaquette rows of both
+tiles.
 
 Seam store
 ~~~~~~~~~~
@@ -358,8 +360,9 @@ priority:
 #. builder reads and writes;
 #. engine reads (the tile's own decoder, or the seam decoders at the seam
    store);
-#. seam traffic (seam decoder reads of tile rows, and the reads and writes of
-   seam crossings at the seam store);
+#. seam traffic (seam decoder reads of tile rows, the partner decoder's read
+   of the seam owner's word 15 in round E, and the reads and writes of seam
+   crossings at the seam store);
 #. scrubber write-backs, then scrubber reads.
 
 The initialization sweep after reset owns the bank until it ends, and a scrub
@@ -1029,10 +1032,30 @@ the facing-edge parity at layer S. Seam decoders add the outcome-cut parity,
 the byproduct parity and the closure flip parities.
 
 The unit has three stages: the search (defect stream, node-table reads and
-marks, the pop pipeline and the first grown boundary edge), the reverse walk
+marks, the pop pipeline and the boundary edge of the lowest rank), the reverse walk
 (queue reads from the tail, toggles of parent entries, the flipped edges and
 the staged results) and the queue. The search and the walk share one
 adjacency generator.
+
+The search keeps the grown boundary edge of the lowest rank {class, node,
+edge} that it has met, as "Lattice and decoding rules", section Tile windows
+during a merge, defines the classes. A spacelike seam edge of the graph that
+the layer's merge does not measure gets class 0 when the facing detector of
+its far node is set and class 2 when it is clear. Every other boundary edge
+gets class 1, and seam decoders give every edge class 1. The pop stage
+registers the six facing detectors of the popped node's layer, so the next
+stage only selects one bit per edge before the compare.
+
+The row reader of the tile decoder keeps the facing detectors of each layer
+from the detector words that it reads anyway, because the tile window drops
+those nodes from its graph. In the split round E it XORs the seam readouts
+k' and k' + 1 into each facing node of chain index k'. The seam owner takes
+them from word 15 of its own row. A partner decoder reads the owner's word 15
+through the seam traffic port of the owner's bank after its detector words,
+one read per split round in the window. The owner is the west neighbour of a
+partner merged on its west edge and the north neighbour of one merged on its
+north edge. The reader skips the closure in a round erased in the tile's own
+stream, and an owner's split round that was erased holds a zero word 15.
 
 The breadth-first queue holds one entry per node of the tree being built, in
 a RAM of 4,096 words of 39 bits, two 2,048-word macros per graph. An entry is

@@ -481,6 +481,8 @@ fault (``test_seam_replay``).
      - wrong outcome
      - Tile windows rank the seam edges of the other graph by the facing
        detector of their far node when a cluster picks its root. The tile
-       decoder does not follow the rule yet (see the known issues).
-     - ``test_seam_replay`` in the model; ``top_seam_tie_d3`` (known
-       failing)
+       decoder's peeling search compares {class, node, edge}, and its row
+       reader keeps the facing detectors, closed in round E with the seam
+       owner's word 15.
+     - ``test_seam_replay`` in the model; ``decoder_merge``;
+       ``top_seam_tie_d3``

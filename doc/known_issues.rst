@@ -32,21 +32,18 @@ Features not built yet
        window of each tile once that window commits far enough, not from the
        tile window that commits the seam window's last round, so a deadline
        can come later than specified.
-   * - seam-edge rank in the tile decoder
-     - The lattice and decoding rules rank the seam edges of a tile window
-       by the facing detector when a cluster picks its root (section Tile
-       windows during a merge). The tile decoder still takes the first
-       boundary edge in canonical order, so a single error next to the seam
-       at d = 3 can still flip a determined outcome in the hardware.
-       ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
-       ``top_seam_late_owner``, ``top_backlog_short``, ``top_backlog``,
-       ``top_recovery_short_a`` and ``top_recovery_a`` hold such ties and are
-       listed as known failing until the decoder follows.
-       ``decoder_merge``, ``top_merge_back_to_back`` and ``top_seam_tie_d3``
-       were run against the new vectors and fail on the commit records, and
-       ``top_seam_late_owner`` reported a commit record mismatch before its
-       run hit the time limit. The others were not run to an end and are
-       listed because their vectors changed.
+   * - seam commit order of one owner
+     - The tile decoder ranks the seam edges by the facing detector, as the
+       lattice and decoding rules require (section Tile windows during a
+       merge), and ``decoder_merge``, ``top_seam_tie_d3``,
+       ``top_merge_back_to_back``, ``top_backlog_short``, ``top_backlog`` and
+       ``top_recovery_short_a`` pass. ``top_seam_late_owner`` still fails,
+       because its testbench takes the seam commit records of one owner in
+       the model's order. Two seam engines ran the last windows of that
+       owner's ZZ merge (rounds 43 to 56) and XX merge (57 to 70) at once,
+       and the XX window ended 56 cycles first. Every record matches the
+       model apart from that order, and every result word matches.
+       ``top_recovery_a`` stays listed until a run of it ends.
    * - erased allocation event
      - The frame unit does not log ``FAULT_ALLOC_ERASED`` or mark the frame
        untrusted when the allocation event arrives erased.

@@ -117,5 +117,5 @@ vectors-decoder: $(foreach t,decoder_windows decoder_faults decoder_merge,$($(t)
 # Every kind of window with every fault, one seed: the test that mutants of the decode core run
 $(eval $(call decoder_test,decoder_mutant,$(DECODER_RANDOM_SETS) erasure_d5 erased_d5 readout_d3 readout_d7 faults_d5 faults_d9,+inject_table=8 +inject_row=4 +inject_single=8 +reset_mid=4 +abort_mid=12,1))
 
-# Tests that fail because the tile decoder does not rank seam edges by the facing detector yet
-DECODER_KNOWN_FAILING := decoder_merge
+# Tests that fail because the design is not finished
+DECODER_KNOWN_FAILING :=

@@ -41,7 +41,7 @@ adjacency generator behind one job interface.
 |---|---|---|
 | package, RAM, reset and SECDED wrappers | built | `secded` |
 | adjacency generator `psc_adj_gen` | built, with merged rounds | `adj_gen` (every node at every odd d against edges derived from stabilizer supports, and directed merge cases) |
-| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds | `decoder_windows`, `decoder_faults` (node-table, row and queue upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model; known failing until the seam-edge rank is built) |
+| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds | `decoder_windows`, `decoder_faults` (node-table, row and queue upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model, the seam-edge rank included) |
 | command and layout controller `psc_cmd_ctrl` | built | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b`, `cmd_merge_no_split_a`, `cmd_merge_no_split_b` |
 | link receiver `psc_link_rx` | built | `link_directed` (each counterexample of the protocol model as a case), `link_random` |
 | window store `psc_win_store` with the seam store | built | `store_directed`, `store_random`, `store_seam` |
