@@ -73,6 +73,12 @@ Weaknesses found by tests and reasoning
        4,096-cycle sweep. Touched-list entries carry one parity bit, whose
        failure forces that sweep; a double upset in one entry passes the
        check and leaves a stale node word for the next window.
+   * - Owner word read at the window store
+     - The window store testbench does not drive the partner decoders'
+       reads of the seam owner's word 15. Those reads are checked by the top
+       checker's assertions (held until taken, answered four cycles after the
+       grant) in the merge tests of the top level. The decoder testbench
+       answers them from its vectors and checks the tile and slot.
    * - Node-table scrubber
      - The scrubber reads one node-table word every 64 idle cycles of its
        graph, so a table is walked in 262,144 idle cycles (0.55 ms at 480 MHz)
