@@ -36,14 +36,13 @@ Features not built yet
      - The tile decoder ranks the seam edges by the facing detector, as the
        lattice and decoding rules require (section Tile windows during a
        merge), and ``decoder_merge``, ``top_seam_tie_d3``,
-       ``top_merge_back_to_back``, ``top_backlog_short``, ``top_backlog`` and
-       ``top_recovery_short_a`` pass. ``top_seam_late_owner`` still fails,
+       ``top_merge_back_to_back``, ``top_backlog_short``, ``top_backlog``,
+       ``top_recovery_short_a`` and ``top_recovery_a`` pass. ``top_seam_late_owner`` still fails,
        because its testbench takes the seam commit records of one owner in
        the model's order. Two seam engines ran the last windows of that
        owner's ZZ merge (rounds 43 to 56) and XX merge (57 to 70) at once,
        and the XX window ended 56 cycles first. Every record matches the
        model apart from that order, and every result word matches.
-       ``top_recovery_a`` stays listed until a run of it ends.
    * - erased allocation event
      - The frame unit does not log ``FAULT_ALLOC_ERASED`` or mark the frame
        untrusted when the allocation event arrives erased.
