@@ -253,8 +253,9 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS)
 
-# Tests that fail because the testbench is not finished; they stay out of the test gate. The testbench compares the seam commit records of one owner in the model's order, but
-# two seam engines may end the windows of two merges of that owner in the other order.
+# Tests that fail because the testbench is not finished; they stay out of the test gate. The
+# testbench compares the seam commit records of one owner in the model's order, but two seam
+# engines may end the windows of two merges of that owner in the other order.
 TOP_KNOWN_FAILING := top_seam_late_owner
 
 .PHONY: vectors-top test-top
