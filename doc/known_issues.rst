@@ -19,21 +19,18 @@ Features not built yet
        only within its own window, so an allocation event whose new first
        round lies beyond it is sent erased. No test reaches these cases yet,
        and the reference model cannot predict them.
-   * - seam-edge rank in the tile decoder
-     - The lattice and decoding rules rank the seam edges of a tile window
-       by the facing detector when a cluster picks its root (section Tile
-       windows during a merge). The tile decoder still takes the first
-       boundary edge in canonical order, so a single error next to the seam
-       at d = 3 can still flip a determined outcome in the hardware.
-       ``decoder_merge``, ``top_seam_tie_d3``, ``top_merge_back_to_back``,
-       ``top_seam_late_owner``, ``top_backlog_short``, ``top_backlog``,
-       ``top_recovery_short_a`` and ``top_recovery_a`` hold such ties and are
-       listed as known failing until the decoder follows.
-       ``decoder_merge``, ``top_merge_back_to_back`` and ``top_seam_tie_d3``
-       were run against the new vectors and fail on the commit records, and
-       ``top_seam_late_owner`` reported a commit record mismatch before its
-       run hit the time limit. The others were not run to an end and are
-       listed because their vectors changed.
+   * - seam commit order of one owner
+     - The tile decoder ranks the seam edges by the facing detector, as the
+       lattice and decoding rules require (section Tile windows during a
+       merge), and ``decoder_merge``, ``top_seam_tie_d3``,
+       ``top_merge_back_to_back``, ``top_backlog_short``, ``top_backlog``,
+       ``top_recovery_short_a`` and ``top_recovery_a`` pass. ``top_seam_late_owner`` still fails,
+       because its testbench takes the seam commit records of one owner in
+       the model's order. Two seam engines ran the last windows of that
+       owner's ZZ merge (rounds 43 to 56) and XX merge (57 to 70) at once,
+       and the XX window ended 56 cycles first. Every record matches the
+       model apart from that order, and every result word matches.
+       ``top_seam_soft`` holds the same merges and was not run again.
    * - the pnr and coverage targets
      - Not written.
 
@@ -124,6 +121,12 @@ Weaknesses found by tests and reasoning
        4,096-cycle sweep. Touched-list entries carry one parity bit, whose
        failure forces that sweep; a double upset in one entry passes the
        check and leaves a stale node word for the next window.
+   * - Owner word read at the window store
+     - The window store testbench does not drive the partner decoders'
+       reads of the seam owner's word 15. Those reads are checked by the top
+       checker's assertions (held until taken, answered four cycles after the
+       grant) in the merge tests of the top level. The decoder testbench
+       answers them from its vectors and checks the tile and slot.
    * - Node-table scrubber
      - The scrubber reads one node-table word every 64 idle cycles of its
        graph, so a table is walked in 262,144 idle cycles (0.55 ms at 480 MHz)

@@ -313,16 +313,11 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
   $(TOP_BLOCKER_TESTS)
 
-# Tests that fail because the design is not finished; they stay out of the test gate. The
-# tile decoder still roots a cluster at its first boundary edge in canonical order, while the
-# model ranks the seam edges by the facing detector, so every scenario with such a tie fails
-# top_seam_soft: the merges of top_seam_late_owner, with its seam-edge ties
-# top_alloc_erased_merge: the frame unit does not yet take an erased allocation event
-# top_late_unstarted: hold rises only once round A of a patch is built, not when its window
-# turns late
-# top_seam_rebuild: a seam window that reads an uncorrectable detector-ring word is aborted
-TOP_KNOWN_FAILING := top_seam_tie_d3 top_merge_back_to_back top_seam_late_owner \
-  top_backlog_short top_backlog top_recovery_short_a top_recovery_a top_seam_soft
+# Tests that fail because the testbench is not finished; they stay out of the test gate. The
+# testbench compares the seam commit records of one owner in the model's order, but two seam
+# engines may end the windows of two merges of that owner in the other order. top_seam_soft
+# holds the merges of top_seam_late_owner and was not run again after the seam-edge rank.
+TOP_KNOWN_FAILING := top_seam_late_owner top_seam_soft
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
