@@ -985,9 +985,11 @@ the distance of the tile or merge. The second term keeps a window whose last
 round waits out its whole replay deadline from being aborted in the round in
 which that round is erased. The
 deadlines count from L, not from the round in which the window became ready,
-so a window whose rounds never arrive still times out. For a seam window, L is
-the last layer of the later of the two tile windows that commit its last
-round, because it cannot be ready before them.
+so a window whose rounds never arrive still times out. A seam window cannot
+be ready before both tiles have committed its rounds, so its L is taken from
+the tiles. For each tile of the merge, take the tile window whose commit
+region holds the seam window's last layer. L is the later of the last layers
+of these two tile windows.
 
 ``hold_logical_clock_o`` and ``STATUS.HOLD`` are high while at least one
 window is late. The output rises at most 4 cycles after the round boundary at
@@ -1978,7 +1980,7 @@ are all counted, although some reach their counter a few cycles later.
      - commands rejected
    * - 15
      - WINDOW_RESTART
-     - windows decoded again after an uncorrectable word
+     - windows decoded again after an uncorrectable word, of tiles and seams
 
 Fault log
 ~~~~~~~~~
@@ -2016,14 +2018,17 @@ or kinds is free.
      - RING_UNCORRECTABLE
      - uncorrectable detector ring word, the window's rows are rebuilt from
        the raw ring and the window restarts; the tile and the window's first
-       round
+       round. For a seam window, the seam owner if the owner's rows are
+       rebuilt, else the partner, and the seam window's first round
    * - 4
      - ENGINE_UNCORRECTABLE
      - uncorrectable node table word, the window restarts; the tile, or the
        seam owner for a seam engine, and the window's first round
    * - 5
      - SEAM_ABORT
-     - seam window aborted; the seam owner and S of the merge
+     - seam window aborted at its hard deadline, at its ring limit, after an
+       uncorrectable seam store word, or because a tile's rows could not be
+       rebuilt; the seam owner and S of the merge
    * - 6
      - READOUT_ERASED
      - the readout round of a MEASURE was erased; the tile and M

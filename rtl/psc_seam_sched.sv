@@ -22,20 +22,32 @@ module psc_seam_sched
     input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
     input built_round_t [NUM_TILES-1:0] build_sched_built_i,
     input round_t       [NUM_TILES-1:0] tile_seam_committed_round_i,
-    input round_t       [NUM_TILES-1:0] tile_seam_queued_commit_end_i,
-    input round_t       [NUM_TILES-1:0] tile_seam_queued_last_round_i,
+
+    // Last layer of each tile's window that commits a seam window's last round
+    output round_t                 seam_tile_cover_round_o,
+    input  logic   [NUM_TILES-1:0] tile_seam_cover_found_i,
+    input  round_t [NUM_TILES-1:0] tile_seam_cover_last_i,
 
     // Seam decoders
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
-    output seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
-    input  dec_done_t   [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
-    input  logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
-    output logic        [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
-    input  commit_rec_t [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    output seam_job_t       [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input  dec_done_t       [NUM_SEAM_ENGINES-1:0] seam_sched_done_i,
+    input  logic            [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
+    input  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
+    input  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_sched_row_error_i,
+
+    // Rebuilds of tile rows that a seam window read uncorrectable, one port per tile
+    output logic         [NUM_TILES-1:0] seam_arb_rebuild_valid_o,
+    output rebuild_req_t [NUM_TILES-1:0] seam_arb_rebuild_o,
+    input  logic         [NUM_TILES-1:0] arb_seam_rebuild_grant_i,
+    input  logic         [NUM_TILES-1:0] arb_seam_rebuilt_valid_i,
+    input  logic         [NUM_TILES-1:0] build_seam_rebuilt_failed_i,
+    input  logic         [NUM_TILES-1:0] arb_seam_busy_i,
 
     // Seam results to the frame unit
     output logic         sched_frame_seam_valid_o,
@@ -64,6 +76,7 @@ module psc_seam_sched
   localparam int unsigned FaultCountW = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned Sources = NUM_SEAM_ENGINES + ENTRIES;
   localparam int unsigned GridCols = 4;
+  localparam int unsigned RebuildMargin = 4;
 
   typedef logic [LAYER_COUNT_W-1:0] layers_t;
   typedef logic [EntryW-1:0] entry_t;
@@ -191,6 +204,13 @@ module psc_seam_sched
   logic [ENTRIES-1:0] decided_q;
   logic [ENTRIES-1:0] ready_q;
   logic [ENTRIES-1:0] ring_q;
+  logic [ENTRIES-1:0] rebuild_late_q;
+
+  // Entries waiting for rebuilds, and those whose rebuild failed
+  logic [ENTRIES-1:0] rebuild_failed_q;
+  logic [ENTRIES-1:0] rebuild_busy;
+  logic [ENTRIES-1:0] rebuild_ungranted;
+  logic [ENTRIES-1:0] tile_busy;
 
   logic [ENTRIES-1:0] settled;
   logic [ENTRIES-1:0] change;
@@ -209,6 +229,49 @@ module psc_seam_sched
   logic [ENTRIES-1:0] window_ok;
   logic [ENTRIES-1:0] window_ended;
   engine_t [ENTRIES-1:0] dispatch_engine;
+  logic [ENTRIES-1:0] cover_open;
+  logic [ENTRIES-1:0] cover_answer;
+
+  // Ask the tiles for the window that commits each entry's last layer, one entry per cycle. An
+  // answer counts only if its entry did not change since the question.
+  localparam int unsigned CoverLatency = 2;
+
+  entry_t cover_pointer_q;
+  logic cover_ask;
+  logic [ENTRIES-1:0] cover_stale_q;
+  logic [CoverLatency-1:0] cover_wait_q;
+  entry_t [CoverLatency-1:0] cover_entry_q;
+
+  assign cover_ask = settled[cover_pointer_q] && !change[cover_pointer_q] &&
+      cover_open[cover_pointer_q];
+  assign seam_tile_cover_round_o = last_q[cover_pointer_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_pointer_q <= '0;
+      cover_stale_q <= '0;
+      cover_wait_q <= '0;
+      cover_entry_q <= '0;
+    end else begin
+      cover_pointer_q <= cover_pointer_q + entry_t'(1);
+      cover_wait_q <= {cover_wait_q[CoverLatency-2:0], cover_ask};
+      cover_entry_q <= {cover_entry_q[CoverLatency-2:0], cover_pointer_q};
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (change[i]) begin
+          cover_stale_q[i] <= 1'b1;
+        end else if (cover_ask && (cover_pointer_q == entry_t'(i))) begin
+          cover_stale_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      cover_answer[i] = cover_wait_q[CoverLatency-1] &&
+          (cover_entry_q[CoverLatency-1] == entry_t'(i)) && !cover_stale_q[i] && !change[i];
+    end
+  end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic [SettleCycles-1:0] change_q;
@@ -309,6 +372,7 @@ module psc_seam_sched
         decided_q[i] <= 1'b0;
         ready_q[i] <= 1'b0;
         ring_q[i] <= 1'b0;
+        rebuild_late_q[i] <= 1'b0;
       end else begin
         decided_q[i] <= split_known_q[i] || reached(
             full_last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
@@ -319,17 +383,18 @@ module psc_seam_sched
             last_q[i], tile_seam_committed_round_i[merge_q[i].partner]
         );
         ring_q[i] <= reached(limit_q[i], link_sched_round_i);
+        rebuild_late_q[i] <= reached(limit_q[i] - round_t'(RebuildMargin), link_sched_round_i);
       end
     end
 
-    // Stage 3: the last layer of each tile's window that commits the seam window's last round. It
-    // is taken from the tile's newest queued window once that commits far enough, which is the
-    // window itself unless the tile has queued more since, and then only a later round.
+    // Stage 3: the last layer of each tile's window that commits the seam window's last round,
+    // from the lookups of both tiles
     logic   [1:0] cover_known_q;
     round_t [1:0] cover_last_q;
     tile_t  [1:0] cover_tile;
 
     assign cover_tile = {merge_q[i].partner, merge_q[i].owner};
+    assign cover_open[i] = !(&cover_known_q);
 
     for (genvar side = 0; side < 2; side++) begin : g_side
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,11 +403,9 @@ module psc_seam_sched
           cover_last_q[side]  <= '0;
         end else if (change[i]) begin
           cover_known_q[side] <= 1'b0;
-        end else if (settled[i] && !cover_known_q[side] && reached(
-                last_q[i], tile_seam_queued_commit_end_i[cover_tile[side]]
-            )) begin
+        end else if (cover_answer[i] && tile_seam_cover_found_i[cover_tile[side]]) begin
           cover_known_q[side] <= 1'b1;
-          cover_last_q[side]  <= tile_seam_queued_last_round_i[cover_tile[side]];
+          cover_last_q[side]  <= tile_seam_cover_last_i[cover_tile[side]];
         end
       end
     end
@@ -392,9 +455,12 @@ module psc_seam_sched
         .deadline_tile_hard_next_o   (hard_next[i])
     );
 
-    // Abort a decided window at its hard deadline or before the link can overwrite its first row
-    assign abort_due[i] = settled[i] && decided_q[i] && (hard[i] || ring_q[i]);
-    assign end_here[i]  = abort_due[i] && !sent_q[i];
+    // Abort a decided window at its hard deadline or before the link can overwrite its first row,
+    // a window whose rows could not be rebuilt, and one whose rebuild would now start too late
+    assign abort_due[i] = settled[i] && ((decided_q[i] && (hard[i] || ring_q[i])) ||
+        rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
+    assign tile_busy[i] = arb_seam_busy_i[merge_q[i].owner] || arb_seam_busy_i[merge_q[i].partner];
+    assign end_here[i] = abort_due[i] && !sent_q[i];
   end
 
   // ---------------------------------------------------------------------------
@@ -414,7 +480,8 @@ module psc_seam_sched
   logic [NUM_SEAM_ENGINES-1:0] engine_end;
   logic [ENTRIES-1:0] waiting;
 
-  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due;
+  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due & ~rebuild_busy &
+      ~tile_busy;
 
   // Find the merges whose carry waits in a held engine
   logic [ENTRIES-1:0][NUM_SEAM_ENGINES-1:0] holds;
@@ -606,6 +673,8 @@ module psc_seam_sched
   dec_status_e end_status;
   logic end_ok;
   logic end_restart;
+  seam_row_error_t end_row_error;
+  logic end_rebuild;
 
   assign end_from_engine = (end_source < ($clog2(Sources))'(NUM_SEAM_ENGINES));
   assign end_engine = engine_t'(end_source);
@@ -613,8 +682,15 @@ module psc_seam_sched
       Sources
   ))'(NUM_SEAM_ENGINES));
   assign end_status = end_from_engine ? seam_sched_done_i[end_engine].status : DEC_ABORTED;
+
+  // A row error of a tile word restarts the window after a rebuild; a seam store word cannot be
+  // rebuilt, and a rebuild too close to the ring limit could write rows that the builder reuses
+  assign end_row_error = seam_sched_row_error_i[end_engine];
+  assign end_rebuild = end_valid && end_from_engine && (end_status == DEC_ROW_UNCORRECTABLE) &&
+      !end_row_error.store && (end_row_error.owner || end_row_error.partner) &&
+      !rebuild_late_q[end_entry];
   assign end_ok = end_valid && (end_status == DEC_OK);
-  assign end_restart = end_valid && (end_status == DEC_TABLE_UNCORRECTABLE);
+  assign end_restart = end_rebuild || (end_valid && (end_status == DEC_TABLE_UNCORRECTABLE));
 
   for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_done
     assign engine_end[e] = end_valid && end_from_engine && (end_engine == engine_t'(e));
@@ -632,6 +708,49 @@ module psc_seam_sched
       advance[i] = window_ended[i] && !final_q[i];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Rebuilds
+  // ---------------------------------------------------------------------------
+
+  tile_t [ENTRIES-1:0] entry_owner;
+  tile_t [ENTRIES-1:0] entry_partner;
+  rebuild_req_t [ENTRIES-1:0] entry_window;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_owner[i] = merge_q[i].owner;
+      entry_partner[i] = merge_q[i].partner;
+      entry_window[i] = '{
+          first_round: first_q[i],
+          num_layers: layers_q[i],
+          distance: merge_q[i].distance,
+          patch_first: 1'b0
+      };
+    end
+  end
+
+  psc_seam_rebuild #(
+      .ENTRIES(ENTRIES)
+  ) u_rebuild (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .seam_rebuild_owner_i       (entry_owner),
+      .seam_rebuild_partner_i     (entry_partner),
+      .seam_rebuild_window_i      (entry_window),
+      .seam_rebuild_change_i      (change),
+      .seam_rebuild_start_i       (end_rebuild),
+      .seam_rebuild_entry_i       (end_entry),
+      .seam_rebuild_sides_i       ({end_row_error.partner, end_row_error.owner}),
+      .seam_arb_rebuild_valid_o   (seam_arb_rebuild_valid_o),
+      .seam_arb_rebuild_o         (seam_arb_rebuild_o),
+      .arb_seam_rebuild_grant_i   (arb_seam_rebuild_grant_i),
+      .arb_seam_rebuilt_valid_i   (arb_seam_rebuilt_valid_i),
+      .build_seam_rebuilt_failed_i(build_seam_rebuilt_failed_i),
+      .rebuild_seam_busy_o        (rebuild_busy),
+      .rebuild_seam_ungranted_o   (rebuild_ungranted),
+      .rebuild_seam_failed_o      (rebuild_failed_q)
+  );
 
   // Record stage
   seam_result_t result_q;
@@ -669,8 +788,13 @@ module psc_seam_sched
           byproduct: end_ok && byproduct_q[end_engine],
           closure: end_ok ? closure_q[end_engine] : '0
       };
-      fault_q.tile <= TILE_FIELD_W'(merge_q[end_entry].owner);
-      fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;
+      fault_q.tile <= TILE_FIELD_W'((end_rebuild && !end_row_error.owner) ?
+          merge_q[end_entry].partner : merge_q[end_entry].owner);
+      if (end_rebuild) begin
+        fault_q.kind <= FAULT_RING_UNCORRECTABLE;
+      end else begin
+        fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;
+      end
       fault_q.round <= end_restart ? first_q[end_entry] : merge_q[end_entry].merge_start;
     end
   end
@@ -744,6 +868,7 @@ module psc_seam_sched
   assign seam_sched_late_o = valid_q & late & ~hard & ~abort_due;
 
   logic unused_signals;
-  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, late_next, hard_next};
+  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, seam_sched_row_error_i,
+      late_next, hard_next};
 
 endmodule

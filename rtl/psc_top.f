@@ -52,8 +52,11 @@ psc_det_rebuild.sv
 psc_det_build.sv
 psc_sched_deadline.sv
 psc_sched_span.sv
+psc_sched_cover.sv
+psc_sched_rebuild_arb.sv
 psc_sched_tile.sv
 psc_sched_events.sv
+psc_seam_rebuild.sv
 psc_seam_sched.sv
 psc_win_sched.sv
 psc_result_queue.sv
@@ -76,9 +79,10 @@ psc_uf_engine_checker.sv
 psc_decode_bind.sv
 psc_det_build_checker.sv
 psc_win_sched_checker.sv
-psc_sched_span_checker.sv
 psc_sched_tile_checker.sv
+psc_sched_span_checker.sv
 psc_seam_sched_checker.sv
+psc_sched_rebuild_arb_checker.sv
 psc_frame_merge_checker.sv
 psc_frame_intake_checker.sv
 psc_frame_outcome_checker.sv
