@@ -96,14 +96,18 @@ def apply_change(folder, row):
 
 
 def child_env(timeout):
-    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # Drop BUILD too: make exports a command-line BUILD, and a copy that inherits it would run
+    # in the caller's build folder and overwrite the stamps of the unchanged tests
+    dropped = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD")
+    env = {k: v for k, v in os.environ.items() if k not in dropped}
     env["TEST_TIMEOUT"] = str(timeout)
     return env
 
 
 def run_make(folder, target, timeout):
     """Run one target in the copy; returns the exit code, or None when the wall clock ran out."""
-    command = ["make", "--no-print-directory", "-C", str(folder), target, f"TEST_TIMEOUT={timeout}"]
+    command = ["make", "--no-print-directory", "-C", str(folder), target, "BUILD=build",
+               f"TEST_TIMEOUT={timeout}"]
     log = folder / "make.log"
     with log.open("a") as handle:
         try:
