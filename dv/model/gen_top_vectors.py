@@ -713,6 +713,28 @@ SCENARIOS["alloc_behind_wait"] = lambda seed: alloc_behind_wait_scenario("alloc_
 DEFAULT_SEEDS["alloc_behind_wait"] = 60
 
 
+def park_end_scenario(name, seed):
+    """Rounds 12 to 17 of tile 1, a d = 3 patch from A = 12, never sent, so that its first
+    window 12..17 is built only when round 17 is erased at its replay deadline, and the
+    allocation event only when round 18 is built after it. A hard deadline of one round at
+    round 18 aborts that window, and its end comes before the allocation event, so the frame
+    unit parks it until the allocation takes effect. Every later window of the tile commits,
+    and tile 0 runs throughout."""
+    scenario = Scenario(name, "A", seed)
+    scenario.patch(0, 10, 7, "Z", 70, 0.003, measure_send=50)
+    scenario.patch(1, 12, 3, "X", 71, 0.004, measure_send=51)
+    drop_rounds(1, 12, 18)(scenario)
+    scenario.check_faults = True
+    scenario.deadline_pulse(18, 19)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 5, [0, 1], [0, 1])
+    return scenario, run_rounds
+
+
+SCENARIOS["park_end"] = lambda seed: park_end_scenario("park_end", seed)
+DEFAULT_SEEDS["park_end"] = 61
+
+
 def merge_no_split_scenario(name, seed, p=0.002):
     """Merges whose SPLIT is never sent. Tile 1 merged with tile 2 to E = 35, then with tile 0
     at 36 while tile 2 merges with tile 3, which closes the first merge; the same pair at E + 1

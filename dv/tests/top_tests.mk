@@ -18,7 +18,7 @@ TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
-  realloc slots frame_exact alloc_behind_wait aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
+  realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
   $(TOP_BLOCKER_SCENARIOS) recovery_a recovery_b
 
@@ -87,6 +87,11 @@ $(eval $(call top_test,top_realloc,1,$(call top_vec,realloc),+corrupt_permille=1
 # next ALLOC and readout are parked behind it; tile 5's events must not wait for tile 0, and its
 # windows must commit into its own patch
 $(eval $(call top_test,top_alloc_behind_wait,1,$(call top_vec,alloc_behind_wait),,1))
+
+# The first window of tile 1, whose six rounds are never sent, aborted by a hard deadline of one
+# round: its end comes before the allocation event, which waits for the first round that
+# arrives, so the frame unit parks it until the allocation takes effect
+$(eval $(call top_test,top_park_end,1,$(call top_vec,park_end),,1))
 
 # Merges whose SPLIT is never sent, closed by the next MERGE or MEASURE after E, and the same
 # pair at E + 1 rejected with and without a SPLIT before it
@@ -304,11 +309,11 @@ TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top
 
 # Tests of variant A run the Verilator build of top_static_a
 TOP_VL_SHARED := top_smoke top_eight_d13 top_reset top_random_init top_mutant top_slots \
-  top_frame_exact top_realloc top_alloc_behind_wait top_aborts $(TOP_MERGE_TESTS)
+  top_frame_exact top_realloc top_alloc_behind_wait top_park_end top_aborts $(TOP_MERGE_TESTS)
 $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
-  top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_aborts \
+  top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_park_end top_aborts \
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
   $(TOP_BLOCKER_TESTS)
 
