@@ -105,6 +105,36 @@ $(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(call mutant_id,$(r)),$(ca
 
 mutants: $(foreach r,$(MUTANT_ROWS),$(MUTANT_WORK)/$(call mutant_id,$(r)).verdict)
 	@python3 dv/mutants/run.py --report --work $(MUTANT_WORK)
+
+# Equivalence of a waived mutant with the original RTL, sequential from reset, outside CI.
+# The gold side reads the repository's rtl/ through a link in the copy
+EQY ?= eqy
+MUTANT_PROOFS := M024
+MUTANT_PROOF_TIMEOUT ?= 3600
+MUTANT_PROOF_DIR := $(abspath $(MUTANT_WORK))/proof
+
+$(MUTANT_PROOF_DIR)/%.ok: dv/mutants/%.eqy dv/mutants/psc_eqy_det_lane.sv dv/mutants/mutants.tsv $(RTL_FILES)
+	@rm -f $@
+	@python3 dv/mutants/run.py --copy $* --work $(MUTANT_PROOF_DIR)
+	@ln -sfn $(CURDIR)/rtl $(MUTANT_PROOF_DIR)/$*/gold
+	@echo "mutant proof $*: running"
+	@start=$$(date +%s); rc=0; \
+	(cd $(MUTANT_PROOF_DIR)/$* && TMPDIR=/tmp timeout -k 10 $(MUTANT_PROOF_TIMEOUT) \
+	  $(EQY) -f -d eqy dv/mutants/$*.eqy) > $(MUTANT_PROOF_DIR)/$*.log 2>&1 || rc=$$?; \
+	status=$$(cat $(MUTANT_PROOF_DIR)/$*/eqy/status 2> /dev/null || echo none); \
+	elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then \
+	  echo "mutant proof $*: equivalent ($$elapsed s)"; \
+	else \
+	  tail -n 12 $(MUTANT_PROOF_DIR)/$*.log; \
+	  echo "mutant proof $*: not proved (exit $$rc, status $$status, $$elapsed s, log $(MUTANT_PROOF_DIR)/$*.log)"; \
+	  exit 1; \
+	fi
+	@touch $@
+
+.PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+$(foreach m,$(MUTANT_PROOFS),$(eval mutant-proof-$(m): $(MUTANT_PROOF_DIR)/$(m).ok))
+mutant-proofs: $(foreach m,$(MUTANT_PROOFS),$(MUTANT_PROOF_DIR)/$(m).ok)
 	$(call ci_done,$@,$^)
 
 CI_TARGETS := lint test elab mutants coverage

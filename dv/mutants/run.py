@@ -210,6 +210,7 @@ def main():
     mode.add_argument("--list", action="store_true", help="print id:test of every enabled row")
     mode.add_argument("--one", metavar="ID", help="run one row and write its verdict")
     mode.add_argument("--report", action="store_true", help="collect the verdicts of every enabled row")
+    mode.add_argument("--copy", metavar="ID", help="make the changed copy of one row for a proof")
     args = parser.parse_args()
 
     rows, selected = selected_rows(args)
@@ -219,6 +220,16 @@ def main():
         return 0
     if args.report:
         return report(args, rows, selected)
+    if args.copy:
+        matches = [row for row in rows if row["id"] == args.copy]
+        if not matches:
+            raise SystemExit(f"{args.copy} is not a row of the table")
+        folder = make_copy(args.work / args.copy)
+        problem = apply_change(folder, matches[0])
+        if problem:
+            raise SystemExit(f"{args.copy}: {problem}")
+        print(f"mutant {args.copy}: copy in {folder}")
+        return 0
 
     # Run one row; the make rule that calls this has already passed the row's test unchanged
     matches = [row for row in selected if row["id"] == args.one]
