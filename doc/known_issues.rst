@@ -192,8 +192,10 @@ Weaknesses found by tests and reasoning
        seam window that ends late can break. The event port also waits while
        an erased split round finds the fault register occupied. ``top_alloc_behind_wait`` runs a tile two
        patches ahead; no test fills a queue, and no top-level test checks the
-       other tiles' windows and deadlines during such a backlog yet. The parked
-       window end is covered by assertions only.
+       other tiles' windows and deadlines during such a backlog yet.
+       ``top_park_end`` parks one window end, of a patch whose allocation
+       event is late, but no test parks an end behind an old patch that still
+       waits for its readout outcome.
    * - Last merge of a tile several patches ahead
      - The merge unit keeps one last merge per tile for a tile window that
        ends late near a merge. A split event of a later patch replaces it as
