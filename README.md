@@ -51,7 +51,7 @@ adjacency generator behind one job interface.
 | window scheduler `psc_win_sched` | built, tile and seam windows | top-level tests |
 | frame and outcome unit `psc_frame_out` | built, readout and merge outcomes | top-level tests |
 | seam decoders `psc_seam_decoder` | built (variant A) | top-level merge tests (seam commit records against the model) |
-| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, 24 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`) and 10 register tests (`top_regs_*`) |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_park_end`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, 24 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`) and 10 register tests (`top_regs_*`) |
 
 The top-level tests drive the ports with models of the readout front end
 (packets from the NumPy noise generator, backpressure, corrupted first
@@ -119,7 +119,7 @@ reference model has tests of its own (`model`).
 ## Build and test
 
 You need Verilator 5.052, slang, Python 3 with NumPy, the team simulator and
-the synthesis tool on the `PATH`, and SymbiYosys with Yosys, yices and ABC for
+the synthesis tool on the `PATH`, and SymbiYosys and eqy with Yosys, yices and ABC for
 the proofs; `tools/README.rst` lists the versions and which tool runs each step.
 
 ```
@@ -129,6 +129,7 @@ make test-top      # the top-level tests alone
 make lint          # Verilator -Wall and slang, variants A and B
 make elab          # synthesis read: no latch, loop, undriven or multiply driven net
 make mutants       # planted one-line faults, each applied to a copy of rtl/
+make mutant-proofs # eqy equivalence of the waived mutant M024 (outside CI)
 make formal        # SymbiYosys proofs on the small configuration (outside CI)
 make perf-decoder  # engine time at d = 13, p = 0.1 % (outside CI)
 make ler           # logical failure rates of the reference decoders (outside CI)
