@@ -300,8 +300,10 @@ cycle by cycle. P1 to P7 are faults and P8 to P10 gaps in the specification.
        receiver counts packet M + 1 as stray because the live range stays on
        the old patch until round M is built.
      - target miss
-     - none yet; listed in the known issues
-     - planned with the recovery work: ``realloc_lost_readout``
+     - The layout table gives the receiver the ranges of the queued patches
+       too, so the rounds of the new patch are live from its ALLOC round on.
+     - ``top_live_change_drop``, ``top_live_change_corrupt``, and
+       ``link_directed`` (case ``patch_change``)
    * - P6
      - A FRAME command between the build of a new ALLOC round and the
        previous patch's readout outcome returned the old patch's flags while
@@ -392,7 +394,9 @@ fault (``test_seam_replay``).
      - The allocation event is sent with the products of the first round
        of the patch that is not erased, or erased at the first merge start
        or readout round if every round before it is erased.
-     - ``top_erased_alloc_merge``
+     - ``top_erased_alloc_merge``, ``top_alloc_erased_a``,
+       ``top_alloc_erased_b``, ``top_alloc_erased_long``,
+       ``top_alloc_erased_merge``
    * - M5
      - Seam deadlines counted from the seam window's own last layer, which
        the window cannot reach before the tiles' buffers are built, so every

@@ -63,12 +63,6 @@ These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
        marked untrusted, the merge and readout outcomes are trusted, and no
        ``FAULT_ALLOC_ERASED`` record is logged. This is the erased allocation
        event item above.
-   * - ``top_live_change_drop``, ``top_live_change_corrupt``
-     - With packet M of a tile's readout dropped or corrupted and the tile
-       allocated again at M + 1, the new patch's packets that arrive before
-       M is built count as stray (9 and 5) and their rounds are erased (6 and
-       3 erased rounds where 2 and 1 are expected). This is the link receiver
-       live range issue below.
    * - ``top_late_unstarted``
      - A two-round patch from A = 28 whose packet A is dropped, with
        ``SOFT_DEADLINE`` at one round: its window is late from round 31, but
@@ -163,13 +157,6 @@ Weaknesses found by tests and reasoning
    * - Area of the defect words
      - About a third of the registers are the decoders' 128 x 32 defect word
        arrays, kept in flops. A register file or macro would be smaller.
-   * - Link receiver live range across a patch change
-     - With MEASURE at M and ALLOC at M + 1, the link receiver treats the tile
-       as live only for the old patch until round M is built. If packet M is
-       lost or corrupted, the packets of the new patch that arrive before M is
-       built are dropped as stray and may be erased at their deadline. Found
-       by review (P5 of the review table), not by a test. A fix needs the
-       queued ALLOC round of each tile from the layout table.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of

@@ -92,6 +92,7 @@ module psc_top
   round_t [NUM_TILES-1:0] layout_alloc_round;
   logic [NUM_TILES-1:0] layout_measure_valid;
   round_t [NUM_TILES-1:0] layout_measure_round;
+  link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_later;
   logic [NUM_TILES-1:0] promote;
   round_t [NUM_TILES-1:0] promote_round;
   logic [NUM_TILES-1:0] promote_done;
@@ -161,8 +162,6 @@ module psc_top
   // Store ECC events
   logic [NUM_TILES-1:0] ecc_corrected;
   logic [NUM_TILES-1:0] ecc_uncorrectable;
-  logic [NUM_TILES-1:0][1:0] ecc_requester;
-  logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] ecc_addr;
   logic seam_store_ecc_corrected;
   logic seam_store_ecc_uncorrectable;
 
@@ -238,6 +237,7 @@ module psc_top
       .layout_link_alloc_round_i   (layout_alloc_round),
       .layout_link_measure_valid_i (layout_measure_valid),
       .layout_link_measure_round_i (layout_measure_round),
+      .layout_link_later_i         (layout_later),
       .build_link_released_round_i (build_released),
       .sched_link_released_round_i (sched_released),
       .link_sched_abort_o          (link_abort),
@@ -303,7 +303,8 @@ module psc_top
       .layout_link_live_o         (layout_live),
       .layout_link_alloc_round_o  (layout_alloc_round),
       .layout_link_measure_valid_o(layout_measure_valid),
-      .layout_link_measure_round_o(layout_measure_round)
+      .layout_link_measure_round_o(layout_measure_round),
+      .layout_link_later_o        (layout_later)
   );
 
   // Take the readout round of the open patch, else of the first queued MEASURE
@@ -411,8 +412,6 @@ module psc_top
       .store_seam_rsp_o                   (seam_rsp),
       .store_unit_ecc_corrected_o         (ecc_corrected),
       .store_unit_ecc_uncorrectable_o     (ecc_uncorrectable),
-      .store_unit_ecc_requester_o         (ecc_requester),
-      .store_unit_ecc_addr_o              (ecc_addr),
       .store_unit_seam_ecc_corrected_o    (seam_store_ecc_corrected),
       .store_unit_seam_ecc_uncorrectable_o(seam_store_ecc_uncorrectable)
   );
@@ -752,6 +751,6 @@ module psc_top
   );
 
   logic unused_top;
-  assign unused_top = ^{link_round_tick, ecc_requester, ecc_addr, frame_untrusted};
+  assign unused_top = ^{link_round_tick, frame_untrusted};
 
 endmodule
