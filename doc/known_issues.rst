@@ -14,14 +14,11 @@ Features not built yet
    * - item
      - reason
    * - rebuild limits
-     - The frame unit does not yet replace an earlier raw event by a repeated
-       one of the same tile, kind and round, so a raw event that a rebuild
-       sends again is taken as a new event. A rebuild still fails, and the
-       window is aborted, when both headers of one round read uncorrectable.
-       A rebuild derives the layer tags again only within its own window, so
-       an allocation event whose new first round lies beyond it is sent
-       erased. No test reaches these cases yet, and the reference model
-       cannot predict them.
+     - A rebuild still fails, and the window is aborted, when both headers of
+       one round read uncorrectable. A rebuild derives the layer tags again
+       only within its own window, so an allocation event whose new first
+       round lies beyond it is sent erased. No test reaches these cases yet,
+       and the reference model cannot predict them.
    * - seam-edge rank in the tile decoder
      - The lattice and decoding rules rank the seam edges of a tile window
        by the facing detector when a cluster picks its root (section Tile
@@ -37,11 +34,6 @@ Features not built yet
        ``top_seam_late_owner`` reported a commit record mismatch before its
        run hit the time limit. The others were not run to an end and are
        listed because their vectors changed.
-   * - raw events sent again by a rebuild
-     - A rebuild that newly erases a round sends that round's raw event again
-       (section Rebuilt windows of the interface specification), but the
-       frame unit takes the repeated event as a new one instead of letting it
-       replace the earlier event of the same tile, kind and round.
    * - the pnr and coverage targets
      - Not written.
 
@@ -86,21 +78,42 @@ Weaknesses found by tests and reasoning
 
    * - item
      - reason
+   * - Repeated raw events
+     - The frame unit replaces the earlier event of a raw event that a
+       rebuild sends again, but no test sends a repeated event yet. The
+       replacement cover points stay at 0 in ``top_rebuild_header`` and
+       ``top_rebuild_before``, whose rebuilds erase rounds without raw
+       events, so the existing tests show only that first events behave as
+       before. A repeated split round is replaced only
+       before its byproduct is folded. The fold waits for the seam window
+       that ends the merge, and the bound checker asserts that no repeated
+       split comes after it, but no test or proof shows that a rebuild of
+       the owner's window always comes first.
    * - Scope of the formal proofs
      - The proofs run on the small configuration of two tiles, distance 3
        and four layers. The frame proof covers variant B only, so the
        byproduct and closure folds of variant A are checked only by
        simulation. The commit-order proof says nothing about the first window
-       of a patch, whose first round comes from the builder. The chain-bound
-       and cluster-parity check of the union-find engine is bounded, not a
-       proof, as the next line says.
-   * - Union-find formal check
-     - ``make formal-uf`` is a bounded model check of the engine from reset
-       and does not finish. It did not get past 50 cycles within several
-       minutes, and a growth step after a union needs more than 59, so it
-       checks no state with a joined cluster. It stays out of ``make formal``
-       through ``FORMAL_KNOWN_FAILING``. The chain bound and the cluster
-       parities are checked in simulation only.
+       of a patch, whose first round comes from the builder. The chain bound
+       and the cluster parity of the union-find engine are not proved, as the
+       next line says.
+   * - Union-find formal checks
+     - Neither check proves the chain bound or the cluster parity.
+       ``make formal-uf_union`` checks them on the union stage and the node
+       table pipeline for 20 cycles from any legal forest whose clusters lie
+       among nodes 0 to 3, which takes in one union but not a fused record of
+       several edges or a second union. It runs in ``make formal`` as a
+       bounded check. With eight nodes the solver did not get past 11 cycles
+       in 5 minutes. k-induction at depth 24 fails and ABC ``pdr`` was
+       undecided after 18 minutes, because the forest rules do not hold while
+       a union writes the table and no lemmas tie the unions in flight to it. ``make formal-uf`` is a
+       bounded model check of the whole engine from reset and does not
+       finish. It did not get past 50 cycles within several minutes, a growth
+       step after a union needs more than 59, and ABC ``pdr`` was undecided
+       after 15 minutes, so it checks no state with a joined cluster. It stays
+       out of ``make formal`` through ``FORMAL_KNOWN_FAILING``. On the product
+       configuration the chain bound and the cluster parities are checked in
+       simulation only.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
