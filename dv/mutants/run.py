@@ -96,14 +96,18 @@ def apply_change(folder, row):
 
 
 def child_env(timeout):
-    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # Drop BUILD too: make exports a command-line BUILD, and a copy that inherits it would run
+    # in the caller's build folder and overwrite the stamps of the unchanged tests
+    dropped = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD")
+    env = {k: v for k, v in os.environ.items() if k not in dropped}
     env["TEST_TIMEOUT"] = str(timeout)
     return env
 
 
 def run_make(folder, target, timeout):
     """Run one target in the copy; returns the exit code, or None when the wall clock ran out."""
-    command = ["make", "--no-print-directory", "-C", str(folder), target, f"TEST_TIMEOUT={timeout}"]
+    command = ["make", "--no-print-directory", "-C", str(folder), target, "BUILD=build",
+               f"TEST_TIMEOUT={timeout}"]
     log = folder / "make.log"
     with log.open("a") as handle:
         try:
@@ -206,6 +210,7 @@ def main():
     mode.add_argument("--list", action="store_true", help="print id:test of every enabled row")
     mode.add_argument("--one", metavar="ID", help="run one row and write its verdict")
     mode.add_argument("--report", action="store_true", help="collect the verdicts of every enabled row")
+    mode.add_argument("--copy", metavar="ID", help="make the changed copy of one row for a proof")
     args = parser.parse_args()
 
     rows, selected = selected_rows(args)
@@ -215,6 +220,16 @@ def main():
         return 0
     if args.report:
         return report(args, rows, selected)
+    if args.copy:
+        matches = [row for row in rows if row["id"] == args.copy]
+        if not matches:
+            raise SystemExit(f"{args.copy} is not a row of the table")
+        folder = make_copy(args.work / args.copy)
+        problem = apply_change(folder, matches[0])
+        if problem:
+            raise SystemExit(f"{args.copy}: {problem}")
+        print(f"mutant {args.copy}: copy in {folder}")
+        return 0
 
     # Run one row; the make rule that calls this has already passed the row's test unchanged
     matches = [row for row in selected if row["id"] == args.one]
