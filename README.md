@@ -12,12 +12,11 @@ to end through the top level `psc_top`: allocation, syndrome rounds with
 replays of corrupted packets, windowed decoding of tiles and seams, frames,
 merge and readout outcomes, split byproducts, FRAME and FENCE replies and
 every command check, with the recovery paths of the requirements: replayed
-and erased rounds, SECDED and scrubbing on every window and state RAM, windows
-rebuilt from the raw ring and decoded again after an uncorrectable word, and
-deadlines that raise hold or abort a window. A seam window's tile rows are
-rebuilt in the same way, a path that no test of the repository reaches yet,
-and some parts are weak or miss their figures; `doc/known_issues.rst` lists
-them.
+and erased rounds, SECDED and scrubbing on every window and state RAM, tile
+and seam windows rebuilt from the raw ring and decoded again after an
+uncorrectable word, and deadlines that raise hold or abort a window. Some
+parts are weak, miss their figures or wait for the RTL to follow a corrected
+rule; `doc/known_issues.rst` lists them.
 
 ## Block diagram
 
@@ -123,14 +122,16 @@ the synthesis tool on the `PATH`, and SymbiYosys and eqy with Yosys, yices and A
 the proofs; `tools/README.rst` lists the versions and which tool runs each step.
 
 ```
-make ci            # lint, test, elab and mutants: the test command of CI
-make test          # unit and top-level tests in the simulator and in Verilator, plus script tests
-make test-top      # the top-level tests alone
+make ci            # lint, test, elab, mutants, coverage and formal: the test command of CI
+make test          # the CI gate's runs: unit tests in both simulators, top-level tests in Verilator
+make test-all      # every test in the simulator and in Verilator (outside CI)
+make test-top      # the top-level tests alone, in both simulators
 make lint          # Verilator -Wall and slang, variants A and B
 make elab          # synthesis read: no latch, loop, undriven or multiply driven net
 make mutants       # planted one-line faults, each applied to a copy of rtl/
 make mutant-proofs # eqy equivalence of the waived mutant M024 (outside CI)
-make formal        # SymbiYosys proofs on the small configuration (outside CI)
+make coverage      # line, branch and cover-point counts of the CI Verilator runs
+make formal        # SymbiYosys proofs on the small configuration
 make perf-decoder  # engine time at d = 13, p = 0.1 % (outside CI)
 make ler           # logical failure rates of the reference decoders (outside CI)
 make model         # Murphi models of the replay protocol (outside CI, needs rumur)
@@ -140,6 +141,15 @@ make test-top_backlog   # 2,000 rounds, eight tiles, four merges at a time (outs
 make test-top_recovery  # 2,000 rounds with corrupted packets and RAM upsets, both variants (outside CI)
 make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 ```
+
+`make ci` runs everything under one make, so `make -j N ci` runs at most N
+jobs at once, Verilator's C++ compiles and the mutant runs included. In the
+CI gate the unit tests run in both simulators, and the top-level tests run
+in Verilator, which runs the ten-decoder design about ten times faster than
+the simulator once its model is built (one model per variant and testbench).
+The simulator also runs `top_smoke`, `top_random_init` and the tests that
+the mutants run against (`top_mutant`, `top_aborts`, `top_realloc`,
+`top_detector_double_a`). `make test-all` runs every test in both.
 
 `bash .ci/run` runs `make ci` the way CI does.
 
