@@ -1070,7 +1070,8 @@ module tb_win_store;
     end
 
     // Check no owner word response without its read
-    check(peer_rsp_valid === '0, $sformatf("owner word response %b with no read", peer_rsp_valid));
+    `PSC_STORE_CHECK(peer_rsp_valid === '0, $sformatf(
+                     "owner word response %b with no read", peer_rsp_valid));
 
     // Responses
     for (int unsigned e = 0; e < NUM_SEAM_ENGINES; e++) begin
