@@ -42,7 +42,7 @@ module psc_top_cover
     // ECC events
     input logic [NUM_TILES-1:0]                  ecc_corrected,
     input logic [NUM_TILES-1:0]                  ecc_uncorrectable,
-    input logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] ecc_addr,
+    input logic [NUM_TILES-1:0] bank_read_ring_s3,
     input logic                                  seam_store_ecc_corrected,
     input logic                                  seam_store_ecc_uncorrectable,
     input logic [NUM_TILES-1:0][psc_uf_pkg::DEC_ECC_SOURCES-1:0] dec_ecc_corrected,
@@ -57,7 +57,6 @@ module psc_top_cover
 );
 
   localparam int unsigned Graphs = NUM_GRAPHS;
-  localparam int unsigned RingBit = BANK_ADDR_W - 1;
 
   typedef enum int unsigned {
     RAM_RAW,
@@ -110,6 +109,17 @@ module psc_top_cover
     end
   end
 
+  // Tell raw-log reads from detector-ring reads a stage ahead of their ECC events
+  logic [NUM_TILES-1:0] ecc_ring_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_ring_q <= '0;
+    end else begin
+      ecc_ring_q <= bank_read_ring_s3;
+    end
+  end
+
   // ECC events by RAM kind
   logic [RAM_KINDS-1:0] ram_corrected;
   logic [RAM_KINDS-1:0] ram_uncorrectable;
@@ -118,7 +128,7 @@ module psc_top_cover
     ram_corrected = '0;
     ram_uncorrectable = '0;
     for (int t = 0; t < NUM_TILES; t++) begin
-      if (ecc_addr[t][RingBit]) begin
+      if (ecc_ring_q[t]) begin
         ram_corrected[RAM_DETECTOR] |= ecc_corrected[t];
         ram_uncorrectable[RAM_DETECTOR] |= ecc_uncorrectable[t];
       end else begin
@@ -426,7 +436,16 @@ bind psc_top psc_top_cover u_top_cover (
     .fault                       (fault),
     .ecc_corrected               (ecc_corrected),
     .ecc_uncorrectable           (ecc_uncorrectable),
-    .ecc_addr                    (ecc_addr),
+    .bank_read_ring_s3           ({
+        u_win_store.g_bank[7].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[6].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[5].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[4].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[3].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[2].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[1].u_bank.read_s3_q.addr[BANK_ADDR_W-1],
+        u_win_store.g_bank[0].u_bank.read_s3_q.addr[BANK_ADDR_W-1]
+    }),
     .seam_store_ecc_corrected    (seam_store_ecc_corrected),
     .seam_store_ecc_uncorrectable(seam_store_ecc_uncorrectable),
     .dec_ecc_corrected           (dec_ecc_corrected),
