@@ -107,6 +107,7 @@ $(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(call mutant_id,$(r)),$(ca
 
 mutants: $(foreach r,$(MUTANT_ROWS),$(MUTANT_WORK)/$(call mutant_id,$(r)).verdict)
 	@python3 dv/mutants/run.py --report --work $(MUTANT_WORK)
+	$(call ci_done,$@,$^)
 
 # Equivalence of a waived mutant with the original RTL, sequential from reset, outside CI.
 # The gold side reads the repository's rtl/ through a link in the copy
