@@ -41,16 +41,16 @@ adjacency generator behind one job interface.
 |---|---|---|
 | package, RAM, reset and SECDED wrappers | built | `secded` |
 | adjacency generator `psc_adj_gen` | built, with merged rounds | `adj_gen` (every node at every odd d against edges derived from stabilizer supports, and directed merge cases) |
-| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds | `decoder_windows`, `decoder_faults` (node-table, row and queue upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model, the seam-edge rank included) |
-| command and layout controller `psc_cmd_ctrl` | built | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b`, `cmd_merge_no_split_a`, `cmd_merge_no_split_b` |
-| link receiver `psc_link_rx` | built | `link_directed` (each counterexample of the protocol model as a case), `link_random` |
+| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds and the seam-edge rank | `decoder_windows`, `decoder_faults` (node-table, row and queue upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model, with the seam owner's word read of partner windows) |
+| command and layout controller `psc_cmd_ctrl` | built, with the later patches of each tile for the link receiver | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b`, `cmd_merge_no_split_a`, `cmd_merge_no_split_b` |
+| link receiver `psc_link_rx` | built, live rounds across a patch change | `link_directed` (each counterexample of the protocol model as a case, and `patch_change`), `link_random` |
 | window store `psc_win_store` with the seam store | built | `store_directed`, `store_random`, `store_seam` |
 | health and CSR unit `psc_health_csr` | built | `health_csr_a`, `health_csr_b`, `health_csr_soak` |
-| detector builder `psc_det_build` | built, with merged rounds | top-level tests |
-| window scheduler `psc_win_sched` | built, tile and seam windows | top-level tests |
-| frame and outcome unit `psc_frame_out` | built, readout and merge outcomes | top-level tests |
+| detector builder `psc_det_build` | built, with merged rounds, erased allocation rounds and rebuilds that meet uncorrectable raw words; one row-forming module `psc_det_row` for the lane and the rebuild | top-level tests |
+| window scheduler `psc_win_sched` | built, tile and seam windows, seam-window rebuilds | top-level tests; formal proof of commit order |
+| frame and outcome unit `psc_frame_out` | built in intake, frame state and outcome stages, with per-tile park queues and replacement of repeated raw events | top-level tests; formal proof that frame updates are neither lost nor duplicated |
 | seam decoders `psc_seam_decoder` | built (variant A) | top-level merge tests (seam commit records against the model) |
-| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_park_end`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, 24 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`) and 10 register tests (`top_regs_*`) |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, `top_park_end`, 26 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_seam_tie_d3`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`), 12 tests of the release fixes (`top_alloc_erased_*`, `top_live_change_*`, `top_wait_others`, `top_late_unstarted`, `top_seam_soft`, `top_rebuild_header`, `top_rebuild_before`, `top_seam_rebuild`) and 10 register tests (`top_regs_*`) |
 
 The top-level tests drive the ports with models of the readout front end
 (packets from the NumPy noise generator, backpressure, corrupted first
@@ -64,7 +64,12 @@ upsets into the simulation models of every RAM kind, corrupt, drop and erase
 packets, and check the ECC counters and fault records as well. The register
 tests (`tb_top_regs`) drive the AXI4-Lite port of the top level with its own
 testbench. The reference model checks its packets and the outcomes of
-noiseless merges against a stabilizer tableau simulation of its own.
+noiseless merges against a stabilizer tableau simulation of its own, and
+`test_seam_replay` replays every single fault around a ZZ and an XX merge at
+d = 3 and 5 against a logical tableau: every determined outcome is right and
+every frame agrees with the truth up to a stabilizer of the logical state.
+A checker bound to the top level (`dv/tb/psc_top_cover.sv`) holds the cover
+points of the test plan, `doc/test_plan.rst`.
 
 The register header `sw/psc_regs.h` is checked against the register map of
 the interface specification and the package by `regs`. The lattice
@@ -86,7 +91,14 @@ reference model has tests of its own (`model`).
   after reset or an overflowed list.
 - Windows restarted after an uncorrectable detector-ring word: the builder
   rebuilds their rows from the raw ring with the layer tags of the raw rows,
-  also across a merge and a split.
+  also across a merge and a split, for tile windows and for seam windows. A
+  rebuild that meets an uncorrectable raw word erases that round, derives the
+  layer tags again and sends the round's raw event again, which replaces the
+  earlier one in the frame unit.
+- Erased first rounds of a patch: the other type's reference and the
+  allocation event move to the first round that arrived, and a patch whose
+  every round before its first merge or readout is erased gets an untrusted
+  frame and `FAULT_ALLOC_ERASED`.
 - Command checks against the projected tile state in both variants, per-tile
   timed queues and the layout table with its shadow record.
 - Syndrome intake at line rate with a 128-bit-per-cycle CRC-32, the
@@ -104,7 +116,10 @@ reference model has tests of its own (`model`).
   order with soft and hard deadlines, frames from the cut parities, readout
   outcomes, FRAME and FENCE replies, and the 32-slot result FIFO with the
   specified result order.
-- A tile allocated again in the round after its readout.
+- A tile allocated again in the round after its readout, with the new
+  patch's packets accepted from its ALLOC round even while the old patch's
+  readout round is still being replayed. One tile that runs patches ahead
+  never delays another tile's raw events.
 - Merges and splits in variant A, up to four at once, one tile merged back to
   back with two different neighbours: layout changes at the exact round,
   seam words and seam events from the builder, seam and outcome-cut edges in
@@ -113,7 +128,15 @@ reference model has tests of its own (`model`).
   decoders with their own deadlines and aborts, merge outcomes with offsets
   and east and south frame bits that follow every split's closure parities,
   split byproducts kept pending with their rounds, and merges that end at E
-  without their SPLIT.
+  without their SPLIT. Tile windows root a cluster by the seam-edge rank of
+  the decoding rules, so every single fault around a merge at d = 3 gives
+  the right outcome.
+- SymbiYosys proofs on a small configuration (two tiles, d = 3): every
+  tile-round commits once and in order, layout changes only at round
+  boundaries, and frame updates are neither lost nor duplicated, each by
+  induction; the union step's chain bound and cluster parity by a bounded
+  check of 20 cycles. The architecture chapter (Formal proofs) gives their
+  scope.
 
 ## Build and test
 
@@ -145,10 +168,11 @@ make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 `make ci` runs everything under one make, so `make -j N ci` runs at most N
 jobs at once, Verilator's C++ compiles and the mutant runs included. In the
 CI gate the unit tests run in both simulators, and the top-level tests run
-in Verilator, which runs the ten-decoder design about ten times faster than
-the simulator once its model is built (one model per variant and testbench).
+in Verilator, which ran `top_static_a` in 58 CPU seconds against the
+simulator's 707 once its model was built (one model per variant and
+testbench, about 450 CPU seconds each).
 The simulator also runs `top_smoke`, `top_random_init` and the tests that
-the mutants run against (`top_mutant`, `top_aborts`, `top_realloc`,
+the mutants run against (`top_mutant`, `top_aborts`, `top_park_end`,
 `top_detector_double_a`). `make test-all` runs every test in both.
 
 `bash .ci/run` runs `make ci` the way CI does.
@@ -170,7 +194,11 @@ the mutants run against (`top_mutant`, `top_aborts`, `top_realloc`,
 | reaction time, same run | at most 3,840 cycles | mean 1,791, max 3,425 cycles over 276 merges, same run | `make test-top_backlog` |
 | recovery: 1,995 rounds, eight tiles, 1 % of packets corrupted, random single-bit upsets in every RAM kind, variant A with four merges at a time and B without | no frame update lost, every affected round replayed or erased | both variants pass in the simulator: in each, 146 corrupted packets, every one replayed, none erased; single-bit upset reads 117 (A) and 112 (B), each counted; every frame and outcome equal to the model's; hold never asserted; engine time p99 1,145 (A) and 1,115 (B); reaction time max 2,851 cycles over 276 merges (A). Measured before the last changes of the frame unit, the scrubber and the touched list, not run again since | `make test-top_recovery` |
 | restart cost in the decoder, done record to job ready, d = 3 to 13 (seed 1) | none stated | after a node-table error mean 30, max 156 cycles; after a row error mean 6, max 8; after an abort mean 995, max 4,100 where the test's planted upsets overflow the upset notes and force the sweep | `make test-decoder_faults` |
-| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit; 2 in the union-find engine since M004's line is gone) | all killed, at most two waived | 30 of 31 killed; M024 survives and is waived with its reason in `dv/mutants/waivers.tsv` | `make mutants` |
+| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit; 2 in the union-find engine since M004's line is gone) | all killed, at most two waived | 30 of 31 killed; M024 survives and is waived with its reason in `dv/mutants/waivers.tsv` (an equivalence proof by eqy, `make mutant-proofs`, did not finish in 40 minutes) | `make mutants` |
+| single faults around a merge and split, d = 3 and 5, ZZ and XX | every determined outcome right | 3,940 faults, 0 wrong outcomes, 0 frames off by a logical | `make test` (model test `test_seam_replay`) |
+| formal proofs, two tiles at d = 3 | the five properties of the requirements | commit order, layout changes at round boundaries and frame updates proved by k-induction (depth 6, 6 and 4); chain bound and cluster parity checked on the union stage for 20 cycles only, not proved | `make formal` |
+| line and branch coverage of the RTL over the CI Verilator runs | 90 % of lines and of branches | lines 97.1 %, branches 77.7 % over 138 Verilator runs; below 90 % of branches: builder 64.8 %, shared wrappers and top 79.2 %, scheduler 81.7 %, command controller 83.1 %, decoders 83.2 %, frame unit 85.9 %, peeling 87.4 %; 55 of the 61 cover points of the test plan hit. Missed, listed in `doc/known_issues.rst` | `make coverage` |
+| CI time, `bash .ci/run` on 8 cores, empty HOME | 30 minutes on 8 cores, 200 CPU minutes | 19 min 30 s wall and 152 CPU minutes (8,975 s user, 165 s system) for lint, test, elab, mutants, coverage and formal, in a clean clone on an idle 8-core machine, with one missing line of the mutants target added after the run (its 31 verdicts were all in; only the stamp was not written) | `bash .ci/run` |
 
 ## Synthesis
 
@@ -186,8 +214,9 @@ clock and before buffering; no placement has been run.
 | A | 1,379,173 (317,977) | 635,870 um2, 432,648 um2 | 129 | -273 ps | -62,696 ps |
 | B | 1,075,522 (252,925) | 508,117 um2, 348,801 um2 | 104 | -166 ps | -70,714 ps |
 
-These figures are from the commit before this release's changes; the final
-tree has not been synthesized as a whole. Both variants miss 480 MHz before
+These figures are from a commit two releases back; the final tree has not
+been synthesized as a whole, and the builder, scheduler, frame unit, link
+receiver and tile decoder have changed since. Both variants miss 480 MHz before
 placement. The failing paths have had their attempts since, measured by
 synthesis of the units alone, and `doc/known_issues.rst` gives each figure.
 The tool's own layout estimate met the clock in both (42 ps and 10 ps to
