@@ -44,11 +44,13 @@ DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2> /dev/null)
 
 # Tool presence and versions
 .PHONY: tools
+# yosys-abc prints no version, so it is only looked for
+FLOW_TOOLS := $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) sby yosys yices-smt2
 tools:
-	@for tool in $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) sby yosys yices-smt2 yosys-abc; do \
+	@for tool in $(FLOW_TOOLS) yosys-abc; do \
 	  command -v $$tool > /dev/null || { echo "$$tool not found on PATH: install it before this flow runs"; exit 1; }; \
 	done
-	@for tool in $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) sby yosys yices-smt2; do \
+	@for tool in $(FLOW_TOOLS); do \
 	  $$tool --version 2>&1 | sed -n 1p; \
 	done
 
