@@ -50,14 +50,15 @@ $(BUILD)/script/%.ok: $(RTL_FILES) $(DV_FILES) sw/psc_regs.h doc/interface.rst
 # Tests that fail for a listed known issue run in their own target and stay out of the test gate
 KNOWN_FAILING ?= $(TOP_KNOWN_FAILING) $(DECODER_KNOWN_FAILING)
 known_stamps = $(foreach t,$(1),$(BUILD)/test/sim/$(t)/% $(BUILD)/test/verilator/$(t)/%)
+gate_stamps = $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(1))
 
 # Runs of the CI gate: each test in the simulators that dv/tests.mk gives it (CI_SIM_ONLY,
 # CI_VERILATOR_ONLY, else both). test-all runs every test in both.
 ci_sim = $(if $(filter $(1),$(CI_VERILATOR_ONLY)),,$(foreach s,$($(1)_SEEDS),$(BUILD)/test/sim/$(1)/s$(s).ok))
 ci_verilator = $(if $(filter $(1),$(CI_SIM_ONLY)),,$(foreach s,$($(1)_SEEDS),$(BUILD)/test/verilator/$(1)/s$(s).ok))
-CI_SIM_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(foreach t,$(TESTS),$(call ci_sim,$(t))))
-CI_VERILATOR_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(foreach t,$(TESTS),$(call ci_verilator,$(t))))
-ALL_STAMPS := $(filter-out $(call known_stamps,$(KNOWN_FAILING)),$(TEST_STAMPS))
+CI_SIM_STAMPS := $(call gate_stamps,$(foreach t,$(TESTS),$(call ci_sim,$(t))))
+CI_VERILATOR_STAMPS := $(call gate_stamps,$(foreach t,$(TESTS),$(call ci_verilator,$(t))))
+ALL_STAMPS := $(call gate_stamps,$(TEST_STAMPS))
 
 test: $(SCRIPT_STAMPS) $(CI_SIM_STAMPS) $(CI_VERILATOR_STAMPS)
 	$(call ci_done,$@,$^)

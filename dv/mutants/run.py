@@ -125,9 +125,14 @@ def run_test(folder, test, timeout):
     return status.read_text().strip() if status.exists() else "error"
 
 
-def run_one(row, work, timeout, vectors=None):
+def changed_copy(row, work, vectors=None):
+    """A copy of the tree with the row's change applied, and the problem if it did not apply."""
     folder = make_copy(work / row["id"], vectors)
-    problem = apply_change(folder, row)
+    return folder, apply_change(folder, row)
+
+
+def run_one(row, work, timeout, vectors=None):
+    folder, problem = changed_copy(row, work, vectors)
     if problem:
         return row, "mismatch", problem, 0.0
     start = time.monotonic()
@@ -224,8 +229,7 @@ def main():
         matches = [row for row in rows if row["id"] == args.copy]
         if not matches:
             raise SystemExit(f"{args.copy} is not a row of the table")
-        folder = make_copy(args.work / args.copy)
-        problem = apply_change(folder, matches[0])
+        folder, problem = changed_copy(matches[0], args.work)
         if problem:
             raise SystemExit(f"{args.copy}: {problem}")
         print(f"mutant {args.copy}: copy in {folder}")
