@@ -302,27 +302,29 @@ module psc_tb_upset
     end
   end
 
+  // Reach the RAMs by upward references to the block instance named dut beside the injector,
+  // so the paths hold in every bench that instantiates the top-level harness
   // Window store banks and the seam store
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_bank
-    `PSC_UPSET_TAP(b_bank, tb_top.dut.u_win_store.g_bank[t].u_bank.u_ram, UPSET_BANK, t)
+    `PSC_UPSET_TAP(b_bank, dut.u_win_store.g_bank[t].u_bank.u_ram, UPSET_BANK, t)
   end
   if (SURGERY_EN) begin : g_seam_store
-    `PSC_UPSET_TAP(b_seam_store, tb_top.dut.u_win_store.g_seam.u_seam_store.u_ram,
+    `PSC_UPSET_TAP(b_seam_store, dut.u_win_store.g_seam.u_seam_store.u_ram,
                    UPSET_SEAM_STORE, 0)
   end
 
   // Node tables, peeling queues and engine work lists of the tile decoders
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_graph
-      `PSC_UPSET_TAP(b_node, tb_top.dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_table,
+      `PSC_UPSET_TAP(b_node, dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_table,
                      UPSET_NODE, 2 * t + g)
-      `PSC_UPSET_TAP(b_peel, tb_top.dut.g_tile[t].u_decoder.`PSC_TB_PEEL_QUEUE(g), UPSET_PEEL,
+      `PSC_UPSET_TAP(b_peel, dut.g_tile[t].u_decoder.`PSC_TB_PEEL_QUEUE(g), UPSET_PEEL,
                      2 * t + g)
       `PSC_UPSET_TAP(b_queue,
-                     tb_top.dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_queue.u_list,
+                     dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_queue.u_list,
                      UPSET_QUEUE, 2 * t + g)
       `PSC_UPSET_TAP(b_parked,
-                     tb_top.dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_parked.u_list,
+                     dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_parked.u_list,
                      UPSET_PARKED, 2 * t + g)
     end
   end
@@ -333,18 +335,18 @@ module psc_tb_upset
       for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_graph
         `PSC_UPSET_TAP(
             b_node,
-            tb_top.dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_table,
+            dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_table,
             UPSET_SEAM_NODE, 2 * e + g)
         `PSC_UPSET_TAP(b_peel,
-                       tb_top.dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.`PSC_TB_PEEL_QUEUE(g),
+                       dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.`PSC_TB_PEEL_QUEUE(g),
                        UPSET_SEAM_PEEL, 2 * e + g)
         `PSC_UPSET_TAP(
             b_queue,
-            tb_top.dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_queue.u_list,
+            dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_queue.u_list,
             UPSET_SEAM_QUEUE, 2 * e + g)
         `PSC_UPSET_TAP(
             b_parked,
-            tb_top.dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_parked.u_list,
+            dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_parked.u_list,
             UPSET_SEAM_PARKED, 2 * e + g)
       end
     end

@@ -29,44 +29,6 @@ module tb_top;
   logic rst_n;
   longint cycle;
 
-  // Syndrome stream
-  logic syn_tvalid;
-  logic syn_tready;
-  logic [SYN_DATA_W-1:0] syn_tdata;
-  logic syn_tlast;
-
-  // Replay request stream
-  logic replay_tvalid;
-  logic replay_tready;
-  logic [REPLAY_W-1:0] replay_tdata;
-
-  // Command and result streams
-  logic cmd_tvalid;
-  logic cmd_tready;
-  logic [CMD_W-1:0] cmd_tdata;
-  logic res_tvalid;
-  logic res_tready;
-  logic [RESULT_W-1:0] res_tdata;
-
-  // Register port
-  logic csr_awvalid;
-  logic csr_awready;
-  logic [CSR_ADDR_W-1:0] csr_awaddr;
-  logic csr_wvalid;
-  logic csr_wready;
-  logic [CSR_DATA_W-1:0] csr_wdata;
-  logic [3:0] csr_wstrb;
-  logic csr_bvalid;
-  logic csr_bready;
-  logic [1:0] csr_bresp;
-  logic csr_arvalid;
-  logic csr_arready;
-  logic [CSR_ADDR_W-1:0] csr_araddr;
-  logic csr_rvalid;
-  logic csr_rready;
-  logic [CSR_DATA_W-1:0] csr_rdata;
-  logic [1:0] csr_rresp;
-
   logic hold;
 
   // Bench state
@@ -89,92 +51,23 @@ module tb_top;
   longint last_round_read;
   longint last_round_handshake;
 
-  psc_top #(
+  psc_tb_top_harness #(
       .SURGERY_EN(SURGERY_EN)
-  ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .syn_tvalid_i        (syn_tvalid),
-      .syn_tready_o        (syn_tready),
-      .syn_tdata_i         (syn_tdata),
-      .syn_tlast_i         (syn_tlast),
-      .replay_tvalid_o     (replay_tvalid),
-      .replay_tready_i     (replay_tready),
-      .replay_tdata_o      (replay_tdata),
-      .cmd_tvalid_i        (cmd_tvalid),
-      .cmd_tready_o        (cmd_tready),
-      .cmd_tdata_i         (cmd_tdata),
-      .res_tvalid_o        (res_tvalid),
-      .res_tready_i        (res_tready),
-      .res_tdata_o         (res_tdata),
-      .csr_awvalid_i       (csr_awvalid),
-      .csr_awready_o       (csr_awready),
-      .csr_awaddr_i        (csr_awaddr),
-      .csr_wvalid_i        (csr_wvalid),
-      .csr_wready_o        (csr_wready),
-      .csr_wdata_i         (csr_wdata),
-      .csr_wstrb_i         (csr_wstrb),
-      .csr_bvalid_o        (csr_bvalid),
-      .csr_bready_i        (csr_bready),
-      .csr_bresp_o         (csr_bresp),
-      .csr_arvalid_i       (csr_arvalid),
-      .csr_arready_o       (csr_arready),
-      .csr_araddr_i        (csr_araddr),
-      .csr_rvalid_o        (csr_rvalid),
-      .csr_rready_i        (csr_rready),
-      .csr_rdata_o         (csr_rdata),
-      .csr_rresp_o         (csr_rresp),
-      .hold_logical_clock_o(hold)
-  );
-
-  psc_top_frontend u_frontend (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cycle_i        (cycle),
-      .syn_tvalid_o   (syn_tvalid),
-      .syn_tready_i   (syn_tready),
-      .syn_tdata_o    (syn_tdata),
-      .syn_tlast_o    (syn_tlast),
-      .replay_tvalid_i(replay_tvalid),
-      .replay_tready_o(replay_tready),
-      .replay_tdata_i (replay_tdata)
-  );
-
-  psc_tb_upset #(
-      .SURGERY_EN(SURGERY_EN)
-  ) u_upset (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .cycle_i(cycle)
-  );
-
-  psc_top_cpu u_cpu (
+  ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .cycle_i      (cycle),
-      .cmd_tvalid_o (cmd_tvalid),
-      .cmd_tready_i (cmd_tready),
-      .cmd_tdata_o  (cmd_tdata),
-      .res_tvalid_i (res_tvalid),
-      .res_tready_o (res_tready),
-      .res_tdata_i  (res_tdata),
-      .csr_awvalid_o(csr_awvalid),
-      .csr_awready_i(csr_awready),
-      .csr_awaddr_o (csr_awaddr),
-      .csr_wvalid_o (csr_wvalid),
-      .csr_wready_i (csr_wready),
-      .csr_wdata_o  (csr_wdata),
-      .csr_wstrb_o  (csr_wstrb),
-      .csr_bvalid_i (csr_bvalid),
-      .csr_bready_o (csr_bready),
-      .csr_bresp_i  (csr_bresp),
-      .csr_arvalid_o(csr_arvalid),
-      .csr_arready_i(csr_arready),
-      .csr_araddr_o (csr_araddr),
-      .csr_rvalid_i (csr_rvalid),
-      .csr_rready_o (csr_rready),
-      .csr_rdata_i  (csr_rdata),
-      .csr_rresp_i  (csr_rresp)
+      .mgr_sel_i    (1'b0),
+      .mgr_awvalid_i(1'b0),
+      .mgr_awaddr_i ('0),
+      .mgr_wvalid_i (1'b0),
+      .mgr_wdata_i  ('0),
+      .mgr_wstrb_i  ('0),
+      .mgr_bready_i (1'b0),
+      .mgr_arvalid_i(1'b0),
+      .mgr_araddr_i ('0),
+      .mgr_rready_i (1'b0),
+      .hold_o       (hold)
   );
 
   // Clock and cycle count
@@ -191,31 +84,11 @@ module tb_top;
     hold_history[cycle%8] = hold;
   end
 
-  // Output streams keep TVALID and TDATA until the transfer
-  property p_stream_stable(valid, ready, data);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(data);
-  endproperty
-
-  a_res_stable :
-  assert property (p_stream_stable(res_tvalid, res_tready, res_tdata))
-  else $error("result stream: TVALID dropped or TDATA changed before the transfer");
-
-  a_replay_stable :
-  assert property (p_stream_stable(replay_tvalid, replay_tready, replay_tdata))
-  else $error("replay stream: TVALID dropped or TDATA changed before the transfer");
-
-  a_write_response_stable :
-  assert property (p_stream_stable(csr_bvalid, csr_bready, csr_bresp))
-  else $error("register port: BVALID dropped or BRESP changed before the transfer");
-
-  a_read_data_stable :
-  assert property (p_stream_stable(csr_rvalid, csr_rready, {csr_rdata, csr_rresp}))
-  else $error("register port: RVALID dropped or RDATA changed before the transfer");
-
   // Record the first cycle after a reset in which a data port could transfer
   always @(posedge clk) begin
-    if (rst_n && first_open_cycle < 0 && (syn_tready !== 1'b0 || cmd_tready !== 1'b0 ||
-                                          res_tvalid !== 1'b0 || replay_tvalid !== 1'b0)) begin
+    if (rst_n && first_open_cycle < 0 &&
+        (u_harness.syn_tready !== 1'b0 || u_harness.cmd_tready !== 1'b0 ||
+         u_harness.res_tvalid !== 1'b0 || u_harness.replay_tvalid !== 1'b0)) begin
       first_open_cycle = cycle;
     end
   end
@@ -223,7 +96,7 @@ module tb_top;
   // Check that the block offers nothing during reset
   always @(posedge clk) begin
     if (!rst_n && cycle > 1) begin
-      report_c::check(res_tvalid === 1'b0 && replay_tvalid === 1'b0,
+      report_c::check(u_harness.res_tvalid === 1'b0 && u_harness.replay_tvalid === 1'b0,
                       "result or replay TVALID is not low during reset");
     end
   end
@@ -274,7 +147,6 @@ module tb_top;
   longint hold_timing_errors;
   longint hold_rise_delay_max;
   longint hold_fall_delay_max;
-  longint last_commit_cycle;
   logic hold_timing_last;
 
   // Find a span of bench rounds with SOFT_DEADLINE at one round and the default hard
@@ -287,7 +159,7 @@ module tb_top;
     hold_timing_errors = 0;
     hold_rise_delay_max = -1;
     hold_fall_delay_max = -1;
-    last_commit_cycle = -1;
+    u_harness.last_commit_cycle = -1;
     hold_timing_last = 1'b0;
     foreach (sc.csrs[i]) begin
       if (sc.csrs[i].addr != CSR_DEADLINES) begin
@@ -395,26 +267,11 @@ module tb_top;
       begin
         hold_rise_delay_max = cycle - boundary;
       end
-      if (hold === 1'b0 && hold_timing_last === 1'b1 && last_commit_cycle >= 0 &&
-          cycle - last_commit_cycle > hold_fall_delay_max) begin
-        hold_fall_delay_max = cycle - last_commit_cycle;
+      if (hold === 1'b0 && hold_timing_last === 1'b1 && u_harness.last_commit_cycle >= 0 &&
+          cycle - u_harness.last_commit_cycle > hold_fall_delay_max) begin
+        hold_fall_delay_max = cycle - u_harness.last_commit_cycle;
       end
       hold_timing_last = hold;
-    end
-  end
-
-  // Commit records of every tile decoder
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
-    always @(posedge clk) begin
-      if (rst_n && dut.g_tile[t].u_decoder.dec_commit_valid_o &&
-          dut.g_tile[t].u_decoder.commit_dec_ready_i) begin
-        if (sb == null) begin
-          report_c::fail($sformatf("tile %0d: commit record before the scenario started", t));
-        end else begin
-          sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle);
-          last_commit_cycle = cycle;
-        end
-      end
     end
   end
 
@@ -428,13 +285,13 @@ module tb_top;
     if (!rst_n) begin
       res_offered = 1'b0;
     end else begin
-      if (res_tvalid === 1'b1 && !res_offered) begin
+      if (u_harness.res_tvalid === 1'b1 && !res_offered) begin
         res_offered = 1'b1;
         res_offer_cycle = cycle;
       end
-      if (res_tvalid === 1'b1 && res_tready === 1'b1) begin
+      if (u_harness.res_tvalid === 1'b1 && u_harness.res_tready === 1'b1) begin
         res_offered = 1'b0;
-        reply = res_tdata;
+        reply = u_harness.res_tdata;
         if (started && sb != null && reply.kind == RES_OUTCOME) begin
           note_merge_outcome(reply, res_offer_cycle);
         end
@@ -505,11 +362,11 @@ module tb_top;
     foreach (sc.merges[i]) begin
       merge = sc.merges[i];
       late_round = merge.stop + round_t'(merge.distance);
-      owner_cycle = u_frontend.delivered(merge.owner, late_round);
-      partner_cycle = u_frontend.delivered(merge.partner, late_round);
+      owner_cycle = u_harness.u_frontend.delivered(merge.owner, late_round);
+      partner_cycle = u_harness.u_frontend.delivered(merge.partner, late_round);
       // A scenario that ends before round E + d has no reaction time for that merge
-      if (!u_frontend.in_scenario.exists(tile_round_key(merge.owner, late_round)) ||
-          !u_frontend.in_scenario.exists(tile_round_key(merge.partner, late_round))) begin
+      if (!u_harness.u_frontend.in_scenario.exists(tile_round_key(merge.owner, late_round)) ||
+          !u_harness.u_frontend.in_scenario.exists(tile_round_key(merge.partner, late_round))) begin
         $display("merge id %0d, tiles %0d and %0d, S %0d, E %0d: the scenario sends no round %0d",
                  merge.id, merge.owner, merge.partner, merge.start, merge.stop, late_round);
         continue;
@@ -563,15 +420,15 @@ module tb_top;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_engine_tap
     always @(posedge clk) begin
-      if (rst_n && started && dut.g_tile[t].u_decoder.dec_sched_done_valid_o &&
-          dut.g_tile[t].u_decoder.sched_dec_done_ready_i &&
-          dut.g_tile[t].u_decoder.dec_sched_done_o.status == DEC_OK) begin
-        engine_cycles.push_back(dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_z);
-        engine_cycles.push_back(dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_x);
+      if (rst_n && started && u_harness.dut.g_tile[t].u_decoder.dec_sched_done_valid_o &&
+          u_harness.dut.g_tile[t].u_decoder.sched_dec_done_ready_i &&
+          u_harness.dut.g_tile[t].u_decoder.dec_sched_done_o.status == DEC_OK) begin
+        engine_cycles.push_back(u_harness.dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_z);
+        engine_cycles.push_back(u_harness.dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_x);
         engine_cycles_max = max_cycles(engine_cycles_max,
-                                       dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_z);
+                                       u_harness.dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_z);
         engine_cycles_max = max_cycles(engine_cycles_max,
-                                       dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_x);
+                                       u_harness.dut.g_tile[t].u_decoder.dec_sched_done_o.cycles_x);
       end
     end
   end
@@ -590,25 +447,18 @@ module tb_top;
     engine_cycles_max = max_cycles(engine_cycles_max, done.cycles_x);
   endfunction
 
-  // Commit records and engine times of both seam decoders of variant A
+  // Engine times of both seam decoders of variant A
   localparam bit SeamTap = SURGERY_EN;
 
   if (SURGERY_EN) begin : g_seam_tap
     for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
       always @(posedge clk) begin
-        if (rst_n && dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_valid_o &&
-            dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_commit_ready_i) begin
-          if (sb == null) begin
-            report_c::fail($sformatf("seam engine %0d: commit record before the scenario started",
-                                     e));
-          end else begin
-            sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle);
-          end
-        end
-        if (rst_n && started && dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_valid_o &&
-            dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_done_ready_i &&
-            dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o.status == DEC_OK) begin
-          note_seam_engine(dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o);
+        if (rst_n && started &&
+            u_harness.dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_valid_o &&
+            u_harness.dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_done_ready_i &&
+            u_harness.dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o.status == DEC_OK)
+        begin
+          note_seam_engine(u_harness.dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o);
         end
       end
     end
@@ -645,7 +495,7 @@ module tb_top;
   longint syn_stall_longest = 0;
 
   always @(posedge clk) begin
-    if (rst_n && started && syn_tvalid && !syn_tready) begin
+    if (rst_n && started && u_harness.syn_tvalid && !u_harness.syn_tready) begin
       syn_stall_cycles++;
       syn_stall_run++;
       if (syn_stall_run > syn_stall_longest) begin
@@ -665,7 +515,7 @@ module tb_top;
   always @(negedge clk) begin
     longint held;
     if (rst_n && started) begin
-      held = longint'(u_cpu.slot_commands) - longint'(u_cpu.results_taken);
+      held = longint'(u_harness.u_cpu.slot_commands) - longint'(u_harness.u_cpu.results_taken);
       if (held > RESULT_SLOTS && !slots_over_reported) begin
         slots_over_reported = 1'b1;
         report_c::fail($sformatf("%0d commands hold a result slot, more than %0d", held,
@@ -673,17 +523,18 @@ module tb_top;
       end
 
       // Check that the command port stays closed while every slot is held
-      if (held >= RESULT_SLOTS && cmd_tready !== 1'b0 && !(res_tvalid && res_tready) &&
+      if (held >= RESULT_SLOTS && u_harness.cmd_tready !== 1'b0 &&
+          !(u_harness.res_tvalid && u_harness.res_tready) &&
           !slots_ready_reported) begin
         slots_ready_reported = 1'b1;
         report_c::fail($sformatf("cmd_tready_o is high while %0d commands hold a result slot",
                                  held));
       end
-      if (u_cpu.res_blocked(cycle)) begin
+      if (u_harness.u_cpu.res_blocked(cycle)) begin
         if (held > slots_held_max_blocked) begin
           slots_held_max_blocked = held;
         end
-        if (held == RESULT_SLOTS && cmd_tvalid && !cmd_tready) begin
+        if (held == RESULT_SLOTS && u_harness.cmd_tvalid && !u_harness.cmd_tready) begin
           slots_full_stall_cycles++;
         end
       end
@@ -709,7 +560,7 @@ module tb_top;
   task automatic read_register(input logic [CSR_ADDR_W-1:0] addr,
                                output logic [CSR_DATA_W-1:0] data, output longint handshake);
     logic [1:0] resp;
-    u_cpu.csr_read(addr, data, resp, handshake);
+    u_harness.u_cpu.csr_read(addr, data, resp, handshake);
     report_c::check_equal($sformatf("read %03h response", addr), resp, RespOkay);
   endtask
 
@@ -808,11 +659,11 @@ module tb_top;
                                            logic [CSR_DATA_W-1:0] seen, longint handshake);
     int unsigned least;
     int unsigned most;
-    least = u_upset.reads_until(bits, handshake - EccEventLatency);
-    most = u_upset.reads_until(bits, handshake + CounterSampleDelay);
+    least = u_harness.u_upset.reads_until(bits, handshake - EccEventLatency);
+    most = u_harness.u_upset.reads_until(bits, handshake + CounterSampleDelay);
     report_c::check(longint'(seen) >= least && longint'(seen) <= most, $sformatf(
                     "%s: saw %0d, expected %0d to %0d (%0d reads in the whole run)", what, seen,
-                    least, most, u_upset.reads_until(bits, cycle)));
+                    least, most, u_harness.u_upset.reads_until(bits, cycle)));
   endfunction
 
   task automatic check_counters();
@@ -835,12 +686,12 @@ module tb_top;
              count[CNT_WINDOW_DONE], count[CNT_WINDOW_LATE], count[CNT_WINDOW_ABORT],
              count[CNT_WINDOW_RESTART], count[CNT_CMD_ACCEPT], count[CNT_CMD_REJECT]);
     report_c::check_equal("packet counters against packets sent", packets,
-                          u_frontend.packets_sent);
+                          u_harness.u_frontend.packets_sent);
     report_c::check_equal("PKT_CRC against corrupted packets", count[CNT_PKT_CRC],
-                          u_frontend.corrupted);
+                          u_harness.u_frontend.corrupted);
     report_c::check_equal("CMD_ACCEPT + CMD_REJECT against commands sent",
                           longint'(count[CNT_CMD_ACCEPT]) + longint'(count[CNT_CMD_REJECT]),
-                          u_cpu.commands_sent);
+                          u_harness.u_cpu.commands_sent);
     report_c::check_equal("CMD_REJECT against expected ERROR words", count[CNT_CMD_REJECT],
                           sb.error_words);
 
@@ -848,19 +699,21 @@ module tb_top;
     // round whose transmissions are all corrupted or whose raw row the scenario upsets
     if (sb.sc.drop_keys.num() != 0) begin
       $display("dropped packets: %0d, replay requests for them %0d", sb.sc.drop_keys.num(),
-               u_frontend.drop_requests);
+               u_harness.u_frontend.drop_requests);
     end
     report_c::check_equal("ROUND_ERASED against dropped and erased tile-rounds",
                           count[CNT_ROUND_ERASED],
                           sb.sc.drop_keys.num() + sb.sc.erase_keys.num());
 
     // Check that every damaged first transmission was followed by a good replay or an erasure
-    foreach (u_frontend.damaged_keys[key]) begin
-      report_c::check(u_frontend.delivered_cycle.exists(key) || sb.sc.erase_keys.exists(key),
+    foreach (u_harness.u_frontend.damaged_keys[key]) begin
+      report_c::check(u_harness.u_frontend.delivered_cycle.exists(key) ||
+                      sb.sc.erase_keys.exists(key),
                       $sformatf("tile %0d round %0d: corrupted, and neither replayed whole nor erased",
                                 key >> ROUND_W, round_t'(key)));
     end
-    $display("corrupted first transmissions: %0d, %0d of them erased", u_frontend.damaged_keys.num(),
+    $display("corrupted first transmissions: %0d, %0d of them erased",
+             u_harness.u_frontend.damaged_keys.num(),
              sb.sc.corrupt_all_keys.num());
 
     // ECC events against the reads of upset words that the injector saw before the counter
@@ -1047,7 +900,7 @@ module tb_top;
     report_c::check(slots_full_stall_cycles > 0,
                     "the command port never stalled with every result slot held");
     report_c::check_equal("result words against commands that keep a slot",
-                          u_cpu.results_taken, u_cpu.slot_commands);
+                          u_harness.u_cpu.results_taken, u_harness.u_cpu.slot_commands);
   endtask
 
   // Run a scenario from the end of its reset; stop midway for a reset when asked
@@ -1059,11 +912,11 @@ module tb_top;
     bit finished;
 
     wait_init();
-    u_cpu.res_ready_force = 1'b0;
+    u_harness.u_cpu.res_ready_force = 1'b0;
     check_reset_values();
 
     // Start the timer, keeping SCRUB_EN
-    u_cpu.csr_write(CSR_CTRL, 32'h3, 4'b0001, resp, handshake);
+    u_harness.u_cpu.csr_write(CSR_CTRL, 32'h3, 4'b0001, resp, handshake);
     report_c::check_equal("CTRL write response", resp, RespOkay);
     start_cycle = handshake;
     started = 1'b1;
@@ -1086,11 +939,11 @@ module tb_top;
     slots_held_max_blocked = 0;
     slots_full_stall_cycles = 0;
     round_reads = 0;
-    u_frontend.start(sc, start_cycle, corrupt_permille);
-    u_cpu.start(sc, sb, start_cycle);
-    u_upset.start(start_cycle);
+    u_harness.u_frontend.start(sc, start_cycle, corrupt_permille);
+    u_harness.u_cpu.start(sc, sb, start_cycle);
+    u_harness.u_upset.start(start_cycle);
     foreach (sc.upsets[i]) begin
-      void'(u_upset.add_text(sc.upsets[i]));
+      void'(u_harness.u_upset.add_text(sc.upsets[i]));
     end
     $display("START at cycle %0d", start_cycle);
 
@@ -1110,8 +963,8 @@ module tb_top;
         end
         if (round % ProgressRounds == 0) begin
           $display("round %0d: packets sent %0d, commands sent %0d, results seen %0d, commits seen %0d",
-                   round, u_frontend.packets_sent, u_cpu.commands_sent, sb.results_seen,
-                   sb.commits_total());
+                   round, u_harness.u_frontend.packets_sent, u_harness.u_cpu.commands_sent,
+                   sb.results_seen, sb.commits_total());
         end
         if (round % StatusRounds == 1) begin
           check_status();
@@ -1121,19 +974,20 @@ module tb_top;
         check_round_advanced();
         return;
       end
-      if (round >= sc.rounds && sb.complete() && u_frontend.done() && u_cpu.done()) begin
+      if (round >= sc.rounds && sb.complete() && u_harness.u_frontend.done() &&
+          u_harness.u_cpu.done()) begin
         finished = 1'b1;
         $display("scenario complete at round %0d: %0d results, %0d FRAME replies, %0d commits",
                  round, sb.results_seen, sb.frames_checked, sb.commits_total());
       end else if (round >= sc.rounds + DrainRounds) begin
         report_c::fail($sformatf("drain limit of %0d rounds passed", DrainRounds));
         sb.report_missing();
-        if (!u_cpu.done()) begin
-          report_c::fail($sformatf("command %0d of %0d not sent%s", u_cpu.next_cmd,
-                                   sc.cmds.size(), (u_cpu.next_cmd < sc.cmds.size() &&
-                                   sc.cmds[u_cpu.next_cmd].after_id >= 0) ?
+        if (!u_harness.u_cpu.done()) begin
+          report_c::fail($sformatf("command %0d of %0d not sent%s", u_harness.u_cpu.next_cmd,
+                                   sc.cmds.size(), (u_harness.u_cpu.next_cmd < sc.cmds.size() &&
+                                   sc.cmds[u_harness.u_cpu.next_cmd].after_id >= 0) ?
                                    $sformatf(", waiting for the token of id %0d",
-                                             sc.cmds[u_cpu.next_cmd].after_id) : ""));
+                                             sc.cmds[u_harness.u_cpu.next_cmd].after_id) : ""));
         end
         finished = 1'b1;
       end
@@ -1146,13 +1000,14 @@ module tb_top;
     check_status();
     check_round_advanced();
     check_counters();
-    report_c::check_equal("scenario register writes made", u_cpu.csr_writes, sc.csrs.size());
+    report_c::check_equal("scenario register writes made", u_harness.u_cpu.csr_writes,
+                          sc.csrs.size());
     if (sc.expect_aborts >= 0) begin
       check_aborts(sc);
     end else if (sc.check_faults) begin
       check_fault_log(sc);
     end
-    u_upset.report();
+    u_harness.u_upset.report();
     check_slots_and_frames(sc);
     $display("hold_logical_clock_o: %0d rising edges, %0d cycles high, expect_hold %0d",
              hold_rises, hold_cycles, expect_hold);
@@ -1178,20 +1033,20 @@ module tb_top;
     bit used_id[256];
 
     wait_limit = cycle + MidPacketWait;
-    while (!u_frontend.mid_packet() && cycle < wait_limit) begin
+    while (!u_harness.u_frontend.mid_packet() && cycle < wait_limit) begin
       @(posedge clk);
     end
     $display("reset at cycle %0d, round %0d, %s", cycle, round_at(cycle),
-             u_frontend.mid_packet() ? "in mid-packet" : "between packets");
+             u_harness.u_frontend.mid_packet() ? "in mid-packet" : "between packets");
     #(ClockPeriod * 0.3);
     rst_n = 1'b0;
     started = 1'b0;
     engine_cycles.delete();
     seam_engine_cycles.delete();
     engine_cycles_max = 0;
-    u_frontend.flush();
-    u_cpu.flush();
-    u_upset.flush();
+    u_harness.u_frontend.flush();
+    u_harness.u_cpu.flush();
+    u_harness.u_upset.flush();
     repeat (MidResetCycles) begin
       @(posedge clk);
     end
@@ -1199,6 +1054,7 @@ module tb_top;
     // Next scenario, with the words of the cut one kept as stale
     previous = sb;
     sb = new(next);
+    u_harness.sb = sb;
     sb.take_stale(previous);
     set_watchdog(next);
 
@@ -1220,12 +1076,12 @@ module tb_top;
     error.id = command.id;
     error.info = info;
     sb.add_expected(error);
-    u_cpu.sb = sb;
-    u_cpu.inject(command);
-    u_cpu.res_ready_force = 1'b1;
+    u_harness.u_cpu.sb = sb;
+    u_harness.u_cpu.inject(command);
+    u_harness.u_cpu.res_ready_force = 1'b1;
 
     // Good packet of a tile that is not live
-    u_frontend.inject(build_packet_bits(4'(NUM_TILES - 1), PKT_SYNDROME, 1'b0, '0, '0));
+    u_harness.u_frontend.inject(build_packet_bits(4'(NUM_TILES - 1), PKT_SYNDROME, 1'b0, '0, '0));
 
     #(ClockPeriod * 0.45);
     rst_n = 1'b1;
@@ -1235,9 +1091,9 @@ module tb_top;
     // Register write and read in cycle 1
     @(posedge clk);
     fork
-      u_cpu.csr_write(CSR_ROUND_PERIOD, 32'(ROUND_PERIOD_RESET), 4'hF, write_resp,
+      u_harness.u_cpu.csr_write(CSR_ROUND_PERIOD, 32'(ROUND_PERIOD_RESET), 4'hF, write_resp,
                       write_handshake);
-      u_cpu.csr_read(CSR_ID, data, read_resp, read_handshake);
+      u_harness.u_cpu.csr_read(CSR_ID, data, read_resp, read_handshake);
     join
     $display("register write taken at edge %0d, read at edge %0d after reset",
              write_handshake - rise_cycle + 1, read_handshake - rise_cycle + 1);
@@ -1295,8 +1151,8 @@ module tb_top;
     if (!$value$plusargs("scenario_after_reset=%s", path_after_reset)) begin
       path_after_reset = "";
     end
-    u_cpu.res_ready_permille = res_ready_permille;
-    u_cpu.res_block_until_round = res_block_until_round;
+    u_harness.u_cpu.res_ready_permille = res_ready_permille;
+    u_harness.u_cpu.res_block_until_round = res_block_until_round;
     $display("tb_top: seed %0d, SURGERY_EN %0d, corrupt %0d/1000, result ready %0d/1000, result port held until round %0d, reaction limit %0d, seam tap %0d",
              seed, SURGERY_EN, corrupt_permille, res_ready_permille, res_block_until_round,
              reaction_limit, SeamTap);
@@ -1321,6 +1177,7 @@ module tb_top;
 
     // Reset, released between clock edges
     sb = new(sc);
+    u_harness.sb = sb;
     set_watchdog(sc);
     repeat (ResetCycles) begin
       @(posedge clk);

@@ -36,58 +36,6 @@ module tb_top_regs;
   logic rst_n;
   longint cycle;
 
-  // Syndrome and replay streams
-  logic syn_tvalid;
-  logic syn_tready;
-  logic [SYN_DATA_W-1:0] syn_tdata;
-  logic syn_tlast;
-  logic replay_tvalid;
-  logic replay_tready;
-  logic [REPLAY_W-1:0] replay_tdata;
-
-  // Command and result streams
-  logic cmd_tvalid;
-  logic cmd_tready;
-  logic [CMD_W-1:0] cmd_tdata;
-  logic res_tvalid;
-  logic res_tready;
-  logic [RESULT_W-1:0] res_tdata;
-
-  // Register port at the block
-  logic csr_awvalid;
-  logic csr_awready;
-  logic [CSR_ADDR_W-1:0] csr_awaddr;
-  logic csr_wvalid;
-  logic csr_wready;
-  logic [CSR_DATA_W-1:0] csr_wdata;
-  logic [3:0] csr_wstrb;
-  logic csr_bvalid;
-  logic csr_bready;
-  logic [1:0] csr_bresp;
-  logic csr_arvalid;
-  logic csr_arready;
-  logic [CSR_ADDR_W-1:0] csr_araddr;
-  logic csr_rvalid;
-  logic csr_rready;
-  logic [CSR_DATA_W-1:0] csr_rdata;
-  logic [1:0] csr_rresp;
-
-  // Register port of the control-processor model
-  logic cpu_awvalid;
-  logic cpu_awready;
-  logic [CSR_ADDR_W-1:0] cpu_awaddr;
-  logic cpu_wvalid;
-  logic cpu_wready;
-  logic [CSR_DATA_W-1:0] cpu_wdata;
-  logic [3:0] cpu_wstrb;
-  logic cpu_bvalid;
-  logic cpu_bready;
-  logic cpu_arvalid;
-  logic cpu_arready;
-  logic [CSR_ADDR_W-1:0] cpu_araddr;
-  logic cpu_rvalid;
-  logic cpu_rready;
-
   logic hold;
 
   // Bench's own register manager, which owns the port while own_sel is set
@@ -108,101 +56,24 @@ module tb_top_regs;
   longint hold_rises;
   logic hold_last;
 
-  psc_top #(
+  psc_tb_top_harness #(
       .SURGERY_EN(SURGERY_EN)
-  ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .syn_tvalid_i        (syn_tvalid),
-      .syn_tready_o        (syn_tready),
-      .syn_tdata_i         (syn_tdata),
-      .syn_tlast_i         (syn_tlast),
-      .replay_tvalid_o     (replay_tvalid),
-      .replay_tready_i     (replay_tready),
-      .replay_tdata_o      (replay_tdata),
-      .cmd_tvalid_i        (cmd_tvalid),
-      .cmd_tready_o        (cmd_tready),
-      .cmd_tdata_i         (cmd_tdata),
-      .res_tvalid_o        (res_tvalid),
-      .res_tready_i        (res_tready),
-      .res_tdata_o         (res_tdata),
-      .csr_awvalid_i       (csr_awvalid),
-      .csr_awready_o       (csr_awready),
-      .csr_awaddr_i        (csr_awaddr),
-      .csr_wvalid_i        (csr_wvalid),
-      .csr_wready_o        (csr_wready),
-      .csr_wdata_i         (csr_wdata),
-      .csr_wstrb_i         (csr_wstrb),
-      .csr_bvalid_o        (csr_bvalid),
-      .csr_bready_i        (csr_bready),
-      .csr_bresp_o         (csr_bresp),
-      .csr_arvalid_i       (csr_arvalid),
-      .csr_arready_o       (csr_arready),
-      .csr_araddr_i        (csr_araddr),
-      .csr_rvalid_o        (csr_rvalid),
-      .csr_rready_i        (csr_rready),
-      .csr_rdata_o         (csr_rdata),
-      .csr_rresp_o         (csr_rresp),
-      .hold_logical_clock_o(hold)
-  );
-
-  psc_top_frontend u_frontend (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cycle_i        (cycle),
-      .syn_tvalid_o   (syn_tvalid),
-      .syn_tready_i   (syn_tready),
-      .syn_tdata_o    (syn_tdata),
-      .syn_tlast_o    (syn_tlast),
-      .replay_tvalid_i(replay_tvalid),
-      .replay_tready_o(replay_tready),
-      .replay_tdata_i (replay_tdata)
-  );
-
-  psc_top_cpu u_cpu (
+  ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .cycle_i      (cycle),
-      .cmd_tvalid_o (cmd_tvalid),
-      .cmd_tready_i (cmd_tready),
-      .cmd_tdata_o  (cmd_tdata),
-      .res_tvalid_i (res_tvalid),
-      .res_tready_o (res_tready),
-      .res_tdata_i  (res_tdata),
-      .csr_awvalid_o(cpu_awvalid),
-      .csr_awready_i(cpu_awready),
-      .csr_awaddr_o (cpu_awaddr),
-      .csr_wvalid_o (cpu_wvalid),
-      .csr_wready_i (cpu_wready),
-      .csr_wdata_o  (cpu_wdata),
-      .csr_wstrb_o  (cpu_wstrb),
-      .csr_bvalid_i (cpu_bvalid),
-      .csr_bready_o (cpu_bready),
-      .csr_bresp_i  (csr_bresp),
-      .csr_arvalid_o(cpu_arvalid),
-      .csr_arready_i(cpu_arready),
-      .csr_araddr_o (cpu_araddr),
-      .csr_rvalid_i (cpu_rvalid),
-      .csr_rready_o (cpu_rready),
-      .csr_rdata_i  (csr_rdata),
-      .csr_rresp_i  (csr_rresp)
+      .mgr_sel_i    (own_sel),
+      .mgr_awvalid_i(own_in.awvalid),
+      .mgr_awaddr_i (own_in.awaddr),
+      .mgr_wvalid_i (own_in.wvalid),
+      .mgr_wdata_i  (own_in.wdata),
+      .mgr_wstrb_i  (own_in.wstrb),
+      .mgr_bready_i (own_in.bready),
+      .mgr_arvalid_i(own_in.arvalid),
+      .mgr_araddr_i (own_in.araddr),
+      .mgr_rready_i (own_in.rready),
+      .hold_o       (hold)
   );
-
-  // Register port select
-  assign csr_awvalid = own_sel ? own_in.awvalid : cpu_awvalid;
-  assign csr_awaddr = own_sel ? own_in.awaddr : cpu_awaddr;
-  assign csr_wvalid = own_sel ? own_in.wvalid : cpu_wvalid;
-  assign csr_wdata = own_sel ? own_in.wdata : cpu_wdata;
-  assign csr_wstrb = own_sel ? own_in.wstrb : cpu_wstrb;
-  assign csr_bready = own_sel ? own_in.bready : cpu_bready;
-  assign csr_arvalid = own_sel ? own_in.arvalid : cpu_arvalid;
-  assign csr_araddr = own_sel ? own_in.araddr : cpu_araddr;
-  assign csr_rready = own_sel ? own_in.rready : cpu_rready;
-  assign cpu_awready = !own_sel && csr_awready;
-  assign cpu_wready = !own_sel && csr_wready;
-  assign cpu_bvalid = !own_sel && csr_bvalid;
-  assign cpu_arready = !own_sel && csr_arready;
-  assign cpu_rvalid = !own_sel && csr_rvalid;
 
   // Clock and cycle count
   initial begin
@@ -218,23 +89,6 @@ module tb_top_regs;
     hold_history[cycle%8] = hold;
   end
 
-  // Output streams keep TVALID and TDATA until the transfer
-  property p_stream_stable(valid, ready, data);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(data);
-  endproperty
-
-  a_write_response_stable :
-  assert property (p_stream_stable(csr_bvalid, csr_bready, csr_bresp))
-  else $error("register port: BVALID dropped or BRESP changed before the transfer");
-
-  a_read_data_stable :
-  assert property (p_stream_stable(csr_rvalid, csr_rready, {csr_rdata, csr_rresp}))
-  else $error("register port: RVALID dropped or RDATA changed before the transfer");
-
-  a_res_stable :
-  assert property (p_stream_stable(res_tvalid, res_tready, res_tdata))
-  else $error("result stream: TVALID dropped or TDATA changed before the transfer");
-
   // Rising edges of the hold output while a scenario runs
   always @(posedge clk) begin
     if (rst_n && started) begin
@@ -242,29 +96,6 @@ module tb_top_regs;
         hold_rises++;
       end
       hold_last = hold;
-    end
-  end
-
-  // Commit records of every tile decoder
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
-    always @(posedge clk) begin
-      if (rst_n && sb != null && dut.g_tile[t].u_decoder.dec_commit_valid_o &&
-          dut.g_tile[t].u_decoder.commit_dec_ready_i) begin
-        sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle);
-      end
-    end
-  end
-
-  // Commit records of both seam decoders of variant A
-  if (SURGERY_EN) begin : g_seam_tap
-    for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
-      always @(posedge clk) begin
-        if (rst_n && sb != null &&
-            dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_valid_o &&
-            dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_commit_ready_i) begin
-          sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle);
-        end
-      end
     end
   end
 
@@ -307,14 +138,14 @@ module tb_top_regs;
       end
       own_in = ci;
       #(ClockPeriod / 2 - SampleLead);
-      co.awready = csr_awready;
-      co.wready = csr_wready;
-      co.bvalid = csr_bvalid;
-      co.bresp = csr_bresp;
-      co.arready = csr_arready;
-      co.rvalid = csr_rvalid;
-      co.rdata = csr_rdata;
-      co.rresp = csr_rresp;
+      co.awready = u_harness.csr_awready;
+      co.wready = u_harness.csr_wready;
+      co.bvalid = u_harness.csr_bvalid;
+      co.bresp = u_harness.csr_bresp;
+      co.arready = u_harness.csr_arready;
+      co.rvalid = u_harness.csr_rvalid;
+      co.rdata = u_harness.csr_rdata;
+      co.rresp = u_harness.csr_rresp;
       own_out = co;
       if (!rst_n) begin
         write_owed = 1'b0;
@@ -418,7 +249,7 @@ module tb_top_regs;
       resp = done.resp;
       handshake = done.hs_cycle;
     end else begin
-      u_cpu.csr_write(addr, data, strb, resp, handshake);
+      u_harness.u_cpu.csr_write(addr, data, strb, resp, handshake);
     end
   endtask
 
@@ -431,7 +262,7 @@ module tb_top_regs;
       resp = done.resp;
       handshake = done.hs_cycle;
     end else begin
-      u_cpu.csr_read(addr, data, resp, handshake);
+      u_harness.u_cpu.csr_read(addr, data, resp, handshake);
     end
   endtask
 
@@ -610,8 +441,8 @@ module tb_top_regs;
     rst_n = 1'b0;
     started = 1'b0;
     master.flush();
-    u_frontend.flush();
-    u_cpu.flush();
+    u_harness.u_frontend.flush();
+    u_harness.u_cpu.flush();
     repeat (ResetCycles) begin
       @(posedge clk);
     end
@@ -1087,7 +918,7 @@ module tb_top_regs;
     expect_reply(word, code);
     at_mid();
     injected = cycle;
-    u_cpu.inject(word);
+    u_harness.u_cpu.inject(word);
     wait_taken(word, taken);
     cmd_lag = taken - injected;
   endtask
@@ -1117,7 +948,7 @@ module tb_top_regs;
     fork
       begin
         repeat (shift < 0 ? -shift : 0) at_mid();
-        u_cpu.inject(word);
+        u_harness.u_cpu.inject(word);
       end
       begin
         repeat (shift > 0 ? shift : 0) at_mid();
@@ -1247,20 +1078,20 @@ module tb_top_regs;
   task automatic send_idle_packets(logic [23:0] current);
     packet_bits_t bits;
     for (int i = 0; i < 3; i++) begin
-      u_frontend.inject(build_packet_bits(4'(5 + i), 4'(PKT_SYNDROME), 1'b0, 16'(current + i),
-                                          '0));
+      u_harness.u_frontend.inject(build_packet_bits(4'(5 + i), 4'(PKT_SYNDROME), 1'b0,
+                                                    16'(current + i), '0));
       strays_sent++;
     end
 
     // Tile field of 8 and above, and an unknown kind
-    u_frontend.inject(build_packet_bits(4'd9, 4'(PKT_SYNDROME), 1'b0, 16'(current), '0));
-    u_frontend.inject(build_packet_bits(4'd1, 4'd7, 1'b0, 16'(current), '0));
+    u_harness.u_frontend.inject(build_packet_bits(4'd9, 4'(PKT_SYNDROME), 1'b0, 16'(current), '0));
+    u_harness.u_frontend.inject(build_packet_bits(4'd1, 4'd7, 1'b0, 16'(current), '0));
     strays_sent += 2;
 
     // Flip one payload bit after the CRC
     bits = build_packet_bits(4'd2, 4'(PKT_SYNDROME), 1'b0, 16'(current), '0);
     bits[100] = ~bits[100];
-    u_frontend.inject(bits);
+    u_harness.u_frontend.inject(bits);
     crcs_sent++;
   endtask
 
@@ -1380,8 +1211,8 @@ module tb_top_regs;
     end while (!data[PSC_STATUS_INIT_DONE_SHIFT]);
     report_c::check(data[PSC_STATUS_RUNNING_SHIFT], $sformatf(
                     "STATUS %0h after the sweep with START set: RUNNING is 0", data));
-    u_cpu.start(sc, sb, handshake);
-    u_frontend.start(sc, handshake, 0);
+    u_harness.u_cpu.start(sc, sb, handshake);
+    u_harness.u_frontend.start(sc, handshake, 0);
     started = 1'b1;
 
     // START is W1S: a write of 0 leaves it set
@@ -1432,7 +1263,8 @@ module tb_top_regs;
     report_c::check_equal("CMD_REJECT", count[PSC_CNT_CMD_REJECT], expected_reject);
     report_c::check_equal("PKT_STRAY", count[PSC_CNT_PKT_STRAY], strays_sent);
     report_c::check_equal("PKT_CRC", count[PSC_CNT_PKT_CRC], crcs_sent);
-    report_c::check_equal("packets sent", u_frontend.packets_sent, strays_sent + crcs_sent);
+    report_c::check_equal("packets sent", u_harness.u_frontend.packets_sent,
+                          strays_sent + crcs_sent);
     for (int i = 0; i < CounterCount; i++) begin
       if (!(i inside {PSC_CNT_CMD_ACCEPT, PSC_CNT_CMD_REJECT, PSC_CNT_PKT_STRAY, PSC_CNT_PKT_CRC}))
       begin
@@ -1461,7 +1293,7 @@ module tb_top_regs;
   task automatic wait_quiet();
     longint limit;
     limit = cycle + 20000;
-    while (!(sb.expected_left == 0 && u_frontend.done() && u_cpu.done())) begin
+    while (!(sb.expected_left == 0 && u_harness.u_frontend.done() && u_harness.u_cpu.done())) begin
       @(posedge clk);
       if (cycle > limit) begin
         sb.report_missing();
@@ -1506,8 +1338,8 @@ module tb_top_regs;
     started = 1'b1;
     hold_rises = 0;
     hold_last = 1'b0;
-    u_frontend.start(sc, start_cycle, 0);
-    u_cpu.start(sc, sb, start_cycle);
+    u_harness.u_frontend.start(sc, start_cycle, 0);
+    u_harness.u_cpu.start(sc, sb, start_cycle);
     $display("START at cycle %0d", start_cycle);
   endtask
 
@@ -1526,11 +1358,12 @@ module tb_top_regs;
         end
         if (round % 20 == 0) begin
           $display("round %0d: packets sent %0d, commands sent %0d, results seen %0d, commits %0d",
-                   round, u_frontend.packets_sent, u_cpu.commands_sent, sb.results_seen,
-                   sb.commits_total());
+                   round, u_harness.u_frontend.packets_sent, u_harness.u_cpu.commands_sent,
+                   sb.results_seen, sb.commits_total());
         end
       end
-      if (round >= sc.rounds && sb.complete() && u_frontend.done() && u_cpu.done()) begin
+      if (round >= sc.rounds && sb.complete() && u_harness.u_frontend.done() &&
+          u_harness.u_cpu.done()) begin
         break;
       end
       if (round >= sc.rounds + DrainRounds) begin
@@ -1541,7 +1374,8 @@ module tb_top_regs;
     end
     repeat (SettleCycles) @(posedge clk);
     check_status();
-    report_c::check_equal("scenario register writes made", u_cpu.csr_writes, sc.csrs.size());
+    report_c::check_equal("scenario register writes made", u_harness.u_cpu.csr_writes,
+                          sc.csrs.size());
     $display("scenario complete at round %0d: %0d results, %0d commits, %0d seam commits",
              round_at(cycle), sb.results_seen, sb.commits_total(), sb.seams_total());
   endtask
@@ -1614,8 +1448,8 @@ module tb_top_regs;
 
     // Stray packets of free tiles 6 and 7
     wait_round(22);
-    u_frontend.inject(build_packet_bits(4'd6, 4'(PKT_SYNDROME), 1'b0, 16'd22, '0));
-    u_frontend.inject(build_packet_bits(4'd7, 4'(PKT_SYNDROME), 1'b0, 16'd22, '0));
+    u_harness.u_frontend.inject(build_packet_bits(4'd6, 4'(PKT_SYNDROME), 1'b0, 16'd22, '0));
+    u_harness.u_frontend.inject(build_packet_bits(4'd7, 4'(PKT_SYNDROME), 1'b0, 16'd22, '0));
     traffic_strays += 2;
 
     // CMD_LEAD raised while traffic runs: an ALLOC of free tile 6 twelve rounds ahead is
@@ -1624,7 +1458,7 @@ module tb_top_regs;
     read_ok(CSR_ADDR_W'(PSC_CSR_CURRENT_ROUND), data, handshake);
     word = alloc_word(200, 6, data[23:0] + 24'd12);
     sb.add_expected(error_word(word, PSC_ERR_PAST_ROUND));
-    u_cpu.inject(word);
+    u_harness.u_cpu.inject(word);
     wait_taken(word, taken);
     write_ok(CSR_ADDR_W'(PSC_CSR_CMD_LEAD), PSC_CSR_CMD_LEAD_RESET, handshake);
 
@@ -1636,15 +1470,15 @@ module tb_top_regs;
         wait_round(35);
         bits = build_packet_bits(4'd2, 4'(PKT_SYNDROME), 1'b0, 16'd35, '0);
         bits[300] = ~bits[300];
-        u_frontend.inject(bits);
+        u_harness.u_frontend.inject(bits);
         traffic_crcs++;
         duplicate_after_delivery(2, 40);
 
         // Rounds far outside the receive window: the dropped and erased round 30 of tile 0,
         // which the scenario does not hold, and a copy of a received one
         wait_round(44);
-        u_frontend.inject(build_packet_bits(4'd0, 4'(PKT_SYNDROME), 1'b1, 16'd30, '0));
-        u_frontend.inject(replay_copy(2, 20));
+        u_harness.u_frontend.inject(build_packet_bits(4'd0, 4'(PKT_SYNDROME), 1'b1, 16'd30, '0));
+        u_harness.u_frontend.inject(replay_copy(2, 20));
         lates_sent += 2;
       end
     join
@@ -1668,10 +1502,10 @@ module tb_top_regs;
   endtask
 
   task automatic duplicate_after_delivery(int unsigned tile, round_t round);
-    while (u_frontend.delivered(tile, round) < 0) begin
+    while (u_harness.u_frontend.delivered(tile, round) < 0) begin
       @(posedge clk);
     end
-    u_frontend.inject(replay_copy(tile, round));
+    u_harness.u_frontend.inject(replay_copy(tile, round));
     dups_sent++;
   endtask
 
@@ -1734,26 +1568,28 @@ module tb_top_regs;
     $display("counters: windows done %0d late %0d abort %0d restart %0d, commands %0d accepted %0d rejected",
              count[10], count[11], count[12], count[15], count[13], count[14]);
     $display("bench: packets sent %0d, delivered tile-rounds %0d, replays sent %0d, requests for dropped rounds %0d, corrupted %0d",
-             u_frontend.packets_sent, u_frontend.delivered_cycle.num(), u_frontend.replays_sent,
-             u_frontend.drop_requests, u_frontend.corrupted);
+             u_harness.u_frontend.packets_sent, u_harness.u_frontend.delivered_cycle.num(),
+             u_harness.u_frontend.replays_sent, u_harness.u_frontend.drop_requests,
+             u_harness.u_frontend.corrupted);
     packets = longint'(count[0]) + count[1] + count[2] + count[3] + count[4];
     report_c::check_equal("packet counters against packets sent", packets,
-                          u_frontend.packets_sent);
+                          u_harness.u_frontend.packets_sent);
     report_c::check_equal("PKT_GOOD against tile-rounds delivered whole", count[PSC_CNT_PKT_GOOD],
-                          u_frontend.delivered_cycle.num());
+                          u_harness.u_frontend.delivered_cycle.num());
     report_c::check_equal("PKT_CRC against packets corrupted", count[PSC_CNT_PKT_CRC],
-                          u_frontend.corrupted + traffic_crcs);
+                          u_harness.u_frontend.corrupted + traffic_crcs);
     report_c::check_equal("PKT_STRAY against stray packets sent", count[PSC_CNT_PKT_STRAY],
                           traffic_strays);
     report_c::check_equal("PKT_DUPLICATE against copies of received rounds",
-                          count[PSC_CNT_PKT_DUPLICATE], dups_sent + u_frontend.replays_sent);
+                          count[PSC_CNT_PKT_DUPLICATE],
+                          dups_sent + u_harness.u_frontend.replays_sent);
     report_c::check_equal("PKT_LATE against copies of rounds outside the window",
                           count[PSC_CNT_PKT_LATE], lates_sent);
     report_c::check_equal("requests for dropped rounds with the new LINK_TIMING",
-                          u_frontend.drop_requests,
+                          u_harness.u_frontend.drop_requests,
                           sc.drop_keys.num() * requests_of(TrafficTiming));
     report_c::check_equal("REPLAY_REQUEST against requests seen", count[PSC_CNT_REPLAY_REQUEST],
-                          u_frontend.requests_seen);
+                          u_harness.u_frontend.requests_seen);
     report_c::check_equal("REPLAY_DROP", count[PSC_CNT_REPLAY_DROP], 0);
     report_c::check_equal("ROUND_ERASED against dropped rounds", count[PSC_CNT_ROUND_ERASED],
                           sc.drop_keys.num() + sc.erase_keys.num());
@@ -1769,7 +1605,7 @@ module tb_top_regs;
     report_c::check_equal("WINDOW_RESTART", count[PSC_CNT_WINDOW_RESTART], 0);
     report_c::check_equal("CMD_ACCEPT + CMD_REJECT against commands sent",
                           longint'(count[PSC_CNT_CMD_ACCEPT]) + count[PSC_CNT_CMD_REJECT],
-                          u_cpu.commands_sent);
+                          u_harness.u_cpu.commands_sent);
     report_c::check_equal("CMD_REJECT against expected ERROR words", count[PSC_CNT_CMD_REJECT],
                           sb.error_words);
 
@@ -2022,8 +1858,9 @@ module tb_top_regs;
       $fatal(1, "FAIL: %0d scenario errors", report_c::failures);
     end
     sb = new(sc);
-    u_cpu.sb = sb;
-    u_cpu.res_ready_permille = 700;
+    u_harness.sb = sb;
+    u_harness.u_cpu.sb = sb;
+    u_harness.u_cpu.res_ready_permille = 700;
     watchdog_cycle = InitPollLimit + (longint'(sc.rounds) + DrainRounds + 10) * RoundCycles +
         400000;
 

@@ -2,7 +2,7 @@
 
 REGS_TB_FILES := rtl/psc_top.f dv/tb/psc_frontend_model.sv dv/tb/psc_tb_top_pkg.sv \
   $(CSR_REGS_PKG) dv/tb/psc_tb_csr_pkg.sv dv/tb/psc_top_frontend.sv dv/tb/psc_top_cpu.sv \
-  dv/tb/psc_top_cover.sv dv/tb/tb_top_regs.sv
+  dv/tb/psc_tb_upset.sv dv/tb/psc_top_cover.sv dv/tb/psc_tb_top_harness.sv dv/tb/tb_top_regs.sv
 
 # Register one run of a part of the register testbench
 # $(1): test name, $(2): SURGERY_EN, $(3): part, $(4): scenario file, $(5): seeds

@@ -2,7 +2,7 @@
 
 TOP_TB_FILES := rtl/psc_top.f dv/tb/psc_frontend_model.sv dv/tb/psc_tb_top_pkg.sv \
   dv/tb/psc_top_frontend.sv dv/tb/psc_top_cpu.sv dv/tb/psc_tb_upset.sv dv/tb/psc_top_cover.sv \
-  dv/tb/tb_top.sv
+  dv/tb/psc_tb_top_harness.sv dv/tb/tb_top.sv
 TOP_GENERATOR := dv/model/gen_top_vectors.py
 TOP_VECTOR_DIR := $(BUILD)/vectors/top
 TOP_MERGE_SCENARIOS := merge_noiseless merge_edges_d3 merge_edges_d5 merge_edges_d13 merge_replay \
