@@ -1048,7 +1048,9 @@ which a window becomes late, and falls at most 4 cycles after the last late
 window has committed or been aborted. An aborted window commits nothing,
 clears its tile's carry row and marks the frame of its tile untrusted, or of
 both tiles for a seam window. Its rounds still count as committed, so every
-tile-round commits once and in order.
+tile-round commits once and in order. The seam windows of two merges, also of
+two merges with the same seam owner, can commit in either order, because the
+two seam decoders run them independently.
 
 The 64-round rings of the window store must hold a window of up to 32 layers,
 the round before it, the hard deadline after it and the rounds ahead of the

@@ -801,7 +801,9 @@ package psc_tb_top_pkg;
     int ordered_next;
     int unsigned error_words;
 
-    // Commit records seen, their cycles, and the frame state each one reaches
+    // Commit records seen, their cycles, and the frame state each one reaches. Seam records
+    // are matched to the scenario's by owner and first round, and seam_cycles[t][j] is the
+    // cycle of record j of owner t, or -1 before it arrives.
     int unsigned commits_seen[NUM_TILES];
     int unsigned seams_seen[NUM_TILES];
     longint seam_cycles[NUM_TILES][$];
@@ -836,6 +838,9 @@ package psc_tb_top_pkg;
       for (int t = 0; t < NUM_TILES; t++) begin
         commits_seen[t] = 0;
         seams_seen[t] = 0;
+        foreach (sc.seams[t][j]) begin
+          seam_cycles[t].push_back(-1);
+        end
         map_commit_states(t);
       end
     endfunction
@@ -1010,8 +1015,8 @@ package psc_tb_top_pkg;
           continue;
         end
         j = sc.byproducts[t][i].final_seam;
-        if (j < 0 || j >= seam_cycles[t].size() || seam_cycles[t][j] + FrameCommitMargin > sent)
-        begin
+        if (j < 0 || j >= seam_cycles[t].size() || seam_cycles[t][j] < 0 ||
+            seam_cycles[t][j] + FrameCommitMargin > sent) begin
           pending.push_back(i);
         end
       end
@@ -1157,35 +1162,60 @@ package psc_tb_top_pkg;
       commit_cycles[t].push_back(cycle);
     endfunction
 
-    // Take one commit record of seam engine e; tile is the seam owner
-    function void seam_commit(int engine, commit_rec_t record, longint cycle);
+    // Test a seam commit record against record j of its owner, every field the frame unit takes
+    function bit seam_same(commit_rec_t record, int owner, int j);
       seam_rec_t wanted;
-      int merge;
       int measured;
-      int owner;
-      bit same;
-      owner = int'(record.tile);
-      if (owner >= NUM_TILES || seams_seen[owner] >= sc.seams[owner].size()) begin
-        report_c::fail($sformatf("seam engine %0d: extra commit record: %s", engine,
-                                 commit_text(record)));
-        return;
-      end
-      wanted = sc.seams[owner][seams_seen[owner]];
-      merge = sc.merge_of_seam(wanted);
-      measured = sc.merges[merge].vertical ? GRAPH_X : GRAPH_Z;
-      same = record.first_round == wanted.first_round &&
+      wanted = sc.seams[owner][j];
+      measured = sc.merges[sc.merge_of_seam(wanted)].vertical ? GRAPH_X : GRAPH_Z;
+      return record.first_round == wanted.first_round &&
           record.commit_layers == LAYER_COUNT_W'(wanted.commit_layers) &&
           record.final_window === wanted.final_window &&
           record.offset_parity[measured] === wanted.outcome_cut &&
           record.cut_parity[1-measured] === wanted.byproduct;
-      report_c::check(same, $sformatf(
+    endfunction
+
+    // Take one commit record of seam engine e; tile is the seam owner. The two engines can end
+    // the windows of one owner in either order, so match the record by owner and first round,
+    // and prefer one that agrees in every field where two share the first round.
+    function void seam_commit(int engine, commit_rec_t record, longint cycle);
+      seam_rec_t wanted;
+      int merge;
+      int owner;
+      int found;
+      int repeated;
+      owner = int'(record.tile);
+      found = -1;
+      repeated = -1;
+      if (owner < NUM_TILES) begin
+        foreach (sc.seams[owner][j]) begin
+          if (sc.seams[owner][j].first_round != record.first_round) begin
+            continue;
+          end
+          if (seam_cycles[owner][j] >= 0) begin
+            repeated = j;
+          end else if (found < 0 || (!seam_same(record, owner, found) &&
+                                     seam_same(record, owner, j))) begin
+            found = j;
+          end
+        end
+      end
+      if (found < 0) begin
+        report_c::fail($sformatf("seam engine %0d: %s commit record: %s", engine,
+                                 repeated >= 0 ? "repeated" : "unexpected",
+                                 commit_text(record)));
+        return;
+      end
+      wanted = sc.seams[owner][found];
+      merge = sc.merge_of_seam(wanted);
+      report_c::check(seam_same(record, owner, found), $sformatf(
                       "seam engine %0d, owner %0d, seam commit %0d (%s merge with tile %0d from %0d): saw %s; expected first round %0d, %0d layers, final %0d, outcome cut %0d, byproduct %0d",
-                      engine, owner, seams_seen[owner], sc.merges[merge].vertical ? "XX" : "ZZ",
+                      engine, owner, found, sc.merges[merge].vertical ? "XX" : "ZZ",
                       sc.merges[merge].partner, sc.merges[merge].start, commit_text(record),
                       wanted.first_round, wanted.commit_layers, wanted.final_window,
                       wanted.outcome_cut, wanted.byproduct));
       seams_seen[owner]++;
-      seam_cycles[owner].push_back(cycle);
+      seam_cycles[owner][found] = cycle;
     endfunction
 
     function int unsigned commits_total();
@@ -1241,10 +1271,14 @@ package psc_tb_top_pkg;
                                    t, commits_seen[t], sc.commits[t].size(),
                                    sc.commits[t][commits_seen[t]].first_round));
         end
-        if (seam_tap && seams_seen[t] < sc.seams[t].size()) begin
-          report_c::fail($sformatf("owner %0d: %0d of %0d seam commit records arrived, next first round %0d",
-                                   t, seams_seen[t], sc.seams[t].size(),
-                                   sc.seams[t][seams_seen[t]].first_round));
+        if (seam_tap) begin
+          foreach (sc.seams[t][j]) begin
+            if (seam_cycles[t][j] < 0) begin
+              report_c::fail($sformatf(
+                             "owner %0d: seam commit record %0d of %0d (first round %0d) never arrived",
+                             t, j, sc.seams[t].size(), sc.seams[t][j].first_round));
+            end
+          end
         end
       end
     endfunction

@@ -191,7 +191,7 @@ module tb_top;
   function automatic longint seam_commit_cycle(int t, round_t first);
     for (int k = 0; k < sb.sc.seams[t].size(); k++) begin
       if (sb.sc.seams[t][k].first_round == first) begin
-        return k < sb.seam_cycles[t].size() ? sb.seam_cycles[t][k] : -1;
+        return sb.seam_cycles[t][k];
       end
     end
     return -2;
@@ -336,7 +336,7 @@ module tb_top;
     for (int i = 0; i < sb.sc.byproducts[merge.owner].size(); i++) begin
       if (sb.sc.byproducts[merge.owner][i].stop == merge.stop) begin
         j = sb.sc.byproducts[merge.owner][i].final_seam;
-        if (j >= 0 && j < sb.seam_cycles[merge.owner].size()) begin
+        if (j >= 0 && sb.seam_cycles[merge.owner][j] >= 0) begin
           return sb.seam_cycles[merge.owner][j] - since;
         end
       end
