@@ -4,25 +4,18 @@ module psc_tb_top_harness
   import psc_pkg::*;
   import psc_tb_top_pkg::*;
 #(
-    parameter bit SURGERY_EN = 1'b1
+    parameter bit      SURGERY_EN   = 1'b1,
+    parameter realtime CLOCK_PERIOD = 2ns
 ) (
-    input logic   clk_i,
-    input logic   rst_ni,
-    input longint cycle_i,
+    input logic rst_ni,
 
-    // Register port of the bench's own manager, which owns the port while mgr_sel_i is high
-    input logic                  mgr_sel_i,
-    input logic                  mgr_awvalid_i,
-    input logic [CSR_ADDR_W-1:0] mgr_awaddr_i,
-    input logic                  mgr_wvalid_i,
-    input logic [CSR_DATA_W-1:0] mgr_wdata_i,
-    input logic [           3:0] mgr_wstrb_i,
-    input logic                  mgr_bready_i,
-    input logic                  mgr_arvalid_i,
-    input logic [CSR_ADDR_W-1:0] mgr_araddr_i,
-    input logic                  mgr_rready_i,
+    // Register requests of the bench's own manager, which owns the port while mgr_sel_i is high
+    input logic         mgr_sel_i,
+    input csr_request_t mgr_i,
 
-    output logic hold_o
+    output logic   clk_o,
+    output longint cycle_o,
+    output logic   hold_o
 );
 
   // Syndrome and replay streams
@@ -79,6 +72,11 @@ module psc_tb_top_harness
 
   logic hold;
 
+  logic clk;
+  longint cycle = 0;
+  logic hold_history[8];
+  longint watchdog_cycle = 0;
+
   // Scoreboard that takes the commit records, and the cycle of the last tile commit
   scoreboard_c sb = null;
   longint last_commit_cycle = -1;
@@ -86,7 +84,7 @@ module psc_tb_top_harness
   psc_top #(
       .SURGERY_EN(SURGERY_EN)
   ) dut (
-      .clk_i               (clk_i),
+      .clk_i               (clk),
       .rst_ni              (rst_ni),
       .syn_tvalid_i        (syn_tvalid),
       .syn_tready_o        (syn_tready),
@@ -121,12 +119,40 @@ module psc_tb_top_harness
       .hold_logical_clock_o(hold)
   );
 
+  assign clk_o = clk;
+  assign cycle_o = cycle;
   assign hold_o = hold;
 
+  // Clock, cycle count and the hold output of the last eight edges
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(CLOCK_PERIOD / 2) clk = ~clk;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    report_c::cycle = cycle;
+    hold_history[cycle%8] = hold;
+  end
+
+  // Watchdog at a cycle that the bench sets
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycle) begin
+      $fatal(1, "FAIL: watchdog at cycle %0d, the run did not finish", cycle);
+    end
+  end
+
+  // Test whether a STATUS.HOLD value read at an edge matches the output at it or the edge before
+  function automatic bit hold_matches(logic value, longint edge_cycle);
+    return value === hold_history[edge_cycle%8] || value === hold_history[(edge_cycle-1)%8];
+  endfunction
+
   psc_top_frontend u_frontend (
-      .clk_i          (clk_i),
+      .clk_i          (clk),
       .rst_ni         (rst_ni),
-      .cycle_i        (cycle_i),
+      .cycle_i        (cycle),
       .syn_tvalid_o   (syn_tvalid),
       .syn_tready_i   (syn_tready),
       .syn_tdata_o    (syn_tdata),
@@ -137,9 +163,9 @@ module psc_tb_top_harness
   );
 
   psc_top_cpu u_cpu (
-      .clk_i        (clk_i),
+      .clk_i        (clk),
       .rst_ni       (rst_ni),
-      .cycle_i      (cycle_i),
+      .cycle_i      (cycle),
       .cmd_tvalid_o (cmd_tvalid),
       .cmd_tready_i (cmd_tready),
       .cmd_tdata_o  (cmd_tdata),
@@ -169,21 +195,21 @@ module psc_tb_top_harness
   psc_tb_upset #(
       .SURGERY_EN(SURGERY_EN)
   ) u_upset (
-      .clk_i  (clk_i),
+      .clk_i  (clk),
       .rst_ni (rst_ni),
-      .cycle_i(cycle_i)
+      .cycle_i(cycle)
   );
 
   // Select the register manager
-  assign csr_awvalid = mgr_sel_i ? mgr_awvalid_i : cpu_awvalid;
-  assign csr_awaddr = mgr_sel_i ? mgr_awaddr_i : cpu_awaddr;
-  assign csr_wvalid = mgr_sel_i ? mgr_wvalid_i : cpu_wvalid;
-  assign csr_wdata = mgr_sel_i ? mgr_wdata_i : cpu_wdata;
-  assign csr_wstrb = mgr_sel_i ? mgr_wstrb_i : cpu_wstrb;
-  assign csr_bready = mgr_sel_i ? mgr_bready_i : cpu_bready;
-  assign csr_arvalid = mgr_sel_i ? mgr_arvalid_i : cpu_arvalid;
-  assign csr_araddr = mgr_sel_i ? mgr_araddr_i : cpu_araddr;
-  assign csr_rready = mgr_sel_i ? mgr_rready_i : cpu_rready;
+  assign csr_awvalid = mgr_sel_i ? mgr_i.awvalid : cpu_awvalid;
+  assign csr_awaddr = mgr_sel_i ? mgr_i.awaddr : cpu_awaddr;
+  assign csr_wvalid = mgr_sel_i ? mgr_i.wvalid : cpu_wvalid;
+  assign csr_wdata = mgr_sel_i ? mgr_i.wdata : cpu_wdata;
+  assign csr_wstrb = mgr_sel_i ? mgr_i.wstrb : cpu_wstrb;
+  assign csr_bready = mgr_sel_i ? mgr_i.bready : cpu_bready;
+  assign csr_arvalid = mgr_sel_i ? mgr_i.arvalid : cpu_arvalid;
+  assign csr_araddr = mgr_sel_i ? mgr_i.araddr : cpu_araddr;
+  assign csr_rready = mgr_sel_i ? mgr_i.rready : cpu_rready;
   assign cpu_awready = !mgr_sel_i && csr_awready;
   assign cpu_wready = !mgr_sel_i && csr_wready;
   assign cpu_bvalid = !mgr_sel_i && csr_bvalid;
@@ -192,7 +218,7 @@ module psc_tb_top_harness
 
   // Output streams keep TVALID and TDATA until the transfer
   property p_stream_stable(valid, ready, data);
-    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(data);
+    @(posedge clk) disable iff (!rst_ni) valid && !ready |=> valid && $stable(data);
   endproperty
 
   a_res_stable :
@@ -213,14 +239,14 @@ module psc_tb_top_harness
 
   // Commit records of every tile decoder
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
-    always @(posedge clk_i) begin
+    always @(posedge clk) begin
       if (rst_ni && dut.g_tile[t].u_decoder.dec_commit_valid_o &&
           dut.g_tile[t].u_decoder.commit_dec_ready_i) begin
         if (sb == null) begin
           report_c::fail($sformatf("tile %0d: commit record before the scenario started", t));
         end else begin
-          sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle_i);
-          last_commit_cycle = cycle_i;
+          sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle);
+          last_commit_cycle = cycle;
         end
       end
     end
@@ -229,14 +255,14 @@ module psc_tb_top_harness
   // Commit records of both seam decoders of variant A
   if (SURGERY_EN) begin : g_seam_tap
     for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
-      always @(posedge clk_i) begin
+      always @(posedge clk) begin
         if (rst_ni && dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_valid_o &&
             dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_commit_ready_i) begin
           if (sb == null) begin
             report_c::fail($sformatf("seam engine %0d: commit record before the scenario started",
                                      e));
           end else begin
-            sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle_i);
+            sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle);
           end
         end
       end

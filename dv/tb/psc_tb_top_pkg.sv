@@ -17,6 +17,37 @@ package psc_tb_top_pkg;
 
   typedef logic [PKT_BITS-1:0] packet_bits_t;
 
+  // Register port, manager side
+  typedef struct packed {
+    logic awvalid;
+    logic [CSR_ADDR_W-1:0] awaddr;
+    logic wvalid;
+    logic [CSR_DATA_W-1:0] wdata;
+    logic [3:0] wstrb;
+    logic bready;
+    logic arvalid;
+    logic [CSR_ADDR_W-1:0] araddr;
+    logic rready;
+  } csr_request_t;
+
+  // Number given by a plusarg, or a default where the run gives none
+  function automatic longint plusarg_number(string name, longint default_value);
+    longint value;
+    if (!$value$plusargs({name, "=%d"}, value)) begin
+      value = default_value;
+    end
+    return value;
+  endfunction
+
+  // Text given by a plusarg that the run needs
+  function automatic string plusarg_text(string name, string usage);
+    string value;
+    if (!$value$plusargs({name, "=%s"}, value)) begin
+      $fatal(1, "FAIL: no +%s=%s", name, usage);
+    end
+    return value;
+  endfunction
+
   // Check counts and failures of the whole run
   class report_c;
     static int unsigned checks = 0;
@@ -28,6 +59,16 @@ package psc_tb_top_pkg;
       $display("ERROR: cycle %0d: %s", cycle, what);
       if (failures >= FailureLimit) begin
         $fatal(1, "FAIL: stopped after %0d failures", failures);
+      end
+    endfunction
+
+    // Print the verdict of the run and end it
+    static function void finish();
+      if (failures == 0 && checks > 0) begin
+        $display("PASS: %0d checks", checks);
+        $finish;
+      end else begin
+        $fatal(1, "FAIL: %0d of %0d checks failed", failures, checks);
       end
     endfunction
 

@@ -38,9 +38,7 @@ module tb_top;
   longint start_cycle;
   longint rise_cycle;
   longint first_open_cycle;
-  longint watchdog_cycle;
   longint hold_high_cycles;
-  logic hold_history[8];
   int unsigned corrupt_permille;
   int unsigned res_block_until_round;
   int unsigned reaction_limit;
@@ -52,37 +50,16 @@ module tb_top;
   longint last_round_handshake;
 
   psc_tb_top_harness #(
-      .SURGERY_EN(SURGERY_EN)
+      .SURGERY_EN  (SURGERY_EN),
+      .CLOCK_PERIOD(ClockPeriod)
   ) u_harness (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cycle_i      (cycle),
-      .mgr_sel_i    (1'b0),
-      .mgr_awvalid_i(1'b0),
-      .mgr_awaddr_i ('0),
-      .mgr_wvalid_i (1'b0),
-      .mgr_wdata_i  ('0),
-      .mgr_wstrb_i  ('0),
-      .mgr_bready_i (1'b0),
-      .mgr_arvalid_i(1'b0),
-      .mgr_araddr_i ('0),
-      .mgr_rready_i (1'b0),
-      .hold_o       (hold)
+      .rst_ni   (rst_n),
+      .mgr_sel_i(1'b0),
+      .mgr_i    ('0),
+      .clk_o    (clk),
+      .cycle_o  (cycle),
+      .hold_o   (hold)
   );
-
-  // Clock and cycle count
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(ClockPeriod / 2) clk = ~clk;
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    report_c::cycle = cycle;
-    hold_history[cycle%8] = hold;
-  end
 
   // Record the first cycle after a reset in which a data port could transfer
   always @(posedge clk) begin
@@ -541,19 +518,12 @@ module tb_top;
     end
   end
 
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > watchdog_cycle) begin
-      $fatal(1, "FAIL: watchdog at cycle %0d, nothing completed", cycle);
-    end
-  end
-
   function automatic longint round_at(longint at);
     return at < start_cycle ? 0 : (at - start_cycle) / RoundCycles;
   endfunction
 
   function automatic void set_watchdog(scenario_c sc);
-    watchdog_cycle = cycle + InitPollLimit +
+    u_harness.watchdog_cycle = cycle + InitPollLimit +
         (longint'(sc.rounds) + DrainRounds + 10) * RoundCycles;
   endfunction
 
@@ -621,8 +591,7 @@ module tb_top;
     longint handshake;
     read_register(CSR_STATUS, data, handshake);
     report_c::check(data[0] && data[2], $sformatf("STATUS %0h: INIT_DONE or RUNNING is 0", data));
-    report_c::check(data[1] === hold_history[handshake%8] ||
-                    data[1] === hold_history[(handshake-1)%8], $sformatf(
+    report_c::check(u_harness.hold_matches(data[1], handshake), $sformatf(
                     "STATUS.HOLD %0d disagrees with hold_logical_clock_o", data[1]));
     read_register(CSR_CURRENT_ROUND, data, handshake);
     report_c::check(longint'(data) >= round_at(handshake - RoundCycles - 120) &&
@@ -1121,33 +1090,20 @@ module tb_top;
     rst_n = 1'b1;
     #(ClockPeriod / 4);
     rst_n = 1'b0;
-    cycle = 0;
     started = 1'b0;
     expect_hold = 1'b0;
     start_cycle = 0;
     first_open_cycle = -1;
     hold_high_cycles = 0;
-    watchdog_cycle = InitPollLimit;
+    u_harness.watchdog_cycle = InitPollLimit;
     sb = null;
 
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    if (!$value$plusargs("corrupt_permille=%d", corrupt_permille)) begin
-      corrupt_permille = 0;
-    end
-    if (!$value$plusargs("res_ready_permille=%d", res_ready_permille)) begin
-      res_ready_permille = 700;
-    end
-    if (!$value$plusargs("res_block_until_round=%d", res_block_until_round)) begin
-      res_block_until_round = 0;
-    end
-    if (!$value$plusargs("reaction_limit=%d", reaction_limit)) begin
-      reaction_limit = 0;
-    end
-    if (!$value$plusargs("scenario=%s", path)) begin
-      $fatal(1, "FAIL: no +scenario=FILE");
-    end
+    seed = plusarg_number("seed", 1);
+    corrupt_permille = plusarg_number("corrupt_permille", 0);
+    res_ready_permille = plusarg_number("res_ready_permille", 700);
+    res_block_until_round = plusarg_number("res_block_until_round", 0);
+    reaction_limit = plusarg_number("reaction_limit", 0);
+    path = plusarg_text("scenario", "FILE");
     if (!$value$plusargs("scenario_after_reset=%s", path_after_reset)) begin
       path_after_reset = "";
     end
@@ -1194,12 +1150,7 @@ module tb_top;
       run_scenario(sc, 1'b0);
     end
 
-    if (report_c::failures == 0 && report_c::checks > 0) begin
-      $display("PASS: %0d checks", report_c::checks);
-      $finish;
-    end else begin
-      $fatal(1, "FAIL: %0d of %0d checks failed", report_c::failures, report_c::checks);
-    end
+    report_c::finish();
   end
 
 endmodule

@@ -51,43 +51,20 @@ module tb_top_regs;
   bit started;
   longint start_cycle;
   longint rise_cycle;
-  longint watchdog_cycle;
-  logic hold_history[8];
   longint hold_rises;
   logic hold_last;
 
   psc_tb_top_harness #(
-      .SURGERY_EN(SURGERY_EN)
+      .SURGERY_EN  (SURGERY_EN),
+      .CLOCK_PERIOD(ClockPeriod)
   ) u_harness (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cycle_i      (cycle),
-      .mgr_sel_i    (own_sel),
-      .mgr_awvalid_i(own_in.awvalid),
-      .mgr_awaddr_i (own_in.awaddr),
-      .mgr_wvalid_i (own_in.wvalid),
-      .mgr_wdata_i  (own_in.wdata),
-      .mgr_wstrb_i  (own_in.wstrb),
-      .mgr_bready_i (own_in.bready),
-      .mgr_arvalid_i(own_in.arvalid),
-      .mgr_araddr_i (own_in.araddr),
-      .mgr_rready_i (own_in.rready),
-      .hold_o       (hold)
+      .rst_ni   (rst_n),
+      .mgr_sel_i(own_sel),
+      .mgr_i    (own_in),
+      .clk_o    (clk),
+      .cycle_o  (cycle),
+      .hold_o   (hold)
   );
-
-  // Clock and cycle count
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(ClockPeriod / 2) clk = ~clk;
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    report_c::cycle = cycle;
-    hold_history[cycle%8] = hold;
-  end
 
   // Rising edges of the hold output while a scenario runs
   always @(posedge clk) begin
@@ -96,13 +73,6 @@ module tb_top_regs;
         hold_rises++;
       end
       hold_last = hold;
-    end
-  end
-
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > watchdog_cycle) begin
-      $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
     end
   end
 
@@ -1322,10 +1292,9 @@ module tb_top_regs;
     read_ok(CSR_ADDR_W'(PSC_CSR_STATUS), data, handshake);
     report_c::check(data[PSC_STATUS_INIT_DONE_SHIFT] && data[PSC_STATUS_RUNNING_SHIFT],
                     $sformatf("STATUS %0h: INIT_DONE or RUNNING is 0", data));
-    report_c::check(data[PSC_STATUS_HOLD_SHIFT] === hold_history[handshake%8] ||
-                    data[PSC_STATUS_HOLD_SHIFT] === hold_history[(handshake-1)%8], $sformatf(
-                    "STATUS.HOLD %0d disagrees with hold_logical_clock_o",
-                    data[PSC_STATUS_HOLD_SHIFT]));
+    report_c::check(u_harness.hold_matches(data[PSC_STATUS_HOLD_SHIFT], handshake),
+                    $sformatf("STATUS.HOLD %0d disagrees with hold_logical_clock_o",
+                              data[PSC_STATUS_HOLD_SHIFT]));
   endtask
 
   // Start the timer and the models
@@ -1826,10 +1795,6 @@ module tb_top_regs;
     string path;
     int unsigned seed;
 
-    rst_n = 1'b1;
-    #(ClockPeriod / 4);
-    rst_n = 1'b0;
-    cycle = 0;
     started = 1'b0;
     own_sel = 1'b1;
     edges_after_reset = 0;
@@ -1839,15 +1804,14 @@ module tb_top_regs;
     sb = null;
     master = new();
 
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    if (!$value$plusargs("part=%s", part)) begin
-      $fatal(1, "FAIL: no +part=port|timer|traffic|faults");
-    end
-    if (!$value$plusargs("scenario=%s", path)) begin
-      $fatal(1, "FAIL: no +scenario=FILE");
-    end
+    // Assert the reset before the first edge
+    rst_n = 1'b1;
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
+
+    seed = plusarg_number("seed", 1);
+    part = plusarg_text("part", "port|timer|traffic|faults");
+    path = plusarg_text("scenario", "FILE");
     $display("tb_top_regs: part %s, seed %0d, SURGERY_EN %0d, scenario %s", part, seed,
              SURGERY_EN, path);
     sc = new(path);
@@ -1861,8 +1825,8 @@ module tb_top_regs;
     u_harness.sb = sb;
     u_harness.u_cpu.sb = sb;
     u_harness.u_cpu.res_ready_permille = 700;
-    watchdog_cycle = InitPollLimit + (longint'(sc.rounds) + DrainRounds + 10) * RoundCycles +
-        400000;
+    u_harness.watchdog_cycle = InitPollLimit +
+        (longint'(sc.rounds) + DrainRounds + 10) * RoundCycles + 400000;
 
     // The bench's manager owns the port in the idle parts, the control-processor model in the
     // scenario runs, where the scenario's own writes go through it too
@@ -1877,12 +1841,7 @@ module tb_top_regs;
     endcase
     report_c::check_equal("register port protocol errors", protocol_errors, 0);
 
-    if (report_c::failures == 0 && report_c::checks > 0) begin
-      $display("PASS: %0d checks", report_c::checks);
-      $finish;
-    end else begin
-      $fatal(1, "FAIL: %0d of %0d checks failed", report_c::failures, report_c::checks);
-    end
+    report_c::finish();
   end
 
 endmodule
