@@ -1,5 +1,9 @@
 // Top-level bench harness
 
+// Bench arithmetic mixes longint, int and field widths on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
 module psc_tb_top_harness
   import psc_pkg::*;
   import psc_tb_top_pkg::*;
