@@ -1285,6 +1285,27 @@ SCENARIOS.update(REBUILD_SCENARIOS)
 DEFAULT_SEEDS.update({"rebuild_header": 200, "rebuild_before": 201})
 
 
+def rebuild_readout(scenario):
+    """Tile 2 (d = 7, M = 72) restarts its final window 61..72 for a double-bit upset in the
+    detector row header of round 70, which no earlier window holds, and the rebuild meets a
+    second one in the raw header of round M, flipped just after the builder's first read of
+    it. The rebuild erases M and sends the readout event again with its erased flag, which
+    replaces the first one before the outcome is formed: the outcome is 0 and untrusted, and
+    FAULT_READOUT_ERASED is logged with the tile and M."""
+    scenario.expect_hold = True
+    upset_detector_header(scenario, 2, 70, 0x6)
+    scenario.upsets.append((f"bank:2:{bank_address(RAW_RING, 72, 0)}:6:{71 * ROUND_CYCLES}:read",
+                            "raw header of tile 2 round 72 = M, after the first read that "
+                            "follows the link receiver's write"))
+    scenario.rebuilds.append(Rebuild(2, 61, REBUILD_HEADER, 72))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+SCENARIOS["rebuild_readout"] = lambda seed: recovery_static_scenario(
+    "rebuild_readout", "A", seed, extra=rebuild_readout)
+DEFAULT_SEEDS["rebuild_readout"] = 202
+
+
 def seam_rebuild(scenario, start, end):
     """A double-bit upset in the detector row header of tile 1 round 30 = S, placed at round
     38.5: the tile windows 21..30 and 26..35 of the model's plan have read it by then, and the

@@ -1173,6 +1173,7 @@ class SurgeryRun:
                  seam_aborts=(), rebuilds=()):
         self.patches = list(patches)
         self.rebuilds = list(rebuilds)
+        self.rebuilt_readouts = set()
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
@@ -1250,7 +1251,21 @@ class SurgeryRun:
                 raise NotImplementedError(f"tile {patch.tile}: rebuild of window "
                                           f"{rebuild.window} not modelled")
             start, layers = plan[0][0], plan[0][1]
-            if rebuild.kind == REBUILD_HEADER:
+            if rebuild.kind == REBUILD_HEADER and rebuild.round == patch.measure_round:
+                # The readout layer is erased in the rebuilt rows, and the readout event that
+                # the rebuild sends again replaces the first one before the outcome is formed
+                if start + layers - 1 != patch.measure_round:
+                    raise ValueError(f"readout round {rebuild.round} is not the last layer of "
+                                     f"window {start}")
+                lost = copy.deepcopy(rows)
+                t = rebuild.round - rows.first_round
+                for g in range(NUM_GRAPHS):
+                    lost.rows.det[g][t] = 0
+                lost.rows.erasure[t] = False
+                lost.tags[t] |= TAG_ERASED
+                self.rebuilt_readouts.add((patch.tile, patch.alloc_round))
+                found = (start, lost)
+            elif rebuild.kind == REBUILD_HEADER:
                 if not start <= rebuild.round < rebuild.round + 1 < start + layers:
                     raise ValueError(f"round {rebuild.round} and the next are not in window "
                                      f"{start}")
@@ -1464,7 +1479,7 @@ class SurgeryRun:
             readout = ReadoutResult(patch)
             readout.truth = history.truth
             readout.raw_parity = history.readout_parity()
-            readout.erased = history.readout_erased
+            readout.erased = history.readout_erased or key in self.rebuilt_readouts
             bit = final.x if patch.measure_basis == "Z" else final.z
             readout.value = 0 if readout.erased else readout.raw_parity ^ bit
             readout.untrusted = int(final.untrusted or readout.erased)

@@ -520,6 +520,26 @@ class RebuildLimitTest(unittest.TestCase):
             self.assertTrue((rows.det(g, 16) == plain.rows[(0, 10)].det(g, 16)).all())
         self.assertFalse(plain.rows[(0, 10)].erased(15))
 
+    def test_lost_readout_header_erases_the_readout(self):
+        plain = self.run_tile()
+        final = plain.windows[(0, 10)][-1]
+        self.assertEqual(final[0] + final[1] - 1, 50)
+        rebuilt = self.run_tile([Rebuild(0, final[0], REBUILD_HEADER, 50)])
+        start, rows = self.window_rows(rebuilt)
+        self.assertEqual(start, final[0])
+        self.assertTrue(rows.erased(50))
+        self.assertFalse(plain.rows[(0, 10)].erased(50))
+        for g in range(NUM_GRAPHS):
+            self.assertFalse(rows.det(g, 50).any())
+        readout = rebuilt.readouts[(0, 10)]
+        self.assertFalse(plain.readouts[(0, 10)].erased)
+        self.assertTrue(readout.erased)
+        self.assertEqual((readout.value, readout.untrusted), (0, 1))
+        # Windows before the rebuilt one keep the rows they were decoded with
+        before = [r.fields() for r in plain.commits[(0, 10)] if r.first_round < start]
+        self.assertEqual(before, [r.fields() for r in rebuilt.commits[(0, 10)]
+                                  if r.first_round < start])
+
     def test_unmodelled_rebuilds_are_refused(self):
         with self.assertRaises(NotImplementedError):
             self.run_tile([Rebuild(0, 10, REBUILD_HEADER, 12)])

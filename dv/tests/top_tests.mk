@@ -17,7 +17,7 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
-  seam_rebuild
+  seam_rebuild rebuild_readout
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -279,8 +279,13 @@ $(eval $(call top_test,top_rebuild_before,1,$(call top_vec,rebuild_before),,1))
 # windows that hold it have read it: the seam window meets it, both tiles' rows are rebuilt and
 # the seam window is decoded again, with results and records as without the upset
 $(eval $(call top_test,top_seam_rebuild,1,$(call top_vec,seam_rebuild),,1))
+
+# The final window of tile 2 restarted for a double-bit upset in a detector row header, and its
+# rebuild meets a raw header of the readout round M lost after the first build read it: M is
+# erased and its readout event sent again, which replaces the first in the frame unit
+$(eval $(call top_test,top_rebuild_readout,1,$(call top_vec,rebuild_readout),,1))
 TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuild_header \
-  top_rebuild_before top_seam_rebuild
+  top_rebuild_before top_seam_rebuild top_rebuild_readout
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
