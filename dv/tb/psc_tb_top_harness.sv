@@ -8,18 +8,17 @@ module psc_tb_top_harness
   import psc_pkg::*;
   import psc_tb_top_pkg::*;
 #(
-    parameter bit      SURGERY_EN   = 1'b1,
-    parameter realtime CLOCK_PERIOD = 2ns
+    parameter bit SURGERY_EN = 1'b1
 ) (
-    input logic rst_ni,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input longint cycle_i,
 
     // Register requests of the bench's own manager, which owns the port while mgr_sel_i is high
     input logic         mgr_sel_i,
     input csr_request_t mgr_i,
 
-    output logic   clk_o,
-    output longint cycle_o,
-    output logic   hold_o
+    output logic hold_o
 );
 
   // Syndrome and replay streams
@@ -76,8 +75,6 @@ module psc_tb_top_harness
 
   logic hold;
 
-  logic clk;
-  longint cycle = 0;
   logic hold_history[8];
   longint watchdog_cycle = 0;
 
@@ -88,7 +85,7 @@ module psc_tb_top_harness
   psc_top #(
       .SURGERY_EN(SURGERY_EN)
   ) dut (
-      .clk_i               (clk),
+      .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .syn_tvalid_i        (syn_tvalid),
       .syn_tready_o        (syn_tready),
@@ -123,28 +120,18 @@ module psc_tb_top_harness
       .hold_logical_clock_o(hold)
   );
 
-  assign clk_o = clk;
-  assign cycle_o = cycle;
   assign hold_o = hold;
 
-  // Clock, cycle count and the hold output of the last eight edges
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(CLOCK_PERIOD / 2) clk = ~clk;
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    report_c::cycle = cycle;
-    hold_history[cycle%8] = hold;
+  // Cycle of the failure messages and the hold output of the last eight edges
+  always @(posedge clk_i) begin
+    report_c::cycle = cycle_i;
+    hold_history[cycle_i%8] = hold;
   end
 
   // Watchdog at a cycle that the bench sets
-  always @(posedge clk) begin
-    if (cycle > watchdog_cycle) begin
-      $fatal(1, "FAIL: watchdog at cycle %0d, the run did not finish", cycle);
+  always @(posedge clk_i) begin
+    if (cycle_i > watchdog_cycle) begin
+      $fatal(1, "FAIL: watchdog at cycle %0d, the run did not finish", cycle_i);
     end
   end
 
@@ -154,9 +141,9 @@ module psc_tb_top_harness
   endfunction
 
   psc_top_frontend u_frontend (
-      .clk_i          (clk),
+      .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cycle_i        (cycle),
+      .cycle_i        (cycle_i),
       .syn_tvalid_o   (syn_tvalid),
       .syn_tready_i   (syn_tready),
       .syn_tdata_o    (syn_tdata),
@@ -167,9 +154,9 @@ module psc_tb_top_harness
   );
 
   psc_top_cpu u_cpu (
-      .clk_i        (clk),
+      .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cycle_i      (cycle),
+      .cycle_i      (cycle_i),
       .cmd_tvalid_o (cmd_tvalid),
       .cmd_tready_i (cmd_tready),
       .cmd_tdata_o  (cmd_tdata),
@@ -199,9 +186,9 @@ module psc_tb_top_harness
   psc_tb_upset #(
       .SURGERY_EN(SURGERY_EN)
   ) u_upset (
-      .clk_i  (clk),
+      .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .cycle_i(cycle)
+      .cycle_i(cycle_i)
   );
 
   // Select the register manager
@@ -222,7 +209,7 @@ module psc_tb_top_harness
 
   // Output streams keep TVALID and TDATA until the transfer
   property p_stream_stable(valid, ready, data);
-    @(posedge clk) disable iff (!rst_ni) valid && !ready |=> valid && $stable(data);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(data);
   endproperty
 
   a_res_stable :
@@ -243,14 +230,14 @@ module psc_tb_top_harness
 
   // Commit records of every tile decoder
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
-    always @(posedge clk) begin
+    always @(posedge clk_i) begin
       if (rst_ni && dut.g_tile[t].u_decoder.dec_commit_valid_o &&
           dut.g_tile[t].u_decoder.commit_dec_ready_i) begin
         if (sb == null) begin
           report_c::fail($sformatf("tile %0d: commit record before the scenario started", t));
         end else begin
-          sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle);
-          last_commit_cycle = cycle;
+          sb.commit(t, dut.g_tile[t].u_decoder.dec_commit_o, cycle_i);
+          last_commit_cycle = cycle_i;
         end
       end
     end
@@ -259,14 +246,14 @@ module psc_tb_top_harness
   // Commit records of both seam decoders of variant A
   if (SURGERY_EN) begin : g_seam_tap
     for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
-      always @(posedge clk) begin
+      always @(posedge clk_i) begin
         if (rst_ni && dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_valid_o &&
             dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_commit_ready_i) begin
           if (sb == null) begin
             report_c::fail($sformatf("seam engine %0d: commit record before the scenario started",
                                      e));
           end else begin
-            sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle);
+            sb.seam_commit(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_commit_o, cycle_i);
           end
         end
       end

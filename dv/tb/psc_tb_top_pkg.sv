@@ -176,17 +176,15 @@ package psc_tb_top_pkg;
       "seam_queue", "seam_parked"};
 
   // Flip at the cycle, after the next write of the word from the cycle on, after every such
-  // write until a read has seen the word, as sticky on the first word written from the cycle
-  // on, whatever the address field says, or after the first read that follows the next write
-  // of the word from the cycle on
+  // write until a read has seen the word, or as sticky on the first word written from the cycle
+  // on, whatever the address field says
   typedef enum int unsigned {
     UPSET_NOW,
     UPSET_WRITE,
     UPSET_STICKY,
-    UPSET_FIRST,
-    UPSET_READ
+    UPSET_FIRST
   } upset_mode_e;
-  localparam string UpsetModeNames[5] = '{"now", "write", "sticky", "first", "read"};
+  localparam string UpsetModeNames[4] = '{"now", "write", "sticky", "first"};
 
   // One upset: bits is the mask of flipped bits, cycle counts from the START write
   typedef struct {
@@ -238,9 +236,9 @@ package psc_tb_top_pkg;
     end
     item.mode = UPSET_NOW;
     if (fields.size() == 6) begin
-      found &= fields[5] inside {"now", "write", "sticky", "first", "read"};
+      found &= fields[5] inside {"now", "write", "sticky", "first"};
       item.mode = fields[5] == "write" ? UPSET_WRITE : fields[5] == "sticky" ? UPSET_STICKY :
-          fields[5] == "first" ? UPSET_FIRST : fields[5] == "read" ? UPSET_READ : UPSET_NOW;
+          fields[5] == "first" ? UPSET_FIRST : UPSET_NOW;
     end
     count = $sscanf(fields[1], "%d", item.index);
     count += $sscanf(fields[2], "%d", item.address);
@@ -881,7 +879,7 @@ package psc_tb_top_pkg;
       for (int t = 0; t < NUM_TILES; t++) begin
         commits_seen[t] = 0;
         seams_seen[t] = 0;
-        foreach (sc.seams[t][j]) begin
+        for (int j = 0; j < sc.seams[t].size(); j++) begin
           seam_cycles[t].push_back(-1);
         end
         map_commit_states(t);
@@ -1231,7 +1229,7 @@ package psc_tb_top_pkg;
       found = -1;
       repeated = -1;
       if (owner < NUM_TILES) begin
-        foreach (sc.seams[owner][j]) begin
+        for (int j = 0; j < sc.seams[owner].size(); j++) begin
           if (sc.seams[owner][j].first_round != record.first_round) begin
             continue;
           end
@@ -1315,7 +1313,7 @@ package psc_tb_top_pkg;
                                    sc.commits[t][commits_seen[t]].first_round));
         end
         if (seam_tap) begin
-          foreach (sc.seams[t][j]) begin
+          for (int j = 0; j < sc.seams[t].size(); j++) begin
             if (seam_cycles[t][j] < 0) begin
               report_c::fail($sformatf(
                              "owner %0d: seam commit record %0d of %0d (first round %0d) never arrived",

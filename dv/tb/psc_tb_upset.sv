@@ -74,9 +74,6 @@ module psc_tb_upset
   // Cycle of the last placement of each upset; its flips land at the falling edge after it
   longint placed_cycle[int];
 
-  // Upsets of mode read whose word has been written, so that its next read places them
-  bit written[int];
-
   // Forget every upset, as after a reset of the block
   function automatic void flush();
     running = 1'b0;
@@ -94,7 +91,6 @@ module psc_tb_upset
     single_read_cycles.delete();
     double_read_cycles.delete();
     placed_cycle.delete();
-    written.delete();
   endfunction
 
   // Take an upset in the form kind:index:address:bits:cycle[:mode]; false on a bad field
@@ -209,31 +205,12 @@ module psc_tb_upset
       end
     end
 
-    // Place the upsets of mode read whose word was written and is now read
-    if (!write) begin
-      for (int i = armed.size() - 1; i >= 0; i--) begin
-        u = armed[i];
-        if (upsets[u].kind == kind && upsets[u].index == index &&
-            upsets[u].address == address && upsets[u].mode == UPSET_READ && written.exists(u))
-        begin
-          armed.delete(i);
-          place(u);
-        end
-      end
-    end
-
     // Place the upsets that wait for a write of this word
     if (write) begin
       for (int i = armed.size() - 1; i >= 0; i--) begin
         u = armed[i];
         if (upsets[u].kind != kind || upsets[u].index != index || upsets[u].mode == UPSET_NOW ||
             cycle_i < start_cycle + upsets[u].cycle) begin
-          continue;
-        end
-        if (upsets[u].mode == UPSET_READ) begin
-          if (upsets[u].address == address) begin
-            written[u] = 1'b1;
-          end
           continue;
         end
         if (upsets[u].mode == UPSET_FIRST) begin

@@ -49,15 +49,19 @@ module tb_top;
   longint last_round_read;
   longint last_round_handshake;
 
+  // Clock and cycle count
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
   psc_tb_top_harness #(
-      .SURGERY_EN  (SURGERY_EN),
-      .CLOCK_PERIOD(ClockPeriod)
+      .SURGERY_EN(SURGERY_EN)
   ) u_harness (
+      .clk_i    (clk),
       .rst_ni   (rst_n),
+      .cycle_i  (cycle),
       .mgr_sel_i(1'b0),
       .mgr_i    ('0),
-      .clk_o    (clk),
-      .cycle_o  (cycle),
       .hold_o   (hold)
   );
 

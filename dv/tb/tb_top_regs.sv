@@ -54,15 +54,19 @@ module tb_top_regs;
   longint hold_rises;
   logic hold_last;
 
+  // Clock and cycle count
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
   psc_tb_top_harness #(
-      .SURGERY_EN  (SURGERY_EN),
-      .CLOCK_PERIOD(ClockPeriod)
+      .SURGERY_EN(SURGERY_EN)
   ) u_harness (
+      .clk_i    (clk),
       .rst_ni   (rst_n),
+      .cycle_i  (cycle),
       .mgr_sel_i(own_sel),
       .mgr_i    (own_in),
-      .clk_o    (clk),
-      .cycle_o  (cycle),
       .hold_o   (hold)
   );
 
