@@ -1288,15 +1288,17 @@ DEFAULT_SEEDS.update({"rebuild_header": 200, "rebuild_before": 201})
 def rebuild_readout(scenario):
     """Tile 2 (d = 7, M = 72) restarts its final window 61..72 for a double-bit upset in the
     detector row header of round 70, which no earlier window holds, and the rebuild meets a
-    second one in the raw header of round M, flipped just after the builder's first read of
-    it. The rebuild erases M and sends the readout event again with its erased flag, which
-    replaces the first one before the outcome is formed: the outcome is 0 and untrusted, and
-    FAULT_READOUT_ERASED is logged with the tile and M."""
+    second one in the raw header of round M, flipped after the link receiver writes it. The
+    rebuild erases M and sends the readout event again with its erased flag, which replaces
+    the first one before the outcome is formed: the outcome is 0 and untrusted, and
+    FAULT_READOUT_ERASED is logged with the tile and M. The results are the same if the
+    first build reads the lost header and erases M itself, so the replacement is shown only
+    by the frame unit's cover point."""
     scenario.expect_hold = True
     upset_detector_header(scenario, 2, 70, 0x6)
-    scenario.upsets.append((f"bank:2:{bank_address(RAW_RING, 72, 0)}:6:{71 * ROUND_CYCLES}:read",
-                            "raw header of tile 2 round 72 = M, after the first read that "
-                            "follows the link receiver's write"))
+    raw_header = f"bank:2:{bank_address(RAW_RING, 72, 0)}:6:{71 * ROUND_CYCLES}:write"
+    scenario.upsets.append((raw_header, "raw header of tile 2 round 72 = M, after the "
+                            "link receiver writes it"))
     scenario.rebuilds.append(Rebuild(2, 61, REBUILD_HEADER, 72))
     scenario.counters[CNT_WINDOW_RESTART] = 1
 
