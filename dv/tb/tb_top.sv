@@ -25,7 +25,7 @@ module tb_top;
   localparam logic [CSR_DATA_W-1:0] ConfigValue = {16'd0, 4'(MAX_DISTANCE), 4'd4, 4'd2, 3'd0,
                                                      SURGERY_EN};
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n;
   longint cycle;
 
@@ -50,18 +50,17 @@ module tb_top;
   longint last_round_handshake;
 
   // Clock and cycle count
-  initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   psc_tb_top_harness #(
       .SURGERY_EN(SURGERY_EN)
   ) u_harness (
+      .mgr_sel_i(1'b0),
+      .mgr_i    ('0),
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .cycle_i  (cycle),
-      .mgr_sel_i(1'b0),
-      .mgr_i    ('0),
       .hold_o   (hold)
   );
 

@@ -32,7 +32,7 @@ module tb_top_regs;
   typedef psc_tb_csr_pkg::csr_req_t csr_req_t;
   typedef psc_tb_csr_pkg::csr_done_t csr_done_t;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n;
   longint cycle;
 
@@ -55,18 +55,17 @@ module tb_top_regs;
   logic hold_last;
 
   // Clock and cycle count
-  initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   psc_tb_top_harness #(
       .SURGERY_EN(SURGERY_EN)
   ) u_harness (
+      .mgr_sel_i(own_sel),
+      .mgr_i    (own_in),
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .cycle_i  (cycle),
-      .mgr_sel_i(own_sel),
-      .mgr_i    (own_in),
       .hold_o   (hold)
   );
 
