@@ -33,28 +33,9 @@ Features not built yet
 Failing tests
 -------------
 
-These tests are listed in ``TOP_KNOWN_FAILING`` and stay out of the test gate;
-``make known`` runs them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - test
-     - reason
-   * - ``top_seam_late_owner``
-     - Its testbench takes the seam commit records of one owner in the
-       model's order. Two seam engines ran the last windows of that owner's
-       ZZ merge (rounds 43 to 56) and XX merge (57 to 70) at once, and the XX
-       window ended 56 cycles first. Every record matches the model apart
-       from that order, and every result word matches. The interface
-       specification states no order for these records, so the testbench
-       should match them by owner and first round.
-   * - ``top_seam_soft``
-     - It holds the merges of ``top_seam_late_owner`` and was not run again
-       after the tile decoder followed the seam-edge rank. Its hold check
-       passed before: hold was high whenever a seam window was late by the
-       specified rule.
+No test is listed in ``TOP_KNOWN_FAILING``. A test that fails for a known
+reason is listed there and here, stays out of the test gate, and runs in
+``make known``.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -66,16 +47,28 @@ Weaknesses found by tests and reasoning
    * - item
      - reason
    * - Repeated raw events
-     - The frame unit replaces the earlier event of a raw event that a
-       rebuild sends again, but no test sends a repeated event yet. The
-       replacement cover points stay at 0 in ``top_rebuild_header`` and
-       ``top_rebuild_before``, whose rebuilds erase rounds without raw
-       events, so the existing tests show only that first events behave as
-       before. A repeated split round is replaced only
-       before its byproduct is folded. The fold waits for the seam window
-       that ends the merge, and the bound checker asserts that no repeated
-       split comes after it, but no test or proof shows that a rebuild of
-       the owner's window always comes first.
+     - ``top_rebuild_readout`` repeats a readout event: the rebuild of the
+       final window of a tile meets an uncorrectable raw header of the readout
+       round. The header is upset when the link receiver writes it, so the
+       first build may already read it and erase the round itself, with the
+       same results. Only the frame unit's cover point
+       ``cover_readout_replace`` tells the two apart. No test repeats an
+       allocation event, a merge start or a split round, because the
+       reference model refuses a rebuild of a patch's first window or of a
+       window with merges. A repeated split round is replaced only before its
+       byproduct is folded. The fold waits for the seam window that ends the
+       merge, and the bound checker asserts that no repeated split comes after
+       it, but no test or proof shows that a rebuild of the owner's window
+       always comes first.
+   * - Erased readout round in the reference model
+     - When the readout packet of round M never arrives, the model still
+       builds the readout layer from the readouts that the front end measured,
+       where an erased round should hold zero detector bits and weigh its
+       timelike edges at zero. ``top_readout_erased_a`` and ``_b`` pass, so
+       either the design builds that layer the same way or their seeds show no
+       difference. This was found by reading the model and was not examined
+       further. The rebuild in ``top_rebuild_readout`` erases the layer in the
+       model.
    * - Scope of the formal proofs
      - The proofs run on the small configuration of two tiles, distance 3
        and four layers. The frame proof covers variant B only, so the

@@ -323,11 +323,8 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
   $(TOP_BLOCKER_TESTS)
 
-# Tests that fail because the testbench is not finished; they stay out of the test gate. The
-# testbench compares the seam commit records of one owner in the model's order, but two seam
-# engines may end the windows of two merges of that owner in the other order. top_seam_soft
-# holds the merges of top_seam_late_owner and was not run again after the seam-edge rank.
-TOP_KNOWN_FAILING := top_seam_late_owner top_seam_soft
+# Tests that fail for a reason in the known issues; they stay out of the test gate
+TOP_KNOWN_FAILING :=
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
