@@ -12,6 +12,7 @@ module psc_det_build
     // Raw slot states of the link receiver, and the builder's release point
     input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_valid_i,
     input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_erased_i,
+    input  logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_held_i,
     input  round_t [NUM_TILES-1:0]                 link_build_released_round_i,
     output round_t [NUM_TILES-1:0]                 build_link_released_round_o,
 
@@ -78,6 +79,7 @@ module psc_det_build
   logic [NUM_TILES-1:0][BANK_ADDR_W-1:0] lane_rebuild_req_addr;
   logic [NUM_TILES-1:0][WORD_W-1:0] lane_rebuild_req_wdata;
   logic [NUM_TILES-1:0] rebuild_lane_rsp_valid;
+  round_t [NUM_TILES-1:0] lane_rebuild_round;
 
   // Tile lanes
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_lane
@@ -107,6 +109,7 @@ module psc_det_build
         .store_build_rsp_uncorrectable_i(store_build_rsp_uncorrectable_i[t]),
         .build_sched_built_valid_o      (build_sched_built_valid_o[t]),
         .build_sched_built_o            (build_sched_built_o[t]),
+        .lane_rebuild_round_o           (lane_rebuild_round[t]),
         .lane_share_event_valid_o       (lane_share_event_valid[t]),
         .share_lane_event_taken_i       (share_lane_event_taken[t]),
         .lane_share_event_o             (lane_share_event[t]),
@@ -125,6 +128,9 @@ module psc_det_build
         .sched_build_rebuild_i          (sched_build_rebuild_i[t]),
         .build_sched_rebuilt_valid_o    (build_sched_rebuilt_valid_o[t]),
         .build_sched_rebuilt_failed_o   (build_sched_rebuilt_failed_o[t]),
+        .link_rebuild_released_round_i  (link_build_released_round_i[t]),
+        .link_rebuild_claimed_i         (link_build_held_i[t] | link_build_erased_i[t]),
+        .lane_rebuild_round_i           (lane_rebuild_round[t]),
         .lane_rebuild_req_valid_i       (lane_rebuild_req_valid[t]),
         .rebuild_lane_req_ready_o       (rebuild_lane_req_ready[t]),
         .lane_rebuild_req_write_i       (lane_rebuild_req_write[t]),

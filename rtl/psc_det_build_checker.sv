@@ -10,6 +10,10 @@ module psc_det_build_checker
 
     input round_t [NUM_TILES-1:0] build_link_released_round_o,
 
+    // Link's release point and claimed raw slots
+    input round_t [NUM_TILES-1:0]                 link_build_released_round_i,
+    input logic   [NUM_TILES-1:0][RING_SLOTS-1:0] link_claimed,
+
     // Promote handshake
     input logic   [NUM_TILES-1:0] build_cmd_promote_o,
     input round_t [NUM_TILES-1:0] build_cmd_promote_round_o,
@@ -33,6 +37,11 @@ module psc_det_build_checker
     input logic [NUM_TILES-1:0]        sched_build_rebuild_valid_i,
     input logic [NUM_TILES-1:0]        build_sched_rebuilt_valid_o,
     input logic [NUM_TILES-1:0][3:0]   owner_count,
+
+    // Bank requests of the rebuilds, the rounds that they rebuild and the lanes' newest rounds
+    input logic   [NUM_TILES-1:0] rebuild_select,
+    input round_t [NUM_TILES-1:0] rebuild_round,
+    input round_t [NUM_TILES-1:0] lane_round,
 
     // Built rounds
     input logic         [NUM_TILES-1:0] build_sched_built_valid_o,
@@ -143,6 +152,50 @@ module psc_det_build_checker
 
     a_owner_room :
     assert property (@(posedge clk_i) disable iff (checks_off) owner_count[t] < 4'd8);
+
+    // Record the round of the lane's last write into every slot of both rings
+    logic [1:0][RING_SLOTS-1:0] lane_seen_q;
+    round_t [1:0][RING_SLOTS-1:0] lane_slot_round_q;
+    logic rebuild_write;
+    logic rebuild_ring;
+    logic [SLOT_W-1:0] rebuild_slot;
+    round_t lane_lead;
+    round_t release_lead;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_seen_q <= '0;
+        lane_slot_round_q <= '0;
+      end else if (store_take && build_store_req_write_o[t]) begin
+        lane_seen_q[build_store_req_addr_o[t][BANK_ADDR_W-1]][
+            build_store_req_addr_o[t][ROW_WORD_W+:SLOT_W]] <= 1'b1;
+        lane_slot_round_q[build_store_req_addr_o[t][BANK_ADDR_W-1]][
+            build_store_req_addr_o[t][ROW_WORD_W+:SLOT_W]] <= lane_round[t];
+      end
+    end
+
+    assign rebuild_write = bank_req_valid[t] && bank_req_ready[t] && bank_req_write[t]
+        && rebuild_select[t];
+    assign rebuild_ring = bank_req_addr[t][BANK_ADDR_W-1];
+    assign rebuild_slot = bank_req_addr[t][ROW_WORD_W+:SLOT_W];
+    assign lane_lead = lane_slot_round_q[rebuild_ring][rebuild_slot] - rebuild_round[t];
+    assign release_lead = link_build_released_round_i[t] - rebuild_round[t];
+
+    // A rebuild writes only the slot of its round, and never over a newer round of the lane
+    a_rebuild_own_slot :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      rebuild_write |-> (rebuild_slot == rebuild_round[t][SLOT_W-1:0]));
+
+    a_rebuild_not_newer :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      rebuild_write && lane_seen_q[rebuild_ring][rebuild_slot] |->
+          lane_lead[ROUND_W-1] || (lane_lead == '0));
+
+    // Nor into a raw slot that the link may have claimed for the round 64 later
+    a_rebuild_raw_unclaimed :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      rebuild_write && (rebuild_ring == RING_RAW) |->
+          release_lead[ROUND_W-1] || !link_claimed[t][rebuild_slot]);
 
     a_bank_stable :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -289,6 +342,8 @@ bind psc_det_build psc_det_build_checker #(
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .build_link_released_round_o(build_link_released_round_o),
+    .link_build_released_round_i(link_build_released_round_i),
+    .link_claimed(link_build_held_i | link_build_erased_i),
     .build_cmd_promote_o(build_cmd_promote_o),
     .build_cmd_promote_round_o(build_cmd_promote_round_o),
     .cmd_build_promote_done_i(cmd_build_promote_done_i),
@@ -314,6 +369,27 @@ bind psc_det_build psc_det_build_checker #(
       g_lane[1].u_rebuild.owner_count_q,
       g_lane[0].u_rebuild.owner_count_q
     }),
+    .rebuild_select({
+      g_lane[7].u_rebuild.select_rebuild,
+      g_lane[6].u_rebuild.select_rebuild,
+      g_lane[5].u_rebuild.select_rebuild,
+      g_lane[4].u_rebuild.select_rebuild,
+      g_lane[3].u_rebuild.select_rebuild,
+      g_lane[2].u_rebuild.select_rebuild,
+      g_lane[1].u_rebuild.select_rebuild,
+      g_lane[0].u_rebuild.select_rebuild
+    }),
+    .rebuild_round({
+      g_lane[7].u_rebuild.round_q,
+      g_lane[6].u_rebuild.round_q,
+      g_lane[5].u_rebuild.round_q,
+      g_lane[4].u_rebuild.round_q,
+      g_lane[3].u_rebuild.round_q,
+      g_lane[2].u_rebuild.round_q,
+      g_lane[1].u_rebuild.round_q,
+      g_lane[0].u_rebuild.round_q
+    }),
+    .lane_round(lane_rebuild_round),
     .build_sched_built_valid_o(build_sched_built_valid_o),
     .build_sched_built_o(build_sched_built_o),
     .build_frame_event_valid_o(build_frame_event_valid_o),

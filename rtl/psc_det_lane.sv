@@ -35,9 +35,10 @@ module psc_det_lane
     input  logic [     WORD_W-1:0] store_build_rsp_data_i,
     input  logic                   store_build_rsp_uncorrectable_i,
 
-    // Built round
+    // Built round, and the newest round that the lane has started
     output logic         build_sched_built_valid_o,
     output built_round_t build_sched_built_o,
+    output round_t       lane_rebuild_round_o,
 
     // Raw parity event
     output logic       lane_share_event_valid_o,
@@ -498,5 +499,6 @@ module psc_det_lane
   assign build_cmd_promote_round_o = round_q;
   assign build_sched_built_valid_o = built_valid_q;
   assign build_sched_built_o = built_q;
+  assign lane_rebuild_round_o = (state_q == LANE_BUILD) ? round_q : built_q.round;
 
 endmodule

@@ -15,6 +15,11 @@ module psc_det_rebuild
     output logic         build_sched_rebuilt_valid_o,
     output logic         build_sched_rebuilt_failed_o,
 
+    // Slot owners: the link's release point and claimed raw slots, the lane's newest round
+    input round_t                  link_rebuild_released_round_i,
+    input logic   [RING_SLOTS-1:0] link_rebuild_claimed_i,
+    input round_t                  lane_rebuild_round_i,
+
     // Bank port of the lane
     input  logic                   lane_rebuild_req_valid_i,
     output logic                   rebuild_lane_req_ready_o,
@@ -72,7 +77,8 @@ module psc_det_rebuild
     REBUILD_FORM  = 3'd3,
     REBUILD_SUM   = 3'd4,
     REBUILD_WRITE = 3'd5,
-    REBUILD_DRAIN = 3'd6
+    REBUILD_DRAIN = 3'd6,
+    REBUILD_STOP  = 3'd7
   } rebuild_state_e;
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
@@ -124,12 +130,20 @@ module psc_det_rebuild
   logic payload_bad_q;
   logic [PayloadBits-1:0] payload_q;
 
+  // Slot check
+  round_t lane_ahead;
+  round_t release_ahead;
+  logic slot_reused;
+  logic write_blocked;
+  logic stop_start;
+  logic stopped;
+  logic send_idle;
+
   // Form stage
   logic form_start;
   logic form_row;
   logic prior_take;
   logic finish;
-  logic finish_failed;
   logic drained;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word;
   logic [ROW_WORDS-1:1] summary;
@@ -144,12 +158,26 @@ module psc_det_rebuild
   logic rebuilt_failed_q;
 
   // ---------------------------------------------------------------------------
+  // Slot check
+  // ---------------------------------------------------------------------------
+
+  // Stop when a slot of the round may hold the round 64 later
+  // The lane may have started that round in the detector ring, or the link may have claimed the
+  // raw slot for it once its release point has reached the round. Both are checked when a row's
+  // reads are in and before every write is shown. A shown write blocks the lane until taken.
+  assign lane_ahead = lane_rebuild_round_i - round_q;
+  assign release_ahead = link_rebuild_released_round_i - round_q;
+  assign slot_reused = (lane_ahead >= round_t'(RING_SLOTS))
+      || (!release_ahead[ROUND_W-1] && link_rebuild_claimed_i[round_q[SLOT_W-1:0]]);
+  assign write_blocked = req_valid_q && req_write_q && !hold_q && slot_reused;
+
+  // ---------------------------------------------------------------------------
   // Bank port
   // ---------------------------------------------------------------------------
 
   // Give the lane every cycle that it asks for, except that a rebuild request once shown stays
   // shown until the bank takes it
-  assign select_rebuild = req_valid_q && (hold_q || !lane_rebuild_req_valid_i);
+  assign select_rebuild = req_valid_q && !write_blocked && (hold_q || !lane_rebuild_req_valid_i);
   assign rebuild_taken = select_rebuild && store_build_req_ready_i;
   assign rebuild_lane_req_ready_o = store_build_req_ready_i && !(req_valid_q && hold_q);
 
@@ -199,7 +227,11 @@ module psc_det_rebuild
   assign fetch_done = rebuild_rsp && (rsp_count_q == RspLast);
   assign row_written = rebuild_taken && req_last_q;
   assign form_start = (state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i;
-  assign finish = finish_failed || drained;
+
+  // End a stopped rebuild once its reads are back and its events and record have gone
+  assign stop_start = write_blocked || ((state_q == REBUILD_FORM) && slot_reused);
+  assign stopped = (state_q == REBUILD_STOP) && !req_valid_q && (owner_q == '0) && send_idle;
+  assign finish = stopped || drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,64 +245,66 @@ module psc_det_rebuild
     end else begin
       rebuilt_valid_q <= finish;
       if (finish) begin
-        rebuilt_failed_q <= finish_failed;
+        rebuilt_failed_q <= stopped;
       end
-      unique case (state_q)
-        REBUILD_IDLE: begin
-          if (sched_build_rebuild_valid_i) begin
-            state_q <= REBUILD_READ;
-            round_q <= sched_build_rebuild_i.first_round
-                - round_t'(!sched_build_rebuild_i.patch_first);
-            rows_left_q <= sched_build_rebuild_i.num_layers;
-            prior_q <= !sched_build_rebuild_i.patch_first;
-            starting_q <= sched_build_rebuild_i.patch_first;
-          end
-        end
-        REBUILD_READ: begin
-          if (fetch_done) begin
-            state_q <= (tag_bad_q && !prior_q) ? REBUILD_TAG : REBUILD_FORM;
-          end
-        end
-        REBUILD_TAG: begin
-          if (rebuild_rsp) begin
-            state_q <= REBUILD_FORM;
-          end
-        end
-        REBUILD_FORM: begin
-          if (finish_failed) begin
-            state_q <= REBUILD_IDLE;
-          end else if (prior_take) begin
-            state_q <= REBUILD_READ;
-            round_q <= round_q + round_t'(1);
-            prior_q <= 1'b0;
-          end else if (form_row) begin
-            state_q <= REBUILD_SUM;
-          end
-        end
-        REBUILD_SUM: begin
-          state_q <= REBUILD_WRITE;
-        end
-        REBUILD_WRITE: begin
-          if (row_written) begin
-            if (rows_left_q == LAYER_COUNT_W'(1)) begin
-              state_q <= REBUILD_DRAIN;
-            end else begin
+      if (stop_start) begin
+        state_q <= REBUILD_STOP;
+      end else begin
+        unique case (state_q)
+          REBUILD_IDLE: begin
+            if (sched_build_rebuild_valid_i) begin
               state_q <= REBUILD_READ;
-              round_q <= round_q + round_t'(1);
-              rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
-              starting_q <= 1'b0;
+              round_q <= sched_build_rebuild_i.first_round
+                  - round_t'(!sched_build_rebuild_i.patch_first);
+              rows_left_q <= sched_build_rebuild_i.num_layers;
+              prior_q <= !sched_build_rebuild_i.patch_first;
+              starting_q <= sched_build_rebuild_i.patch_first;
             end
           end
-        end
-        REBUILD_DRAIN: begin
-          if (finish) begin
+          REBUILD_READ: begin
+            if (fetch_done) begin
+              state_q <= tag_bad_q ? REBUILD_TAG : REBUILD_FORM;
+            end
+          end
+          REBUILD_TAG: begin
+            if (rebuild_rsp) begin
+              state_q <= REBUILD_FORM;
+            end
+          end
+          REBUILD_FORM: begin
+            if (prior_take) begin
+              state_q <= REBUILD_READ;
+              round_q <= round_q + round_t'(1);
+              prior_q <= 1'b0;
+            end else if (form_row) begin
+              state_q <= REBUILD_SUM;
+            end
+          end
+          REBUILD_SUM: begin
+            state_q <= REBUILD_WRITE;
+          end
+          REBUILD_WRITE: begin
+            if (row_written) begin
+              if (rows_left_q == LAYER_COUNT_W'(1)) begin
+                state_q <= REBUILD_DRAIN;
+              end else begin
+                state_q <= REBUILD_READ;
+                round_q <= round_q + round_t'(1);
+                rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
+                starting_q <= 1'b0;
+              end
+            end
+          end
+          REBUILD_DRAIN, REBUILD_STOP: begin
+            if (finish) begin
+              state_q <= REBUILD_IDLE;
+            end
+          end
+          default: begin
             state_q <= REBUILD_IDLE;
           end
-        end
-        default: begin
-          state_q <= REBUILD_IDLE;
-        end
-      endcase
+        endcase
+      end
     end
   end
 
@@ -307,7 +341,7 @@ module psc_det_rebuild
     issue_start_step = '0;
     if (form_start || prior_take || (row_written && (rows_left_q != LAYER_COUNT_W'(1)))) begin
       issue_start = 1'b1;
-    end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q && !prior_q) begin
+    end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q) begin
       issue_start = 1'b1;
       issue_start_step = StepReadDet;
     end else if (state_q == REBUILD_SUM) begin
@@ -322,7 +356,7 @@ module psc_det_rebuild
     end
   end
 
-  assign req_load = issue_active_q && (!req_valid_q || rebuild_taken);
+  assign req_load = issue_active_q && !stop_start && (!req_valid_q || rebuild_taken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,7 +365,9 @@ module psc_det_rebuild
       step_q <= '0;
       req_valid_q <= 1'b0;
     end else begin
-      if (issue_start) begin
+      if (stop_start) begin
+        issue_active_q <= 1'b0;
+      end else if (issue_start) begin
         issue_active_q <= 1'b1;
         issue_write_q <= issue_start_write;
         step_q <= issue_start_step;
@@ -340,7 +376,9 @@ module psc_det_rebuild
             : ((step_q != StepReadLast) && (step_q != StepReadDet));
         step_q <= step_q + StepW'(1);
       end
-      if (req_load) begin
+      if (write_blocked) begin
+        req_valid_q <= 1'b0;
+      end else if (req_load) begin
         req_valid_q <= 1'b1;
       end else if (rebuild_taken) begin
         req_valid_q <= 1'b0;
@@ -454,9 +492,10 @@ module psc_det_rebuild
       .rebuild_form_start_i        (form_start),
       .rebuild_form_first_round_i  (sched_build_rebuild_i.first_round),
       .rebuild_form_patch_first_i  (sched_build_rebuild_i.patch_first),
-      .rebuild_form_ready_i        (state_q == REBUILD_FORM),
+      .rebuild_form_ready_i        ((state_q == REBUILD_FORM) && !slot_reused),
       .rebuild_form_sum_i          (state_q == REBUILD_SUM),
       .rebuild_form_drain_i        (state_q == REBUILD_DRAIN),
+      .rebuild_form_stop_i         (state_q == REBUILD_STOP),
       .rebuild_form_round_i        (round_q),
       .rebuild_form_prior_i        (prior_q),
       .rebuild_form_starting_i     (starting_q),
@@ -471,8 +510,8 @@ module psc_det_rebuild
       .rebuild_form_qubit_mask_i   (qubit_mask_q),
       .form_rebuild_row_o          (form_row),
       .form_rebuild_prior_take_o   (prior_take),
-      .form_rebuild_failed_o       (finish_failed),
       .form_rebuild_drained_o      (drained),
+      .form_rebuild_send_idle_o    (send_idle),
       .form_rebuild_det_word_o     (det_word),
       .form_rebuild_summary_o      (summary),
       .form_rebuild_tag_o          (tag_out),

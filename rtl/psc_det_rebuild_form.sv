@@ -17,6 +17,7 @@ module psc_det_rebuild_form
     input logic   rebuild_form_ready_i,
     input logic   rebuild_form_sum_i,
     input logic   rebuild_form_drain_i,
+    input logic   rebuild_form_stop_i,
     input round_t rebuild_form_round_i,
     input logic   rebuild_form_prior_i,
     input logic   rebuild_form_starting_i,
@@ -37,8 +38,8 @@ module psc_det_rebuild_form
     // Steps taken
     output logic form_rebuild_row_o,
     output logic form_rebuild_prior_take_o,
-    output logic form_rebuild_failed_o,
     output logic form_rebuild_drained_o,
+    output logic form_rebuild_send_idle_o,
 
     // Words to write
     output logic       [               ROW_WORDS-1:1][WORD_W-1:0] form_rebuild_det_word_o,
@@ -70,8 +71,10 @@ module psc_det_rebuild_form
   logic form_stall;
   logic form_row;
   logic prior_take;
-  logic finish_failed;
   logic drained;
+  layer_tag_t tag_read;
+  layer_tag_t tag_lost;
+  layer_tag_t prev_tag_q;
   layer_tag_t tag;
   logic erased;
   logic blank;
@@ -98,6 +101,8 @@ module psc_det_rebuild_form
   // Layer tags derived again in a patch's first window
   logic derive_q;
   logic other_graph_q;
+  logic other_known_q;
+  logic other_graph;
   logic unref_q;
   logic bottom_next_q;
 
@@ -125,28 +130,77 @@ module psc_det_rebuild_form
   fault_record_t fault_q;
 
   // Hold a row while its events or a fault record wait
-  // A lost raw header erases its round, and the detector header gives its tag. Only a lost
-  // detector header as well leaves the round without a layout, which ends the rebuild failed.
+  // A lost raw header erases its round, and the detector header gives its tag. A round that
+  // has lost both is newly erased, because no header says that it was erased before.
   assign send_busy = send_alloc_q || send_own_q || event_valid_q;
-  assign newly_erased = (rebuild_form_payload_bad_i || rebuild_form_tag_bad_i)
-      && !rebuild_form_tag_i.erased;
-  assign form_stall = (newly_erased && fault_valid_q) || send_alloc_q || send_own_q;
   assign header_lost = rebuild_form_tag_bad_i && rebuild_form_tag_lost_i;
+  assign newly_erased = (rebuild_form_payload_bad_i || rebuild_form_tag_bad_i)
+      && (header_lost || !rebuild_form_tag_i.erased);
+  assign form_stall = (newly_erased && fault_valid_q) || send_alloc_q || send_own_q;
   assign prior_take = rebuild_form_ready_i && rebuild_form_prior_i
       && !(rebuild_form_payload_bad_i && fault_valid_q);
-  assign form_row = rebuild_form_ready_i && !rebuild_form_prior_i && !header_lost && !form_stall;
-  assign finish_failed = rebuild_form_ready_i && !rebuild_form_prior_i && header_lost && !send_busy;
+  assign form_row = rebuild_form_ready_i && !rebuild_form_prior_i && !form_stall;
   assign drained = rebuild_form_drain_i && !send_busy && !(alloc_open_q && alloc_moved_q);
+
+  // Derive the tag of a round whose two headers are lost from the round before it
+  // The layout can change only at the readout round, which a TOP flag before it announces, and
+  // at the seam phases, which step on from S and E. A lost round A has no round before it and
+  // is written with both graphs absent.
+  always_comb begin
+    tag_lost = prev_tag_q;
+    tag_lost.erased = 1'b1;
+    tag_lost.readout = 1'b0;
+    tag_lost.top = '0;
+    tag_lost.bottom = '0;
+    tag_lost.reserved = 1'b0;
+    if (prev_tag_q.top != '0) begin
+      tag_lost.readout = 1'b1;
+      tag_lost.absent = prev_tag_q.absent | prev_tag_q.top;
+    end
+    if (prev_tag_q.seam_phase == SEAM_FIRST) begin
+      tag_lost.seam_phase = SEAM_MERGED;
+    end else if (prev_tag_q.seam_phase == SEAM_SPLIT) begin
+      tag_lost.seam_phase = SEAM_NONE;
+      tag_lost.seam_slot = '0;
+      tag_lost.merged_side = SIDE_WEST;
+      tag_lost.seam_owner = 1'b0;
+    end
+    if (rebuild_form_starting_i) begin
+      tag_lost = '0;
+      tag_lost.erased = 1'b1;
+      tag_lost.absent = '1;
+    end
+  end
+
+  assign tag_read = header_lost ? tag_lost : rebuild_form_tag_i;
+
+  // Keep the tag of the round before, as read or derived; a prior row without one gives a
+  // plain tag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_tag_q <= '0;
+    end else if (rebuild_form_start_i) begin
+      prev_tag_q <= '0;
+    end else if (prior_take) begin
+      prev_tag_q <= header_lost ? layer_tag_t'('0) : rebuild_form_tag_i;
+    end else if (form_row) begin
+      prev_tag_q <= tag;
+    end
+  end
 
   // Take the layout of the round from its raw tag; a lost word erases the round
   // In a patch's first window the other type's flags follow the erased flags again, because a
   // newly erased round A, or the first round after it that arrived, moves its bottom boundary.
+  // After a lost round A the first tag read names the other graph by its absent or BOTTOM flag.
+  assign other_graph = other_known_q ? other_graph_q
+      : (tag_read.absent[1] || tag_read.bottom[1]);
+
   always_comb begin
-    tag = rebuild_form_tag_i;
-    tag.erased = rebuild_form_tag_i.erased || rebuild_form_payload_bad_i || rebuild_form_tag_bad_i;
+    tag = tag_read;
+    tag.erased = tag_read.erased || rebuild_form_payload_bad_i || rebuild_form_tag_bad_i;
     if (derive_q && !rebuild_form_starting_i) begin
-      tag.absent[other_graph_q] = rebuild_form_tag_i.absent[other_graph_q] || unref_q;
-      tag.bottom[other_graph_q] = bottom_next_q && !tag.absent[other_graph_q];
+      tag.absent[other_graph] = tag_read.absent[other_graph] || unref_q;
+      tag.bottom[other_graph] = bottom_next_q && !tag.absent[other_graph];
     end
   end
 
@@ -194,7 +248,7 @@ module psc_det_rebuild_form
       tag_out_q <= tag;
       tag_out_q.erased <= blank;
       raw_tag_q <= tag;
-      raw_tag_write_q <= (tag != rebuild_form_tag_i);
+      raw_tag_write_q <= header_lost || (tag != rebuild_form_tag_i);
       erase_row_q <= rebuild_form_payload_bad_i || rebuild_form_tag_bad_i;
     end
   end
@@ -233,18 +287,25 @@ module psc_det_rebuild_form
     if (!rst_ni) begin
       derive_q <= 1'b0;
       other_graph_q <= 1'b0;
+      other_known_q <= 1'b0;
       unref_q <= 1'b0;
       bottom_next_q <= 1'b0;
     end else if (rebuild_form_start_i) begin
       derive_q <= rebuild_form_patch_first_i;
+      other_known_q <= 1'b0;
       unref_q <= 1'b0;
       bottom_next_q <= 1'b0;
     end else if (form_row) begin
       if (rebuild_form_starting_i) begin
-        other_graph_q <= rebuild_form_tag_i.absent[1];
+        other_graph_q <= tag_read.absent[1];
+        other_known_q <= !header_lost;
         unref_q <= erased;
         bottom_next_q <= !erased;
       end else begin
+        if (!other_known_q && !header_lost) begin
+          other_graph_q <= other_graph;
+          other_known_q <= 1'b1;
+        end
         unref_q <= unref_q && erased;
         bottom_next_q <= unref_q && !erased;
       end
@@ -389,7 +450,7 @@ module psc_det_rebuild_form
         alloc_open_q <= 1'b0;
       end
       alloc_moved_q <= alloc_moved_q || newly_erased;
-    end else if (rebuild_form_drain_i && !send_busy) begin
+    end else if ((rebuild_form_drain_i || rebuild_form_stop_i) && !send_busy) begin
       alloc_open_q <= 1'b0;
     end
   end
@@ -485,8 +546,8 @@ module psc_det_rebuild_form
 
   assign form_rebuild_row_o = form_row;
   assign form_rebuild_prior_take_o = prior_take;
-  assign form_rebuild_failed_o = finish_failed;
   assign form_rebuild_drained_o = drained;
+  assign form_rebuild_send_idle_o = !send_busy;
   assign form_rebuild_det_word_o = det_word_q;
   assign form_rebuild_summary_o = summary_q;
   assign form_rebuild_tag_o = tag_out_q;

@@ -55,6 +55,7 @@ module psc_link_rx
     // Raw slot states for the builder
     output logic [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_valid_o,
     output logic [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_erased_o,
+    output logic [NUM_TILES-1:0][RING_SLOTS-1:0] link_build_held_o,
     output round_t [NUM_TILES-1:0] link_build_released_round_o,
 
     // Counter events
@@ -737,6 +738,7 @@ module psc_link_rx
   );
 
   assign link_build_erased_o = slot_erased;
+  assign link_build_held_o = slot_held;
   assign link_build_released_round_o = released;
   assign link_round_o = timer_round;
   assign link_round_tick_o = timer_tick;

@@ -122,6 +122,7 @@ module psc_top
   logic [NUM_TILES-1:0][WORD_W-1:0] link_write_data;
   logic [NUM_TILES-1:0][RING_SLOTS-1:0] slot_valid;
   logic [NUM_TILES-1:0][RING_SLOTS-1:0] slot_erased;
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] slot_held;
   round_t [NUM_TILES-1:0] link_released;
   round_t [NUM_TILES-1:0] build_released;
   round_t [NUM_TILES-1:0] sched_released;
@@ -253,6 +254,7 @@ module psc_top
       .link_store_write_data_o     (link_write_data),
       .link_build_valid_o          (slot_valid),
       .link_build_erased_o         (slot_erased),
+      .link_build_held_o           (slot_held),
       .link_build_released_round_o (link_released),
       .link_health_pkt_good_o      (link_events[CNT_PKT_GOOD]),
       .link_health_pkt_crc_o       (link_events[CNT_PKT_CRC]),
@@ -334,6 +336,7 @@ module psc_top
       .init_done_i                    (init_done_q),
       .link_build_valid_i             (slot_valid),
       .link_build_erased_i            (slot_erased),
+      .link_build_held_i              (slot_held),
       .link_build_released_round_i    (link_released),
       .build_link_released_round_o    (build_released),
       .build_cmd_promote_o            (promote),

@@ -164,6 +164,7 @@ module tb_link_rx;
       .link_store_write_data_o     (write_data),
       .link_build_valid_o          (build_valid),
       .link_build_erased_o         (build_erased),
+      .link_build_held_o           (),
       .link_build_released_round_o (link_released),
       .link_health_pkt_good_o      (pkt_good),
       .link_health_pkt_crc_o       (pkt_crc),
