@@ -511,6 +511,18 @@ The frame unit then takes the new products into the offset in place of the old
 ones, or marks the frame untrusted and logs ``FAULT_ALLOC_ERASED``, as the
 interface specification states in section Rebuilt windows.
 
+A rebuild writes only the rows of its own window. When it erases every round of
+the window from A on, the new first round that is not erased lies beyond the
+window. The rows there were built by the lane with round F as the other
+type's reference, and the rebuild does not rewrite them, because the lane may
+still be building them. They neither leave the other type without a detector
+in the new first round nor set BOTTOM after it, so the later windows do not
+correct the products of the new first round, and the products of F belong to
+a round that the rebuilt rows now mark erased. Neither gives the offset of
+these rules, so the rebuild sends the allocation event with its erased flag
+when it ends, and the frame unit marks the frame untrusted and logs
+``FAULT_ALLOC_ERASED``.
+
 A split changes the product of the other graph's stabilizers of both tiles,
 because the seam readouts close the tiles' facing stabilizers in round E. The seam
 windows of a merge therefore also report two closure flip parities: the committed

@@ -1563,9 +1563,19 @@ last good row and the erased tag into the raw row, and completes, so the
 window is decoded again. The rules below apply.
 
 * A lost raw header erases the round, and its tag is taken from the detector
-  header of the same round, which holds the same tag. Only when that word is
-  lost as well does the rebuild fail, and the window is aborted with
-  ``FAULT_WINDOW_ABORT``.
+  header of the same round, which holds the same tag.
+* When the detector header is lost as well, the round is erased and counts
+  as newly erased. Its round number is that of the slot, and its tag is the
+  tag of the round before it, as the rebuild read or derived it, with the
+  erased flag set and the TOP, BOTTOM and READOUT flags clear. Three fields
+  step on from there: after a TOP flag the round is the readout round M, so
+  READOUT is set and the graphs with that TOP flag become absent, after S the
+  seam phase becomes a later merged round, and after E it returns to no merge
+  with the seam fields clear. The round before the window's first round is
+  the row before the window, read with its header, and a plain tag when both
+  its headers are lost too. Round A of a patch has no round before it and is
+  written with both graphs absent, and the first later round whose tag is
+  read names the other type by its absent or BOTTOM flag.
 * When a payload word of the row before the window is lost, the window's
   first round that is not erased serves as the reference of the rounds after
   it. Its raw row stands, and its detector row is written with the erased flag
@@ -1582,8 +1592,14 @@ window is decoded again. The rules below apply.
 * When a newly erased round moves the first round of the patch that is not
   erased, the rebuild sends the allocation event again, named A, with the
   products of the new first round, or erased when it reaches the first merge
-  start or the readout round first. An allocation event whose new round lies
-  beyond the window's last round is sent erased when the rebuild ends.
+  start or the readout round first. When every round of the window from A on
+  is now erased, the event is sent erased when the rebuild ends (chapter
+  "Lattice and decoding rules", section Offsets).
+* A rebuild stops before it writes a row whose slot may already hold the
+  round 64 later, and then answers failed. This can happen only to a seam
+  window near its ring limit, which the scheduler then aborts with
+  ``FAULT_SEAM_ABORT`` as at that limit. The rows that the rebuild wrote
+  before it stopped belong to that window's rounds only.
 
 A repeated raw event of the same tile, kind and round replaces the earlier
 one in the frame unit. A rebuild sends one only for rounds that no committed
@@ -2100,8 +2116,7 @@ or kinds is free.
      - an empty log
    * - 1
      - WINDOW_ABORT
-     - tile window aborted at its hard deadline, to free a ring slot, or
-       because both headers of one of its rounds were lost in a rebuild; the
+     - tile window aborted at its hard deadline or to free a ring slot; the
        tile and the window's first round
    * - 2
      - LOG_UNCORRECTABLE
@@ -2120,8 +2135,9 @@ or kinds is free.
    * - 5
      - SEAM_ABORT
      - seam window aborted at its hard deadline, at its ring limit, after an
-       uncorrectable seam store word, or because a tile's rows could not be
-       rebuilt; the seam owner and S of the merge
+       uncorrectable seam store word, or because a tile's rebuild stopped at
+       a slot that may hold the round 64 later; the seam owner and S of the
+       merge
    * - 6
      - READOUT_ERASED
      - the readout round of a MEASURE was erased; the tile and M

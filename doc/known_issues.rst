@@ -13,12 +13,6 @@ Features not built yet
 
    * - item
      - reason
-   * - rebuild limits
-     - A rebuild still fails, and the window is aborted, when both headers of
-       one round read uncorrectable. A rebuild derives the layer tags again
-       only within its own window, so an allocation event whose new first
-       round lies beyond it is sent erased. No test reaches these cases yet,
-       and the reference model cannot predict them.
    * - layout flow and gate-level checks
      - ``make pnr`` is not written, and the synthesized netlist has not been
        simulated.
@@ -230,14 +224,28 @@ Weaknesses found by tests and reasoning
        rounds (about 17 s at one round per microsecond) and then merged, and
        the tile checker's single-match assertion would report it. Found by
        reasoning.
-   * - Seam rebuild near the ring limit
-     - A seam window's rebuild starts only while the window is at least 4
-       rounds from its abort for ring reuse, but it cannot be stopped once
-       the builder has taken it. A rebuild that then runs for more than 4
-       rounds, behind a builder lane busy with erased rounds at a short round
-       period, could write a detector row after the builder has built the
-       round 64 later into the same slot. Found by reasoning, not reached by a
-       test.
+   * - Lost header pair at a merge start or split
+     - A rebuild that loses both headers of a round takes its tag from the
+       round before it. That is exact except where the layout changes in
+       that round itself: a lost round S is rebuilt as a round without a
+       merge and a lost round E as a merged round, so the tile window decodes
+       them with the wrong seam edges and no seam event is sent again for
+       them. A lost readout round right after its allocation round is not
+       recognized when the TOP flag of round A falls on its absent graph and
+       is masked. Found by reasoning. ``top_rebuild_header`` with the detector
+       header of round 28 upset as well (both headers of a plain round lost)
+       was run once as a probe and passed, but no test of it is in the
+       list, and none loses a pair at A, S, E or M.
+   * - Rebuild stop at the raw ring
+     - The rebuild checks a raw-ring write against the link's release point
+       and held slots when it shows the write to the bank. A shown write that
+       then waits behind the link's writes of another packet of the tile,
+       while the release point passes its round and the link claims and
+       writes the slot for the round 64 later, would land after those writes.
+       The builder checker's ``a_rebuild_raw_unclaimed`` would report it. Only
+       a seam window's rebuild can meet this, and only for a round that it
+       erases. Found by reasoning. No test stops a rebuild, so the stop path
+       has run in no test.
    * - Single faults near a seam
      - ``test_seam_replay`` (run by ``make test`` as part of the model test)
        replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
