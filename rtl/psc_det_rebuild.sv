@@ -64,21 +64,23 @@ module psc_det_rebuild
   localparam logic [StepW-1:0] StepDetFirst = StepW'(RAW_PAYLOAD_WORDS + 1);
   localparam logic [StepW-1:0] StepDetHeader = StepW'(RAW_PAYLOAD_WORDS + ROW_WORDS);
 
-  // Read steps: the raw header, then the payload words, and the detector header in place of a
-  // lost raw header
+  // Read steps: the raw header, then the payload words, the detector header in place of a lost
+  // raw header, and the next round's raw header when both are lost
   localparam logic [StepW-1:0] StepReadLast = StepW'(RAW_PAYLOAD_WORDS);
   localparam logic [StepW-1:0] StepReadDet = StepW'(RAW_PAYLOAD_WORDS + 1);
+  localparam logic [StepW-1:0] StepReadNext = StepW'(RAW_PAYLOAD_WORDS + 2);
   localparam logic [RspCountW-1:0] RspLast = RspCountW'(RAW_PAYLOAD_WORDS);
 
-  typedef enum logic [2:0] {
-    REBUILD_IDLE  = 3'd0,
-    REBUILD_READ  = 3'd1,
-    REBUILD_TAG   = 3'd2,
-    REBUILD_FORM  = 3'd3,
-    REBUILD_SUM   = 3'd4,
-    REBUILD_WRITE = 3'd5,
-    REBUILD_DRAIN = 3'd6,
-    REBUILD_STOP  = 3'd7
+  typedef enum logic [3:0] {
+    REBUILD_IDLE  = 4'd0,
+    REBUILD_READ  = 4'd1,
+    REBUILD_TAG   = 4'd2,
+    REBUILD_NEXT  = 4'd3,
+    REBUILD_FORM  = 4'd4,
+    REBUILD_SUM   = 4'd5,
+    REBUILD_WRITE = 4'd6,
+    REBUILD_DRAIN = 4'd7,
+    REBUILD_STOP  = 4'd8
   } rebuild_state_e;
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
@@ -118,6 +120,7 @@ module psc_det_rebuild
   logic [BANK_ADDR_W-1:0] req_addr_q;
   logic [WORD_W-1:0] req_wdata_q;
   logic [BANK_ADDR_W-1:0] step_addr;
+  logic [SLOT_W-1:0] next_slot;
   logic [(1<<StepW)-1:0][WORD_W-1:0] write_word;
   logic row_written;
 
@@ -127,6 +130,10 @@ module psc_det_rebuild
   layer_tag_t tag_q;
   logic tag_bad_q;
   logic tag_lost_q;
+  logic next_wanted;
+  logic next_read;
+  layer_tag_t next_tag_q;
+  logic next_known_q;
   logic payload_bad_q;
   logic [PayloadBits-1:0] payload_q;
 
@@ -268,6 +275,11 @@ module psc_det_rebuild
           end
           REBUILD_TAG: begin
             if (rebuild_rsp) begin
+              state_q <= next_read ? REBUILD_NEXT : REBUILD_FORM;
+            end
+          end
+          REBUILD_NEXT: begin
+            if (rebuild_rsp) begin
               state_q <= REBUILD_FORM;
             end
           end
@@ -344,6 +356,9 @@ module psc_det_rebuild
     end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q) begin
       issue_start = 1'b1;
       issue_start_step = StepReadDet;
+    end else if (next_read) begin
+      issue_start = 1'b1;
+      issue_start_step = StepReadNext;
     end else if (state_q == REBUILD_SUM) begin
       issue_start = 1'b1;
       issue_start_write = 1'b1;
@@ -373,7 +388,7 @@ module psc_det_rebuild
         step_q <= issue_start_step;
       end else if (req_load) begin
         issue_active_q <= issue_write_q ? (step_q != StepDetHeader)
-            : ((step_q != StepReadLast) && (step_q != StepReadDet));
+            : ((step_q != StepReadLast) && (step_q != StepReadDet) && (step_q != StepReadNext));
         step_q <= step_q + StepW'(1);
       end
       if (write_blocked) begin
@@ -398,10 +413,15 @@ module psc_det_rebuild
     write_word[StepDetHeader] = {summary, 1'b0, tag_out};
   end
 
+  assign next_slot = round_q[SLOT_W-1:0] + SLOT_W'(1);
+
   always_comb begin
     step_addr = bank_addr(RING_RAW, round_q[SLOT_W-1:0], ROW_WORD_W'(step_q));
     if (!issue_write_q && (step_q == StepReadDet)) begin
       step_addr = bank_addr(RING_DET, round_q[SLOT_W-1:0], ROW_WORD_W'(ROW_WORD_HEADER));
+    end
+    if (!issue_write_q && (step_q == StepReadNext)) begin
+      step_addr = bank_addr(RING_RAW, next_slot, ROW_WORD_W'(ROW_WORD_HEADER));
     end
     if (issue_write_q) begin
       if (step_q < StepRawTag) begin
@@ -433,6 +453,25 @@ module psc_det_rebuild
   // ---------------------------------------------------------------------------
   // Fetch
   // ---------------------------------------------------------------------------
+
+  // Read the next round's raw header when both headers of a round are lost and the lane has
+  // finished the next round; the link never writes word 0, so it holds that round's tag
+  assign next_wanted = !prior_q && (lane_ahead >= round_t'(2))
+      && (lane_ahead < round_t'(RING_SLOTS));
+  assign next_read = (state_q == REBUILD_TAG) && rebuild_rsp && store_build_rsp_uncorrectable_i
+      && next_wanted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_tag_q   <= '0;
+      next_known_q <= 1'b0;
+    end else if (state_q == REBUILD_READ) begin
+      next_known_q <= 1'b0;
+    end else if ((state_q == REBUILD_NEXT) && rebuild_rsp) begin
+      next_tag_q   <= layer_tag_t'(store_build_rsp_data_i[$bits(layer_tag_t)-1:0]);
+      next_known_q <= !store_build_rsp_uncorrectable_i;
+    end
+  end
 
   // Collect the raw header and the payload words in request order
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,6 +541,8 @@ module psc_det_rebuild
       .rebuild_form_tag_i          (tag_q),
       .rebuild_form_tag_bad_i      (tag_bad_q),
       .rebuild_form_tag_lost_i     (tag_lost_q),
+      .rebuild_form_next_tag_i     (next_tag_q),
+      .rebuild_form_next_known_i   (next_known_q),
       .rebuild_form_payload_bad_i  (payload_bad_q),
       .rebuild_form_payload_i      (payload_q),
       .rebuild_form_distance_i     (distance_q),

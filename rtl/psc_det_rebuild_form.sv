@@ -26,6 +26,8 @@ module psc_det_rebuild_form
     input layer_tag_t                    rebuild_form_tag_i,
     input logic                          rebuild_form_tag_bad_i,
     input logic                          rebuild_form_tag_lost_i,
+    input layer_tag_t                    rebuild_form_next_tag_i,
+    input logic                          rebuild_form_next_known_i,
     input logic                          rebuild_form_payload_bad_i,
     input logic       [PAYLOAD_BITS-1:0] rebuild_form_payload_i,
 
@@ -142,10 +144,22 @@ module psc_det_rebuild_form
   assign form_row = rebuild_form_ready_i && !rebuild_form_prior_i && !form_stall;
   assign drained = rebuild_form_drain_i && !send_busy && !(alloc_open_q && alloc_moved_q);
 
-  // Derive the tag of a round whose two headers are lost from the round before it
-  // The layout can change only at the readout round, which a TOP flag before it announces, and
-  // at the seam phases, which step on from S and E. A lost round A has no round before it and
-  // is written with both graphs absent.
+  // Derive the tag of a round whose two headers are lost from the rounds around it
+  // The layout can change only at the readout round, which a TOP flag before it announces, at
+  // A, and at S and E, which the seam phases of the rounds before and after mark.
+  logic prev_merged;
+  logic next_merged;
+  logic next_other;
+
+  assign prev_merged = prev_tag_q.seam_phase inside {SEAM_FIRST, SEAM_MERGED};
+  assign next_merged = rebuild_form_next_tag_i.seam_phase inside {SEAM_MERGED, SEAM_SPLIT};
+  assign next_other  = rebuild_form_next_tag_i.absent[1] || rebuild_form_next_tag_i.bottom[1];
+
+  // Only the seam fields and the other type's flags of the round after are read
+  logic unused_next;
+  assign unused_next = ^{rebuild_form_next_tag_i.reserved, rebuild_form_next_tag_i.readout,
+                         rebuild_form_next_tag_i.top, rebuild_form_next_tag_i.erased};
+
   always_comb begin
     tag_lost = prev_tag_q;
     tag_lost.erased = 1'b1;
@@ -155,20 +169,31 @@ module psc_det_rebuild_form
     tag_lost.reserved = 1'b0;
     if (prev_tag_q.top != '0) begin
       tag_lost.readout = 1'b1;
-      tag_lost.absent = prev_tag_q.absent | prev_tag_q.top;
+      tag_lost.absent  = prev_tag_q.absent | prev_tag_q.top;
     end
-    if (prev_tag_q.seam_phase == SEAM_FIRST) begin
-      tag_lost.seam_phase = SEAM_MERGED;
-    end else if (prev_tag_q.seam_phase == SEAM_SPLIT) begin
-      tag_lost.seam_phase = SEAM_NONE;
-      tag_lost.seam_slot = '0;
+
+    // Step the seam phase on from the round before, or place S and E by the round after
+    if (rebuild_form_next_known_i && next_merged) begin
+      tag_lost.seam_phase  = prev_merged ? SEAM_MERGED : SEAM_FIRST;
+      tag_lost.seam_slot   = rebuild_form_next_tag_i.seam_slot;
+      tag_lost.merged_side = rebuild_form_next_tag_i.merged_side;
+      tag_lost.seam_owner  = rebuild_form_next_tag_i.seam_owner;
+    end else if (rebuild_form_next_known_i && prev_merged) begin
+      tag_lost.seam_phase = SEAM_SPLIT;
+    end else if (rebuild_form_next_known_i || (prev_tag_q.seam_phase == SEAM_SPLIT)) begin
+      tag_lost.seam_phase  = SEAM_NONE;
+      tag_lost.seam_slot   = '0;
       tag_lost.merged_side = SIDE_WEST;
-      tag_lost.seam_owner = 1'b0;
+      tag_lost.seam_owner  = 1'b0;
+    end else if (prev_tag_q.seam_phase == SEAM_FIRST) begin
+      tag_lost.seam_phase = SEAM_MERGED;
     end
+
+    // Round A: the other type is absent, named by the round after, else both
     if (rebuild_form_starting_i) begin
       tag_lost = '0;
       tag_lost.erased = 1'b1;
-      tag_lost.absent = '1;
+      tag_lost.absent = rebuild_form_next_known_i ? {next_other, !next_other} : '1;
     end
   end
 
@@ -192,8 +217,7 @@ module psc_det_rebuild_form
   // In a patch's first window the other type's flags follow the erased flags again, because a
   // newly erased round A, or the first round after it that arrived, moves its bottom boundary.
   // After a lost round A the first tag read names the other graph by its absent or BOTTOM flag.
-  assign other_graph = other_known_q ? other_graph_q
-      : (tag_read.absent[1] || tag_read.bottom[1]);
+  assign other_graph = other_known_q ? other_graph_q : (tag_read.absent[1] || tag_read.bottom[1]);
 
   always_comb begin
     tag = tag_read;
@@ -298,7 +322,7 @@ module psc_det_rebuild_form
     end else if (form_row) begin
       if (rebuild_form_starting_i) begin
         other_graph_q <= tag_read.absent[1];
-        other_known_q <= !header_lost;
+        other_known_q <= !header_lost || rebuild_form_next_known_i;
         unref_q <= erased;
         bottom_next_q <= !erased;
       end else begin
