@@ -1567,15 +1567,22 @@ window is decoded again. The rules below apply.
 * When the detector header is lost as well, the round is erased and counts
   as newly erased. Its round number is that of the slot, and its tag is the
   tag of the round before it, as the rebuild read or derived it, with the
-  erased flag set and the TOP, BOTTOM and READOUT flags clear. Three fields
-  step on from there: after a TOP flag the round is the readout round M, so
-  READOUT is set and the graphs with that TOP flag become absent, after S the
-  seam phase becomes a later merged round, and after E it returns to no merge
-  with the seam fields clear. The round before the window's first round is
-  the row before the window, read with its header, and a plain tag when both
-  its headers are lost too. Round A of a patch has no round before it and is
-  written with both graphs absent, and the first later round whose tag is
-  read names the other type by its absent or BOTTOM flag.
+  erased flag set and the TOP, BOTTOM and READOUT flags clear. The fields
+  that change at a layout event are found from the rounds around it. After a
+  TOP flag the round is the readout round M, so READOUT is set and the graphs
+  with that TOP flag become absent. When the lane has finished the next round,
+  the rebuild reads that round's raw header as well. If it shows a merged or
+  split round, the lost round is S (after a round without merge) or a later
+  merged round, with the seam fields of the next round. If it does not, the
+  lost round is E after a merged round, and a round without merge otherwise.
+  Without that header, the seam phase steps on from the round before: from S
+  to a later merged round and from E to no merge. The round before the
+  window's first round is the row before the window, read with its header,
+  and a plain tag when both its headers are lost too. Round A of a patch has
+  no round before it and is written with the other type absent, which the
+  next round's raw header names by its absent or BOTTOM flag. Without that
+  header both graphs are absent in round A, and the first later round whose
+  tag is read names the other type in the same way.
 * When a payload word of the row before the window is lost, the window's
   first round that is not erased serves as the reference of the rounds after
   it. Its raw row stands, and its detector row is written with the erased flag

@@ -225,17 +225,17 @@ Weaknesses found by tests and reasoning
        the tile checker's single-match assertion would report it. Found by
        reasoning.
    * - Lost header pair at a merge start or split
-     - A rebuild that loses both headers of a round takes its tag from the
-       round before it. That is exact except where the layout changes in
-       that round itself: a lost round S is rebuilt as a round without a
-       merge and a lost round E as a merged round, so the tile window decodes
-       them with the wrong seam edges and no seam event is sent again for
-       them. A lost readout round right after its allocation round is not
-       recognized when the TOP flag of round A falls on its absent graph and
-       is masked. Found by reasoning. ``top_rebuild_header`` with the detector
-       header of round 28 upset as well (both headers of a plain round lost)
-       was run once as a probe and passed, but no test of it is in the
-       list, and none loses a pair at A, S, E or M.
+     - A rebuild places a lost header pair at S or E by the raw header of the
+       next round. When the lane has not finished that round, which can
+       happen only for the last layer of a tile window, or when that header
+       is lost too, the phase steps on from the round before, so a lost S is
+       rebuilt as a round without a merge. A lost readout round right after
+       its allocation round is not recognized when the TOP flag of round A
+       falls on its absent graph and is masked. Found by reasoning.
+       ``top_rebuild_header`` with the detector header of round 28 upset as
+       well (both headers of a plain round lost) was run as a probe and
+       passed, but that run is not in the test list, and no test loses a pair
+       at A, S, E or M.
    * - Rebuild stop at the raw ring
      - The rebuild checks a raw-ring write against the link's release point
        and held slots when it shows the write to the bank. A shown write that
