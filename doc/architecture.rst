@@ -527,26 +527,27 @@ and builds the rest of the window from the last good row. A lost raw header
 is replaced by the detector header of the same round, which the rebuild then
 reads as a fourteenth word. A round that was already erased gets its fill
 words again without a second record. When both headers of a round are lost,
-the rebuild knows the round from its slot and takes the layout from the round
-before it, as the interface specification states in section Rebuilt windows.
+the rebuild knows the round from its slot and takes the layout from the rounds
+before and after it, as the interface specification states in section Rebuilt
+windows.
 The tags and raw events of a newly erased round, and the reference that
 replaces a lost row before the window, follow the same section. The rebuild
 sends its events through the builder's event port and holds its next row
 until they are taken.
 
 A rebuild never writes over a newer round. A slot of round r can hold round
-r + 64 once the lane has started that round, which it does only at or after
-its newest round reaches r + 64, or once the link has claimed the raw slot
-for it, which it does only after its release point has reached r. The rebuild
-therefore checks the round of each row against the lane's newest round, the
-link's release point and the link's held and erased slot states, once the
-row's reads are back and again before it shows each write to the bank. If
-the slot may hold a newer round, the rebuild stops: it drops the write, lets
-its reads in flight return and its events go out, and answers failed. A
-write that it has shown keeps the bank port until taken, so the lane cannot
-write in between. A tile window's rebuild never stops, because the
-scheduler holds its release point two rounds before the window's first round
-until the rebuild answers, and the lane and the link wait for that point.
+r + 64 once the lane has started that round, or once the link has claimed the
+raw slot for it, which it does only after its release point has reached r.
+The rebuild therefore stops when the lane's newest round (the round that it
+builds, else the last one built) is r + 64 or later, or when the link's
+release point has reached r and the link holds the slot or has erased it. It
+checks this once the row's reads are back and again before it shows each
+write to the bank. A stopped rebuild drops the write, lets its reads in
+flight return and its events go out, and answers failed. A write that it has
+shown keeps the bank port until taken, so the lane cannot write in between.
+A tile window's rebuild never stops, because the scheduler holds its release
+point two rounds before the window's first round until the rebuild answers,
+also past a retired window, and the lane and the link wait for that point.
 The builder's checker asserts that no rebuild write lands on a slot that the
 lane has written for a newer round, or on a raw slot that the link may have
 claimed.
@@ -693,9 +694,9 @@ release point holds. The same job is then dispatched again without
 soft and hard deadlines. One that passes its hard deadline during the rebuild
 is ended by the scheduler alone, as a window that was never dispatched, and
 the tile's next job still waits for the rebuild to end. A rebuild of a tile
-window does not fail while the window is queued (section Builder and layout
-timing). A failed answer would end the window in the same way, with
-``FAULT_WINDOW_ABORT``, if it were still the oldest window of the tile.
+window never fails (section Builder and layout timing). A failed answer would
+end the window in the same way, with ``FAULT_WINDOW_ABORT``, if it were still
+the oldest window of the tile.
 
 The tile scheduler's rebuild request waits for the tile's rebuild port, which
 it shares with the seam scheduler. The port takes one request at a time and,
@@ -760,7 +761,8 @@ after any window. Once every rebuild has answered, the same job is dispatched
 again with its carry unchanged, because the decoder released nothing. The
 window keeps its soft and hard deadlines. A rebuild that answers failed,
 because it stopped before a slot that may hold the round 64 later, aborts the
-window with ``FAULT_SEAM_ABORT``, as the ring rule below would. While a tile's rebuild port
+window with ``FAULT_SEAM_ABORT``, as the ring rule below would. While a tile's
+rebuild port
 serves a seam window, no seam window that reads that tile is dispatched, so
 no seam decoder reads rows that are being written.
 
