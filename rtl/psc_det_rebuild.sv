@@ -15,6 +15,11 @@ module psc_det_rebuild
     output logic         build_sched_rebuilt_valid_o,
     output logic         build_sched_rebuilt_failed_o,
 
+    // Slot owners: the link's release point and claimed raw slots, the lane's newest round
+    input round_t                  link_rebuild_released_round_i,
+    input logic   [RING_SLOTS-1:0] link_rebuild_claimed_i,
+    input round_t                  lane_rebuild_round_i,
+
     // Bank port of the lane
     input  logic                   lane_rebuild_req_valid_i,
     output logic                   rebuild_lane_req_ready_o,
@@ -59,20 +64,23 @@ module psc_det_rebuild
   localparam logic [StepW-1:0] StepDetFirst = StepW'(RAW_PAYLOAD_WORDS + 1);
   localparam logic [StepW-1:0] StepDetHeader = StepW'(RAW_PAYLOAD_WORDS + ROW_WORDS);
 
-  // Read steps: the raw header, then the payload words, and the detector header in place of a
-  // lost raw header
+  // Read steps: the raw header, then the payload words, the detector header in place of a lost
+  // raw header, and the next round's raw header when both are lost
   localparam logic [StepW-1:0] StepReadLast = StepW'(RAW_PAYLOAD_WORDS);
   localparam logic [StepW-1:0] StepReadDet = StepW'(RAW_PAYLOAD_WORDS + 1);
+  localparam logic [StepW-1:0] StepReadNext = StepW'(RAW_PAYLOAD_WORDS + 2);
   localparam logic [RspCountW-1:0] RspLast = RspCountW'(RAW_PAYLOAD_WORDS);
 
-  typedef enum logic [2:0] {
-    REBUILD_IDLE  = 3'd0,
-    REBUILD_READ  = 3'd1,
-    REBUILD_TAG   = 3'd2,
-    REBUILD_FORM  = 3'd3,
-    REBUILD_SUM   = 3'd4,
-    REBUILD_WRITE = 3'd5,
-    REBUILD_DRAIN = 3'd6
+  typedef enum logic [3:0] {
+    REBUILD_IDLE  = 4'd0,
+    REBUILD_READ  = 4'd1,
+    REBUILD_TAG   = 4'd2,
+    REBUILD_NEXT  = 4'd3,
+    REBUILD_FORM  = 4'd4,
+    REBUILD_SUM   = 4'd5,
+    REBUILD_WRITE = 4'd6,
+    REBUILD_DRAIN = 4'd7,
+    REBUILD_STOP  = 4'd8
   } rebuild_state_e;
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
@@ -112,6 +120,7 @@ module psc_det_rebuild
   logic [BANK_ADDR_W-1:0] req_addr_q;
   logic [WORD_W-1:0] req_wdata_q;
   logic [BANK_ADDR_W-1:0] step_addr;
+  logic [SLOT_W-1:0] next_slot;
   logic [(1<<StepW)-1:0][WORD_W-1:0] write_word;
   logic row_written;
 
@@ -121,15 +130,27 @@ module psc_det_rebuild
   layer_tag_t tag_q;
   logic tag_bad_q;
   logic tag_lost_q;
+  logic next_wanted;
+  logic next_read;
+  layer_tag_t next_tag_q;
+  logic next_known_q;
   logic payload_bad_q;
   logic [PayloadBits-1:0] payload_q;
+
+  // Slot check
+  round_t lane_ahead;
+  round_t release_ahead;
+  logic slot_reused;
+  logic write_blocked;
+  logic stop_start;
+  logic stopped;
+  logic send_idle;
 
   // Form stage
   logic form_start;
   logic form_row;
   logic prior_take;
   logic finish;
-  logic finish_failed;
   logic drained;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word;
   logic [ROW_WORDS-1:1] summary;
@@ -144,12 +165,26 @@ module psc_det_rebuild
   logic rebuilt_failed_q;
 
   // ---------------------------------------------------------------------------
+  // Slot check
+  // ---------------------------------------------------------------------------
+
+  // Stop when a slot of the round may hold the round 64 later
+  // The lane may have started that round in the detector ring, or the link may have claimed the
+  // raw slot for it once its release point has reached the round. Both are checked when a row's
+  // reads are in and before every write is shown. A shown write blocks the lane until taken.
+  assign lane_ahead = lane_rebuild_round_i - round_q;
+  assign release_ahead = link_rebuild_released_round_i - round_q;
+  assign slot_reused = (lane_ahead >= round_t'(RING_SLOTS))
+      || (!release_ahead[ROUND_W-1] && link_rebuild_claimed_i[round_q[SLOT_W-1:0]]);
+  assign write_blocked = req_valid_q && req_write_q && !hold_q && slot_reused;
+
+  // ---------------------------------------------------------------------------
   // Bank port
   // ---------------------------------------------------------------------------
 
   // Give the lane every cycle that it asks for, except that a rebuild request once shown stays
   // shown until the bank takes it
-  assign select_rebuild = req_valid_q && (hold_q || !lane_rebuild_req_valid_i);
+  assign select_rebuild = req_valid_q && !write_blocked && (hold_q || !lane_rebuild_req_valid_i);
   assign rebuild_taken = select_rebuild && store_build_req_ready_i;
   assign rebuild_lane_req_ready_o = store_build_req_ready_i && !(req_valid_q && hold_q);
 
@@ -199,7 +234,11 @@ module psc_det_rebuild
   assign fetch_done = rebuild_rsp && (rsp_count_q == RspLast);
   assign row_written = rebuild_taken && req_last_q;
   assign form_start = (state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i;
-  assign finish = finish_failed || drained;
+
+  // End a stopped rebuild once its reads are back and its events and record have gone
+  assign stop_start = write_blocked || ((state_q == REBUILD_FORM) && slot_reused);
+  assign stopped = (state_q == REBUILD_STOP) && !req_valid_q && (owner_q == '0) && send_idle;
+  assign finish = stopped || drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,64 +252,71 @@ module psc_det_rebuild
     end else begin
       rebuilt_valid_q <= finish;
       if (finish) begin
-        rebuilt_failed_q <= finish_failed;
+        rebuilt_failed_q <= stopped;
       end
-      unique case (state_q)
-        REBUILD_IDLE: begin
-          if (sched_build_rebuild_valid_i) begin
-            state_q <= REBUILD_READ;
-            round_q <= sched_build_rebuild_i.first_round
-                - round_t'(!sched_build_rebuild_i.patch_first);
-            rows_left_q <= sched_build_rebuild_i.num_layers;
-            prior_q <= !sched_build_rebuild_i.patch_first;
-            starting_q <= sched_build_rebuild_i.patch_first;
-          end
-        end
-        REBUILD_READ: begin
-          if (fetch_done) begin
-            state_q <= (tag_bad_q && !prior_q) ? REBUILD_TAG : REBUILD_FORM;
-          end
-        end
-        REBUILD_TAG: begin
-          if (rebuild_rsp) begin
-            state_q <= REBUILD_FORM;
-          end
-        end
-        REBUILD_FORM: begin
-          if (finish_failed) begin
-            state_q <= REBUILD_IDLE;
-          end else if (prior_take) begin
-            state_q <= REBUILD_READ;
-            round_q <= round_q + round_t'(1);
-            prior_q <= 1'b0;
-          end else if (form_row) begin
-            state_q <= REBUILD_SUM;
-          end
-        end
-        REBUILD_SUM: begin
-          state_q <= REBUILD_WRITE;
-        end
-        REBUILD_WRITE: begin
-          if (row_written) begin
-            if (rows_left_q == LAYER_COUNT_W'(1)) begin
-              state_q <= REBUILD_DRAIN;
-            end else begin
+      if (stop_start) begin
+        state_q <= REBUILD_STOP;
+      end else begin
+        unique case (state_q)
+          REBUILD_IDLE: begin
+            if (sched_build_rebuild_valid_i) begin
               state_q <= REBUILD_READ;
-              round_q <= round_q + round_t'(1);
-              rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
-              starting_q <= 1'b0;
+              round_q <= sched_build_rebuild_i.first_round
+                  - round_t'(!sched_build_rebuild_i.patch_first);
+              rows_left_q <= sched_build_rebuild_i.num_layers;
+              prior_q <= !sched_build_rebuild_i.patch_first;
+              starting_q <= sched_build_rebuild_i.patch_first;
             end
           end
-        end
-        REBUILD_DRAIN: begin
-          if (finish) begin
+          REBUILD_READ: begin
+            if (fetch_done) begin
+              state_q <= tag_bad_q ? REBUILD_TAG : REBUILD_FORM;
+            end
+          end
+          REBUILD_TAG: begin
+            if (rebuild_rsp) begin
+              state_q <= next_read ? REBUILD_NEXT : REBUILD_FORM;
+            end
+          end
+          REBUILD_NEXT: begin
+            if (rebuild_rsp) begin
+              state_q <= REBUILD_FORM;
+            end
+          end
+          REBUILD_FORM: begin
+            if (prior_take) begin
+              state_q <= REBUILD_READ;
+              round_q <= round_q + round_t'(1);
+              prior_q <= 1'b0;
+            end else if (form_row) begin
+              state_q <= REBUILD_SUM;
+            end
+          end
+          REBUILD_SUM: begin
+            state_q <= REBUILD_WRITE;
+          end
+          REBUILD_WRITE: begin
+            if (row_written) begin
+              if (rows_left_q == LAYER_COUNT_W'(1)) begin
+                state_q <= REBUILD_DRAIN;
+              end else begin
+                state_q <= REBUILD_READ;
+                round_q <= round_q + round_t'(1);
+                rows_left_q <= rows_left_q - LAYER_COUNT_W'(1);
+                starting_q <= 1'b0;
+              end
+            end
+          end
+          REBUILD_DRAIN, REBUILD_STOP: begin
+            if (finish) begin
+              state_q <= REBUILD_IDLE;
+            end
+          end
+          default: begin
             state_q <= REBUILD_IDLE;
           end
-        end
-        default: begin
-          state_q <= REBUILD_IDLE;
-        end
-      endcase
+        endcase
+      end
     end
   end
 
@@ -307,9 +353,12 @@ module psc_det_rebuild
     issue_start_step = '0;
     if (form_start || prior_take || (row_written && (rows_left_q != LAYER_COUNT_W'(1)))) begin
       issue_start = 1'b1;
-    end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q && !prior_q) begin
+    end else if ((state_q == REBUILD_READ) && fetch_done && tag_bad_q) begin
       issue_start = 1'b1;
       issue_start_step = StepReadDet;
+    end else if (next_read) begin
+      issue_start = 1'b1;
+      issue_start_step = StepReadNext;
     end else if (state_q == REBUILD_SUM) begin
       issue_start = 1'b1;
       issue_start_write = 1'b1;
@@ -322,7 +371,7 @@ module psc_det_rebuild
     end
   end
 
-  assign req_load = issue_active_q && (!req_valid_q || rebuild_taken);
+  assign req_load = issue_active_q && !stop_start && (!req_valid_q || rebuild_taken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,16 +380,20 @@ module psc_det_rebuild
       step_q <= '0;
       req_valid_q <= 1'b0;
     end else begin
-      if (issue_start) begin
+      if (stop_start) begin
+        issue_active_q <= 1'b0;
+      end else if (issue_start) begin
         issue_active_q <= 1'b1;
         issue_write_q <= issue_start_write;
         step_q <= issue_start_step;
       end else if (req_load) begin
         issue_active_q <= issue_write_q ? (step_q != StepDetHeader)
-            : ((step_q != StepReadLast) && (step_q != StepReadDet));
+            : ((step_q != StepReadLast) && (step_q != StepReadDet) && (step_q != StepReadNext));
         step_q <= step_q + StepW'(1);
       end
-      if (req_load) begin
+      if (write_blocked) begin
+        req_valid_q <= 1'b0;
+      end else if (req_load) begin
         req_valid_q <= 1'b1;
       end else if (rebuild_taken) begin
         req_valid_q <= 1'b0;
@@ -360,10 +413,15 @@ module psc_det_rebuild
     write_word[StepDetHeader] = {summary, 1'b0, tag_out};
   end
 
+  assign next_slot = round_q[SLOT_W-1:0] + SLOT_W'(1);
+
   always_comb begin
     step_addr = bank_addr(RING_RAW, round_q[SLOT_W-1:0], ROW_WORD_W'(step_q));
     if (!issue_write_q && (step_q == StepReadDet)) begin
       step_addr = bank_addr(RING_DET, round_q[SLOT_W-1:0], ROW_WORD_W'(ROW_WORD_HEADER));
+    end
+    if (!issue_write_q && (step_q == StepReadNext)) begin
+      step_addr = bank_addr(RING_RAW, next_slot, ROW_WORD_W'(ROW_WORD_HEADER));
     end
     if (issue_write_q) begin
       if (step_q < StepRawTag) begin
@@ -395,6 +453,25 @@ module psc_det_rebuild
   // ---------------------------------------------------------------------------
   // Fetch
   // ---------------------------------------------------------------------------
+
+  // Read the next round's raw header when both headers of a round are lost and the lane has
+  // finished the next round; the link never writes word 0, so it holds that round's tag
+  assign next_wanted = !prior_q && (lane_ahead >= round_t'(2))
+      && (lane_ahead < round_t'(RING_SLOTS));
+  assign next_read = (state_q == REBUILD_TAG) && rebuild_rsp && store_build_rsp_uncorrectable_i
+      && next_wanted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_tag_q   <= '0;
+      next_known_q <= 1'b0;
+    end else if (state_q == REBUILD_READ) begin
+      next_known_q <= 1'b0;
+    end else if ((state_q == REBUILD_NEXT) && rebuild_rsp) begin
+      next_tag_q   <= layer_tag_t'(store_build_rsp_data_i[$bits(layer_tag_t)-1:0]);
+      next_known_q <= !store_build_rsp_uncorrectable_i;
+    end
+  end
 
   // Collect the raw header and the payload words in request order
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -454,15 +531,18 @@ module psc_det_rebuild
       .rebuild_form_start_i        (form_start),
       .rebuild_form_first_round_i  (sched_build_rebuild_i.first_round),
       .rebuild_form_patch_first_i  (sched_build_rebuild_i.patch_first),
-      .rebuild_form_ready_i        (state_q == REBUILD_FORM),
+      .rebuild_form_ready_i        ((state_q == REBUILD_FORM) && !slot_reused),
       .rebuild_form_sum_i          (state_q == REBUILD_SUM),
       .rebuild_form_drain_i        (state_q == REBUILD_DRAIN),
+      .rebuild_form_stop_i         (state_q == REBUILD_STOP),
       .rebuild_form_round_i        (round_q),
       .rebuild_form_prior_i        (prior_q),
       .rebuild_form_starting_i     (starting_q),
       .rebuild_form_tag_i          (tag_q),
       .rebuild_form_tag_bad_i      (tag_bad_q),
       .rebuild_form_tag_lost_i     (tag_lost_q),
+      .rebuild_form_next_tag_i     (next_tag_q),
+      .rebuild_form_next_known_i   (next_known_q),
       .rebuild_form_payload_bad_i  (payload_bad_q),
       .rebuild_form_payload_i      (payload_q),
       .rebuild_form_distance_i     (distance_q),
@@ -471,8 +551,8 @@ module psc_det_rebuild
       .rebuild_form_qubit_mask_i   (qubit_mask_q),
       .form_rebuild_row_o          (form_row),
       .form_rebuild_prior_take_o   (prior_take),
-      .form_rebuild_failed_o       (finish_failed),
       .form_rebuild_drained_o      (drained),
+      .form_rebuild_send_idle_o    (send_idle),
       .form_rebuild_det_word_o     (det_word),
       .form_rebuild_summary_o      (summary),
       .form_rebuild_tag_o          (tag_out),
