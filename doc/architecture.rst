@@ -134,10 +134,10 @@ unit forms merge outcomes and folds split byproducts. The top-level tests
 drive patches and merges through the ports and compare every result word and
 every tile and seam commit record with the reference model.
 
-The recovery paths that need the builder to rebuild a window, and the rest of
-the error table at the top level, are not built yet. The known-issues list
-names each missing piece and each known fault of the merge rules. Every
-budget below that no test has measured is marked as an estimate.
+Every row of the error table is built, the rebuilds of tile and seam windows
+from the raw ring included. The known-issues list names what is weak or
+untested. Every budget below that no test has measured is marked as an
+estimate.
 
 Top level
 ---------
