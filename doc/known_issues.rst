@@ -44,9 +44,10 @@ Weaknesses found by tests and reasoning
      - ``top_rebuild_readout`` repeats a readout event: the rebuild of the
        final window of a tile meets an uncorrectable raw header of the readout
        round. The header is upset when the link receiver writes it, so the
-       first build may already read it and erase the round itself, with the
-       same results. Only the frame unit's cover point
-       ``cover_readout_replace`` tells the two apart. No test repeats an
+       first build could read it and erase the round itself with the same
+       results. The frame unit's cover point ``cover_readout_replace`` was
+       hit once in its Verilator run, so the event did go out twice and the
+       second replaced the first. No test repeats an
        allocation event, a merge start or a split round, because the
        reference model refuses a rebuild of a patch's first window or of a
        window with merges. A repeated split round is replaced only before its
