@@ -4,7 +4,8 @@ module psc_link_rx_checker
   import psc_pkg::*;
 #(
     parameter int unsigned POOL_ENTRIES = 8,
-    parameter int unsigned END_DEPTH = 4
+    parameter int unsigned END_DEPTH = 4,
+    parameter int unsigned PICK_GROUP_W = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -53,7 +54,13 @@ module psc_link_rx_checker
     input round_t [NUM_TILES-1:0]                      scan2_base_q,
     input logic                                        reserve,
     input tile_t                                       reserve_tile,
-    input round_t                                      reserve_round
+    input round_t                                      reserve_round,
+
+    // Masks of the request drain and the erasure pulses, with their group summaries
+    input logic [NUM_TILES-1:0][             RING_SLOTS-1:0] request_mask_q,
+    input logic [NUM_TILES-1:0][RING_SLOTS/PICK_GROUP_W-1:0] request_group_any_q,
+    input logic [NUM_TILES-1:0][             RING_SLOTS-1:0] erase_pulse_q,
+    input logic [NUM_TILES-1:0][RING_SLOTS/PICK_GROUP_W-1:0] erase_group_any_q
 );
 
   localparam logic [1:0] SlotEmpty = 2'd0;
@@ -204,6 +211,19 @@ module psc_link_rx_checker
     end
   end
 
+  // A group summary says whether its group of the mask holds a set bit
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_pick
+    for (genvar g = 0; g < RING_SLOTS / PICK_GROUP_W; g++) begin : g_group
+      a_request_group :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        request_group_any_q[t][g] == (|request_mask_q[t][g*PICK_GROUP_W+:PICK_GROUP_W]));
+
+      a_erase_group :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        erase_group_any_q[t][g] == (|erase_pulse_q[t][g*PICK_GROUP_W+:PICK_GROUP_W]));
+    end
+  end
+
 endmodule
 
 // Binding into every link receiver
@@ -226,26 +246,30 @@ bind psc_link_rx psc_link_rx_checker u_checker (
     .writer_entry_q(u_link_buffer.writer_entry_q),
     .writer_slot(u_link_buffer.writer_slot),
     .link_store_write_valid_o(link_store_write_valid_o),
-    .take_first(take_first),
-    .header_valid_q(header_valid_q),
-    .candidate_valid_q(candidate_valid_q),
-    .check_load(check_load),
-    .end_push(end_push),
-    .end_pop(end_pop),
-    .end_count_q(end_count_q),
+    .take_first(u_frame.take_first),
+    .header_valid_q(u_check.header_valid_q),
+    .candidate_valid_q(u_check.candidate_valid_q),
+    .check_load(u_check.check_load),
+    .end_push(u_frame.end_push),
+    .end_pop(u_frame.end_pop),
+    .end_count_q(u_frame.end_count_q),
     .link_health_pkt_good_o(link_health_pkt_good_o),
     .link_health_pkt_crc_o(link_health_pkt_crc_o),
     .link_health_pkt_stray_o(link_health_pkt_stray_o),
     .link_health_pkt_duplicate_o(link_health_pkt_duplicate_o),
     .link_health_pkt_late_o(link_health_pkt_late_o),
-    .state_q(u_link_replay.state_q),
-    .state_d(u_link_replay.state_d),
-    .clear_mask_q(u_link_replay.clear_mask_q),
-    .erase_apply(u_link_replay.erase_apply),
-    .release_q(u_link_replay.release_q),
-    .release_base_q(u_link_replay.release_base_q),
-    .scan2_base_q(u_link_replay.scan2_base_q),
-    .reserve(check_done && checked_d.reserved),
-    .reserve_tile(check_q.tile),
-    .reserve_round(check_q.round)
+    .state_q(u_link_replay.u_slots.state_q),
+    .state_d(u_link_replay.u_slots.state_d),
+    .clear_mask_q(u_link_replay.u_slots.clear_mask_q),
+    .erase_apply(u_link_replay.u_slots.erase_apply),
+    .release_q(u_link_replay.u_slots.release_q),
+    .release_base_q(u_link_replay.u_slots.release_base_q),
+    .scan2_base_q(u_link_replay.u_scan.scan2_base_q),
+    .reserve(reserve),
+    .reserve_tile(reserve_tile),
+    .reserve_round(u_check.check_q.round),
+    .request_mask_q(u_link_replay.request_mask_q),
+    .request_group_any_q(u_link_replay.u_request_pick.group_any_q),
+    .erase_pulse_q(u_link_replay.u_slots.erase_pulse_q),
+    .erase_group_any_q(u_link_replay.u_slots.u_erase_pick.group_any_q)
 );

@@ -602,4 +602,27 @@ package psc_pkg;
     return {ring, slot, word};
   endfunction
 
+  // Round difference a - b modulo 2^24, by carry select over segments of 8 bits. Each segment
+  // subtracts with and without a borrow in, and the borrows only choose between them. Synthesis
+  // builds a plain subtraction as one ripple chain of 24 cells, which misses the clock where the
+  // link receiver compares a port or a widely fanned-out register with a round.
+  localparam int unsigned ROUND_SEG_W = 8;
+
+  function automatic round_t round_diff(round_t a, round_t b);
+    round_t difference;
+    logic   borrow;
+    borrow = 1'b0;
+    for (int s = 0; s < ROUND_W / ROUND_SEG_W; s++) begin
+      logic [ROUND_SEG_W:0] plain;
+      logic [ROUND_SEG_W:0] lent;
+      plain = {1'b0, a[s*ROUND_SEG_W+:ROUND_SEG_W]} + {1'b0, ~b[s*ROUND_SEG_W+:ROUND_SEG_W]} +
+          (ROUND_SEG_W + 1)'(1);
+      lent = {1'b0, a[s*ROUND_SEG_W+:ROUND_SEG_W]} + {1'b0, ~b[s*ROUND_SEG_W+:ROUND_SEG_W]};
+      difference[s*ROUND_SEG_W+:ROUND_SEG_W] = borrow ? lent[ROUND_SEG_W-1:0] :
+          plain[ROUND_SEG_W-1:0];
+      borrow = borrow ? !lent[ROUND_SEG_W] : !plain[ROUND_SEG_W];
+    end
+    return difference;
+  endfunction
+
 endpackage

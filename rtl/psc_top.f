@@ -10,8 +10,13 @@ psc_secded_enc.sv
 psc_secded_dec.sv
 psc_crc32.sv
 psc_round_timer.sv
+psc_link_pick.sv
+psc_link_slots.sv
+psc_link_scan.sv
 psc_link_replay.sv
 psc_link_buffer.sv
+psc_link_frame.sv
+psc_link_check.sv
 psc_link_rx.sv
 psc_cmd_check.sv
 psc_layout_table.sv
