@@ -403,6 +403,41 @@ the front end's clock until packets fell outside the receive window and every
 round was erased. The interface specification, section Link protocol, states
 the anchoring rule, and the Murphi model of the link checks it.
 
+The receiver is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``psc_link_frame``
+     - beat counting and framing, the beat register, the CRC and the queue of
+       packet ends
+   * - ``psc_link_check``
+     - round expansion, live range, kind and receive window, the slot and
+       release-point lookup that reserves a slot, and the verdict at the
+       packet's end
+   * - ``psc_link_buffer``
+     - packet buffers and the raw ring writers
+   * - ``psc_round_timer``
+     - the current-round timer
+   * - ``psc_link_replay``
+     - the request drain and the replay queue, around the two modules below
+   * - ``psc_link_slots``
+     - slot states, release points, erasure pulses and the abort for a round
+       beyond the ring
+   * - ``psc_link_scan``
+     - the scan after each round tick that forms the request and erasure
+       masks of every tile
+
+The scan starts four cycles after a tick, once the packets checked before the
+boundary have reserved their slots, and erases its rounds and loads its
+requests two cycles later. The drain then queues one request a cycle, lowest
+tile first and oldest round first, and the erased rounds are counted at one a
+cycle. Both find the next bit with ``psc_link_pick``, which searches each
+tile's 64 slots in groups of 8 and keeps a register of the groups that hold a
+bit, so no priority chain is longer than 8.
+
 Commands and layout
 -------------------
 

@@ -170,7 +170,14 @@ Weaknesses found by tests and reasoning
        measured alone), and the span rule gained about 45 ps (A) and 95 ps
        (B) at the top, which still leaves it at -121 ps and -49 ps; a second
        attempt on it was worse at the top and was not kept. The link
-       receiver's path had two attempts before. A synthesis of the whole top
+       receiver's paths, the replay unit's request drain and release clear
+       mask, were restructured after two earlier attempts. Synthesized alone,
+       the receiver's worst slack went from -105 ps to +60 ps with no
+       negative slack left, for 4.5 % more cell area (10,995 um2) and 270
+       more registers (10,843). Alone, the two paths that missed at the top
+       met before the change as well (+157 ps and +67 ps, now +496 ps and
+       +630 ps), so only a synthesis of the top can show their slack there,
+       and none has been run with this change. A synthesis of the whole top
        at the span attempt gave -124 ps (A, link receiver) and -106 ps (B).
        The final tree was not synthesized as a whole: its run was stopped
        after 33 minutes on a loaded machine. No placement has been run.
