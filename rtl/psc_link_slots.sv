@@ -118,9 +118,9 @@ module psc_link_slots
     end
   end
 
-  // Clear the slots of rounds passed by a release point. The step from the pending point to the
-  // new one is under a ring when the high bits differ by the low bits' borrow, which compares
-  // against a register of the pending high bits plus one rather than subtracting 24 bits.
+  // Clear the slots of rounds passed by a release point. The new point is less than a ring ahead
+  // when its high bits equal the pending high bits plus the borrow of the low bits. A register
+  // holds the pending high bits plus one, so that no 24-bit subtraction is needed.
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
       logic [SLOT_W-1:0] oldest;
