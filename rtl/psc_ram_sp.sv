@@ -13,19 +13,24 @@ module psc_ram_sp #(
     output logic [WIDTH-1:0] rdata_o
 );
 
+  // Macro shapes: 2048 x 39 in banks, and 256 x 32 for one array of up to 256 words
 `ifdef PSC_ASAP7_MACROS
-  localparam int unsigned MacroDepth = 2048;
-  localparam int unsigned MacroWidth = 39;
-  localparam bit UseMacro = (WIDTH == MacroWidth) && (DEPTH % MacroDepth == 0);
+  localparam int unsigned BankDepth = 2048;
+  localparam int unsigned BankWidth = 39;
+  localparam int unsigned SmallDepth = 256;
+  localparam int unsigned SmallWidth = 32;
+  localparam bit UseBanks = (WIDTH == BankWidth) && (DEPTH % BankDepth == 0);
+  localparam bit UseSmall = (WIDTH == SmallWidth) && (DEPTH <= SmallDepth);
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit UseBanks = 1'b0;
+  localparam bit UseSmall = 1'b0;
 `endif
 
   // Read data is defined in the cycle after a read; the model branch also holds it later.
-  if (UseMacro) begin : g_macro
+  if (UseBanks) begin : g_macro
 `ifdef PSC_ASAP7_MACROS
-    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-    localparam int unsigned Banks = DEPTH / MacroDepth;
+    localparam int unsigned MacroAddrW = $clog2(BankDepth);
+    localparam int unsigned Banks = DEPTH / BankDepth;
 
     logic [Banks-1:0][WIDTH-1:0] bank_rdata;
     logic [Banks-1:0] bank_req;
@@ -66,6 +71,24 @@ module psc_ram_sp #(
           .rd_out (bank_rdata[bank])
       );
     end
+`endif
+  end else if (UseSmall) begin : g_small
+`ifdef PSC_ASAP7_MACROS
+    localparam int unsigned SmallAddrW = $clog2(SmallDepth);
+
+    // A shallower array leaves the upper words of the macro unused
+    logic [SmallAddrW-1:0] macro_addr;
+
+    assign macro_addr = SmallAddrW'(addr_i);
+
+    fakeram7_256x32 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(macro_addr),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
 `endif
   end else begin : g_model
     logic [WIDTH-1:0] mem[DEPTH];

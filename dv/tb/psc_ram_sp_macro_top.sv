@@ -4,12 +4,13 @@ module psc_ram_sp_macro_top #(
     parameter int unsigned WIDTH = 39
 ) (
     input  logic             clk_i,
-    input  logic [      1:0] req_i,
+    input  logic [      2:0] req_i,
     input  logic             we_i,
     input  logic [     11:0] addr_i,
     input  logic [WIDTH-1:0] wdata_i,
     output logic [WIDTH-1:0] single_rdata_o,
-    output logic [WIDTH-1:0] banked_rdata_o
+    output logic [WIDTH-1:0] banked_rdata_o,
+    output logic [     31:0] small_rdata_o
 );
 
   // One macro
@@ -36,6 +37,19 @@ module psc_ram_sp_macro_top #(
       .addr_i (addr_i),
       .wdata_i(wdata_i),
       .rdata_o(banked_rdata_o)
+  );
+
+  // Half of a 256 x 32 macro
+  psc_ram_sp #(
+      .DEPTH(128),
+      .WIDTH(32)
+  ) u_small (
+      .clk_i  (clk_i),
+      .req_i  (req_i[2]),
+      .we_i   (we_i),
+      .addr_i (addr_i[6:0]),
+      .wdata_i(wdata_i[31:0]),
+      .rdata_o(small_rdata_o)
   );
 
 endmodule

@@ -4,15 +4,15 @@ module tb_ram_sp;
 
   localparam realtime ClockPeriod = 2ns;
   localparam int unsigned Width = 39;
-  localparam int unsigned ModelWidth = Width + 1;
-  localparam int unsigned Shapes = 3;
+  localparam int unsigned Shapes = 4;
   localparam int unsigned MaxDepth = 8192;
   localparam int unsigned MaxAddrW = $clog2(MaxDepth);
-  localparam int unsigned MacroDepth = 2048;
   localparam int unsigned ErrorPrintLimit = 20;
 
-  // Depths of one, two and four macros
-  localparam int unsigned ShapeDepth[Shapes] = '{2048, 4096, 8192};
+  // One, two and four 2048 x 39 macros, and half of a 256 x 32 macro
+  localparam int unsigned ShapeDepth[Shapes] = '{2048, 4096, 8192, 128};
+  localparam int unsigned ShapeWidth[Shapes] = '{39, 39, 39, 32};
+  localparam int unsigned ShapeMacroDepth[Shapes] = '{2048, 2048, 2048, 128};
 
   logic clk;
 
@@ -29,41 +29,45 @@ module tb_ram_sp;
   int unsigned operations;
   int unsigned seed;
 
-  // The macro branch holds a word of 39 bits; one bit more keeps the twin on the model branch.
+  // The macro branch holds a word of the shape's width; one bit more keeps the twin on the model
+  // branch. Bits above the shape's width read as zero.
   for (genvar s = 0; s < Shapes; s++) begin : g_shape
     localparam int unsigned Depth = ShapeDepth[s];
     localparam int unsigned AddrW = $clog2(Depth);
+    localparam int unsigned WordW = ShapeWidth[s];
 
-    logic [ModelWidth-1:0] model_word;
+    logic [WordW-1:0] macro_word;
+    logic [  WordW:0] model_word;
 
     psc_ram_sp #(
         .DEPTH(Depth),
-        .WIDTH(Width)
+        .WIDTH(WordW)
     ) u_macro (
         .clk_i  (clk),
         .req_i  (req[s]),
         .we_i   (we[s]),
         .addr_i (addr[s][AddrW-1:0]),
-        .wdata_i(wdata[s]),
-        .rdata_o(macro_rdata[s])
+        .wdata_i(wdata[s][WordW-1:0]),
+        .rdata_o(macro_word)
     );
 
     psc_ram_sp #(
         .DEPTH(Depth),
-        .WIDTH(ModelWidth)
+        .WIDTH(WordW + 1)
     ) u_model (
         .clk_i  (clk),
         .req_i  (req[s]),
         .we_i   (we[s]),
         .addr_i (addr[s][AddrW-1:0]),
-        .wdata_i({1'b0, wdata[s]}),
+        .wdata_i({1'b0, wdata[s][WordW-1:0]}),
         .rdata_o(model_word)
     );
 
-    assign model_rdata[s] = model_word[Width-1:0];
+    assign macro_rdata[s] = Width'(macro_word);
+    assign model_rdata[s] = Width'(model_word[WordW-1:0]);
 
     logic unused_model;
-    assign unused_model = model_word[Width];
+    assign unused_model = ^{model_word[WordW], wdata[s]};
   end
 
   initial begin
@@ -118,8 +122,10 @@ module tb_ram_sp;
     end
   endtask
 
-  function automatic logic [Width-1:0] random_word();
-    return Width'({$urandom(), $urandom()});
+  function automatic logic [Width-1:0] random_word(input int unsigned s);
+    logic [Width-1:0] word;
+    word = Width'({$urandom(), $urandom()});
+    return word & ((Width'(1) << ShapeWidth[s]) - 1'b1);
   endfunction
 
   // Draw an address that often lies at a bank edge or in the bank of the last access
@@ -127,14 +133,16 @@ module tb_ram_sp;
     int unsigned depth;
     int unsigned pick;
     int unsigned bank_base;
+    int unsigned macro_depth;
     depth = ShapeDepth[s];
-    pick  = $urandom_range(9);
+    macro_depth = ShapeMacroDepth[s];
+    pick = $urandom_range(9);
     if (pick == 0) begin
-      bank_base = $urandom_range(depth / MacroDepth - 1) * MacroDepth;
-      return bank_base + $urandom_range(1) * (MacroDepth - 1);
+      bank_base = $urandom_range(depth / macro_depth - 1) * macro_depth;
+      return bank_base + $urandom_range(1) * (macro_depth - 1);
     end else if (pick < 4) begin
-      bank_base = (last / MacroDepth) * MacroDepth;
-      return bank_base + $urandom_range(MacroDepth - 1);
+      bank_base = (last / macro_depth) * macro_depth;
+      return bank_base + $urandom_range(macro_depth - 1);
     end
     return $urandom_range(depth - 1);
   endfunction
@@ -172,10 +180,15 @@ module tb_ram_sp;
     @(negedge clk);
 
     // Fill every word of every shape
-    depth_max = ShapeDepth[Shapes-1];
+    depth_max = 0;
+    for (int unsigned s = 0; s < Shapes; s++) begin
+      if (ShapeDepth[s] > depth_max) begin
+        depth_max = ShapeDepth[s];
+      end
+    end
     for (int unsigned a = 0; a < depth_max; a++) begin
       for (int unsigned s = 0; s < Shapes; s++) begin
-        drive(s, a < ShapeDepth[s], 1'b1, a % ShapeDepth[s], random_word());
+        drive(s, a < ShapeDepth[s], 1'b1, a % ShapeDepth[s], random_word(s));
       end
       step();
     end
@@ -187,7 +200,7 @@ module tb_ram_sp;
         request = $urandom_range(9) != 0;
         write   = $urandom_range(2) == 0;
         last[s] = random_address(s, last[s]);
-        drive(s, request, write, last[s], random_word());
+        drive(s, request, write, last[s], random_word(s));
       end
       step();
       if ((n + 1) % 10_000 == 0) begin

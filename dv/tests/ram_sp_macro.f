@@ -1,5 +1,6 @@
-// RAM wrapper with its ASAP7 macro branch, the macro's simulation model and a lint top
+// RAM wrapper with its ASAP7 macro branches, the macros' simulation models and a lint top
 +define+PSC_ASAP7_MACROS
 ../../rtl/psc_ram_sp.sv
 ../tb/fakeram7_2048x39.sv
+../tb/fakeram7_256x32.sv
 ../tb/psc_ram_sp_macro_top.sv
