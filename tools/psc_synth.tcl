@@ -1,7 +1,7 @@
 # Synthesis of psc_top, one variant
 
 # Words: output folder, SURGERY_EN, top file list, constraints, settings, Liberty files with the
-# macro's last, because the first file sets the time unit
+# macros' last, because the first file sets the time unit
 if {[llength $argv] < 6} {
   puts stderr "usage: gatesyn psc_synth.tcl OUT_DIR SURGERY_EN FILE_LIST SDC SETTINGS LIB.."
   exit 2

@@ -12,7 +12,7 @@ import re
 import sys
 from pathlib import Path
 
-MACRO_CELL = "fakeram7_2048x39"
+MACRO_CELLS = ("fakeram7_2048x39", "fakeram7_256x32")
 
 # Units in the order of the summary; each has a report unit_NAME.rpt
 UNITS = [
@@ -69,12 +69,15 @@ def parse_results(path):
 
 
 def parse_macros(path):
-    """Count and area of the macro instances, from the line 'count area cell' of the cell usage."""
+    """Count and area of each macro, from the lines 'count area cell' of the cell usage."""
     text = read(path)
-    match = re.search(rf"^\s*([0-9]+)\s+{NUMBER}\s+{MACRO_CELL}\s*$", text, re.MULTILINE)
-    if not match:
-        raise ReportError(f"{path}: no line for {MACRO_CELL}")
-    return int(match.group(1)), float(match.group(2))
+    macros = []
+    for cell in MACRO_CELLS:
+        match = re.search(rf"^\s*([0-9]+)\s+{NUMBER}\s+{cell}\s*$", text, re.MULTILINE)
+        if not match:
+            raise ReportError(f"{path}: no line for {cell}")
+        macros.append((cell, int(match.group(1)), float(match.group(2))))
+    return macros
 
 
 def parse_path(path):
@@ -113,7 +116,7 @@ def main():
     try:
         estimate = check_log(args.dir / "synth.log")
         results = parse_results(args.dir / "results.rpt")
-        macros, macro_area = parse_macros(args.dir / "cells.rpt")
+        macros = parse_macros(args.dir / "cells.rpt")
         paths = [(name, parse_path(args.dir / f"unit_{name}.rpt")) for name, _ in UNITS]
     except ReportError as error:
         print(f"synth {args.variant}: FAIL: {error}")
@@ -126,8 +129,9 @@ def main():
         "(ideal clock, wires by fan-out, before repair)",
         f"  layout estimate: {estimate}",
         f"  cells {int(results['cells'])} ({int(results['registers'])} registers), "
-        f"cell area {results['area']:.1f} um2, of which macros {macro_area:.1f} um2, "
-        f"macros {macros} x {MACRO_CELL}",
+        f"cell area {results['area']:.1f} um2, of which macros "
+        f"{sum(area for _, _, area in macros):.1f} um2, macros "
+        + ", ".join(f"{count} x {cell}" for cell, count, _ in macros),
         "  worst path of each unit (slack ps, logic depth, start -> end):",
     ]
     for name, found in paths:
