@@ -67,9 +67,14 @@ module psc_uf_reader
     RQ_DRAIN
   } request_state_e;
 
+  // The layer's header is in before its detector and seam words are requested, so each request
+  // takes the header fields that its response needs
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
     logic [ROW_WORD_W-1:0] word;
+    logic absent;
+    logic [3:0] facing;
+    side_e side;
   } pending_t;
 
   request_state_e state_q;
@@ -115,6 +120,7 @@ module psc_uf_reader
   logic [HCOL_W-1:0] hcol_last;
   logic [DET_STRIDE-1:0] hcol_mask;
   pending_t head;
+  pending_t request_entry;
 
   // Carry words of layer 0, one per graph and detector word
   function automatic logic [WORD_W-1:0] carry_word(input carry_row_t carry, input int unsigned g,
@@ -280,9 +286,30 @@ module psc_uf_reader
     end
   end
 
+  // Take the header fields of a detector or seam word with the request
+  always_comb begin
+    logic [2:0] det_word;
+    logic [LAYER_W-1:0] layer;
+    det_word = 3'(request.word - ROW_WORD_W'(ROW_WORD_DET_Z));
+    layer = layer_q[LAYER_W-1:0];
+    request_entry = '{
+        layer: layer,
+        word: request.word,
+        absent: header_q[layer].tag.absent[det_word[2]],
+        facing: facing_rows(
+            header_q[layer].tag.seam_phase,
+            header_q[layer].tag.merged_side,
+            det_word[2],
+            det_word[1:0],
+            job_i.distance
+        ),
+        side: header_q[layer].tag.merged_side
+    };
+  end
+
   always_ff @(posedge clk_i) begin
     if (request_taken) begin
-      pending_q[pending_tail_q] <= '{layer: layer_q[LAYER_W-1:0], word: request.word};
+      pending_q[pending_tail_q] <= request_entry;
     end
   end
 
@@ -308,20 +335,28 @@ module psc_uf_reader
     return mask;
   endfunction
 
-  // Facing plaquette row of the other graph in rounds S to E, which tile windows leave out
-  function automatic logic [WORD_W-1:0] facing_mask(input seam_phase_e phase, input side_e side,
-                                                    input logic graph, input logic [1:0] k,
-                                                    input distance_t distance);
-    logic [WORD_W-1:0] mask;
+  // Facing plaquette row of the other graph in rounds S to E, which tile windows leave out: one
+  // flag per row of detector word k
+  function automatic logic [3:0] facing_rows(input seam_phase_e phase, input side_e side,
+                                             input logic graph, input logic [1:0] k,
+                                             input distance_t distance);
+    logic [3:0] rows;
     logic measured_x;
     logic [ROW_W-1:0] facing_row;
-    mask = '0;
+    rows = '0;
     measured_x = (side == SIDE_NORTH) || (side == SIDE_SOUTH);
     facing_row = ((side == SIDE_EAST) || (side == SIDE_SOUTH)) ? ROW_W'(distance) : '0;
     for (int b = 0; b < 4; b++) begin
-      if ((phase != SEAM_NONE) && (graph != measured_x) && ({k, 2'(b)} == facing_row)) begin
-        mask[DET_STRIDE*b+:DET_STRIDE] = '1;
-      end
+      rows[b] = (phase != SEAM_NONE) && (graph != measured_x) && ({k, 2'(b)} == facing_row);
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] facing_mask(input logic [3:0] rows);
+    logic [WORD_W-1:0] mask;
+    mask = '0;
+    for (int b = 0; b < 4; b++) begin
+      mask[DET_STRIDE*b+:DET_STRIDE] = {DET_STRIDE{rows[b]}};
     end
     return mask;
   endfunction
@@ -392,7 +427,7 @@ module psc_uf_reader
           if (head.layer == '0) begin
             data = data ^ carry_word(carry_i, int'(graph), int'(det_word[1:0]));
           end
-          if (header_q[head.layer].tag.absent[graph]) begin
+          if (head.absent) begin
             data = '0;
           end
           det_valid_q[graph] <= 1'b1;
@@ -400,30 +435,23 @@ module psc_uf_reader
           facing_bits = data & det_mask(
               det_word[1:0], job_i.distance, hcol_mask
           ) & facing_mask(
-              header_q[head.layer].tag.seam_phase,
-              header_q[head.layer].tag.merged_side,
-              graph,
-              det_word[1:0],
-              job_i.distance
+              head.facing
           );
-          if (!SEAM_MODE && (facing_bits != '0)) begin
+
+          // Only one word of a graph and layer holds the facing row, so it is written whatever
+          // its bits; this keeps the response data off the write enable
+          if (!SEAM_MODE && (head.facing != '0)) begin
             facing_det_q[graph][head.layer] <= facing_byte(facing_bits);
           end
           det_data_q <= data & det_mask(
               det_word[1:0], job_i.distance, hcol_mask
           ) & ~facing_mask(
-              header_q[head.layer].tag.seam_phase,
-              header_q[head.layer].tag.merged_side,
-              graph,
-              det_word[1:0],
-              job_i.distance
+              head.facing
           );
         end else if (head.word < ROW_WORD_W'(ROW_WORD_SEAM)) begin
           erasure_q[WORD_W*int'(erasure_word)+:WORD_W] <= data;
         end else if (!SEAM_MODE) begin
-          closure_q[head.layer] <= seam_closure(
-              data, header_q[head.layer].tag.merged_side, job_i.distance[0], hcol_mask
-          );
+          closure_q[head.layer] <= seam_closure(data, head.side, job_i.distance[0], hcol_mask);
         end
       end
       if ((state_q == RQ_PEER_WAIT) && peer_dec_rsp_valid_i && !peer_dec_rsp_i.uncorrectable) begin
