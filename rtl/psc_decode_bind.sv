@@ -61,6 +61,13 @@ bind psc_tile_decoder psc_uf_engine_checker u_checker (
       u_engine.g_graph[1].u_graph.issue_valid, u_engine.g_graph[0].u_graph.issue_valid
     }),
     .issue_op({u_engine.g_graph[1].u_graph.issue_op, u_engine.g_graph[0].u_graph.issue_op}),
+    .issue_reads({
+      u_engine.g_graph[1].u_graph.issue_reads, u_engine.g_graph[0].u_graph.issue_reads
+    }),
+    .union_op_valid({
+      u_engine.g_graph[1].u_graph.union_op_valid, u_engine.g_graph[0].u_graph.union_op_valid
+    }),
+    .union_op({u_engine.g_graph[1].u_graph.union_op, u_engine.g_graph[0].u_graph.union_op}),
     .port_free({u_engine.g_graph[1].u_graph.port_free, u_engine.g_graph[0].u_graph.port_free}),
     .list_words({
       u_engine.g_graph[1].u_graph.u_queue.words_q, u_engine.g_graph[0].u_graph.u_queue.words_q

@@ -58,6 +58,9 @@ module psc_uf_engine_checker
     input uf_op_t     [NUM_GRAPHS-1:0]                    result_op,
     input logic       [NUM_GRAPHS-1:0]                    issue_valid,
     input uf_op_t     [NUM_GRAPHS-1:0]                    issue_op,
+    input logic       [NUM_GRAPHS-1:0]                    issue_reads,
+    input logic       [NUM_GRAPHS-1:0]                    union_op_valid,
+    input uf_op_t     [NUM_GRAPHS-1:0]                    union_op,
     input logic       [NUM_GRAPHS-1:0]                    port_free,
     input logic       [NUM_GRAPHS-1:0][   QUEUE_ADDR_W:0] list_words,
     input logic       [NUM_GRAPHS-1:0][   QUEUE_ADDR_W:0] parked_words,
@@ -451,6 +454,16 @@ module psc_uf_engine_checker
     assert_port_free :
     assert property (@(posedge clk_i) disable iff (!checks_on)
       issue_valid[g] && (issue_op[g].kind != UOP_NOP) |-> port_free[g]);
+
+    // The read flag follows the issued kind, and the union unit issues only finds and links, whose
+    // credit the graph tests by the push flag alone
+    assert_issue_reads :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      issue_reads[g] == (issue_valid[g] && (issue_op[g].kind != UOP_NOP)));
+    assert_union_kind :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      union_op_valid[g] |-> (union_op[g].kind inside {UOP_FIND_UNION, UOP_LINK_CHILD,
+        UOP_LINK_PARENT, UOP_ATTACH}));
   end
 
 endmodule

@@ -83,6 +83,7 @@ module psc_uf_graph
 
   // Pipeline, union unit, queue and defect store
   logic issue_valid;
+  logic issue_reads;
   uf_op_t issue_op;
   logic port_free;
   logic direct_valid;
@@ -158,6 +159,7 @@ module psc_uf_graph
       .rst_ni                    (rst_ni),
       .flush_i                   (pipe_flush),
       .issue_valid_i             (issue_valid),
+      .issue_reads_i             (issue_reads),
       .issue_op_i                (issue_op),
       .port_free_o               (port_free),
       .direct_valid_i            (direct_valid),
@@ -317,20 +319,27 @@ module psc_uf_graph
 
   logic union_ok;
   logic source_ok;
+  logic source_reads;
+  logic push_room;
   logic growth_phase;
 
   assign growth_phase = (phase_q == PH_DEFECTS) || (phase_q == PH_SCAN) || (phase_q == PH_SETTLE)
       || (phase_q == PH_PASS_A) || (phase_q == PH_PASS_B);
-  // A waiting write-back holds new work back; link hops still go, so it drains between them
-  assign union_ok = union_op_valid && port_free && !issue_hold && credit_ok(
-      union_op.kind, union_op.push, inflight_push, push_space, inflight_fuse, fused_count
-  );
+  // A waiting write-back holds new work back; link hops still go, so it drains between them. The
+  // union unit issues finds and link operations only, which push only by their flag and never
+  // fuse, so its credit test leaves the kind out of the late issue path.
+  assign push_room = (QUEUE_SPACE_W + 1)'(inflight_push) < (QUEUE_SPACE_W + 1)'(push_space);
+  assign union_ok = union_op_valid && port_free && !issue_hold && (!union_op.push || push_room);
   assign source_ok = source_valid && ((port_free && !issue_hold) || (source_op.kind == UOP_NOP))
       && credit_ok(
       source_op.kind, source_op.push, inflight_push, push_space, inflight_fuse, fused_count
   );
 
-  // Issue priority: link hops, then the union unit, then the phase source
+  // Issue priority: link hops, then the union unit, then the phase source. Hops and union
+  // operations always read the table, so only the phase source's kind decides a read.
+  assign source_reads = source_ok && (source_op.kind != UOP_NOP);
+  assign issue_reads = growth_phase && (hop_valid || union_ok || source_reads);
+
   always_comb begin
     issue_valid = 1'b0;
     issue_op = source_op;

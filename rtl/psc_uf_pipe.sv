@@ -8,8 +8,9 @@ module psc_uf_pipe
     input logic rst_ni,
     input logic flush_i,
 
-    // Operation issue
+    // Operation issue; issue_reads_i marks an issued operation other than UOP_NOP
     input  logic   issue_valid_i,
+    input  logic   issue_reads_i,
     input  uf_op_t issue_op_i,
     output logic   port_free_o,
 
@@ -141,7 +142,7 @@ module psc_uf_pipe
   // Schedule the port: stage-3 write, else direct access, else an issued read, else a side write
   assign write_now   = s3_q.valid && s3_q.write;
   assign port_free_o = !write_now;
-  assign issue_read  = issue_valid_i && (issue_op_i.kind != UOP_NOP) && !write_now && !flush_i;
+  assign issue_read  = issue_reads_i && !write_now && !flush_i;
   assign side_write_now = out_valid_q && !write_now && !direct_valid_i && !issue_read && !flush_i;
 
   psc_secded_enc u_encode_direct (
@@ -507,7 +508,9 @@ module psc_uf_pipe
   end
 
   // Point the entries of a find at its root, and at the new root once a union links that root
-  // under another; mark a held word that a later read corrected
+  // under another; mark a held word that a later read corrected. The free entry takes the
+  // candidate word on every stage-2 operation, and only its valid bit waits for the decision,
+  // which the direct port and the peel requests make late.
   logic link_child;
   assign link_child = s3_d.valid && !s3_d.uncorrectable && (s2_q.op.kind == UOP_LINK_CHILD);
 
@@ -523,7 +526,7 @@ module psc_uf_pipe
         side_q[i].word.link <= s2_q.op.value;
       end
     end
-    if (side_capture) begin
+    if (side_room && s2_q.valid) begin
       side_q[side_free] <= side_new;
     end
   end

@@ -89,6 +89,7 @@ module psc_formal_union
       .rst_ni                    (rst_ni),
       .flush_i                   (1'b0),
       .issue_valid_i             (issue_valid),
+      .issue_reads_i             (issue_valid && (issue_op.kind != UOP_NOP)),
       .issue_op_i                (issue_op),
       .port_free_o               (port_free),
       .direct_valid_i            (1'b0),
