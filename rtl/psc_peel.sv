@@ -66,11 +66,8 @@ module psc_peel
   localparam int unsigned EdgeSlots = 1 << EDGE_IDX_W;
   // Mark of a node reached by the search pass, a parent edge value no tree uses
   localparam logic [EDGE_IDX_W-1:0] ParentEdgeSearch = 3'd6;
-  // Root rank classes of a boundary edge
+  // Root rank class of a boundary edge
   localparam int unsigned RankClassW = 2;
-  localparam logic [RankClassW-1:0] RankFacingSet = 2'd0;
-  localparam logic [RankClassW-1:0] RankOther = 2'd1;
-  localparam logic [RankClassW-1:0] RankFacingClear = 2'd2;
 
   // Node table read in flight
   typedef struct packed {
@@ -154,33 +151,15 @@ module psc_peel
 
   // Search pipeline
   logic pop_issue;
-  logic pop_inflight_q;
-  logic [QUEUE_ADDR_W-1:0] pop_index_q;
-  logic node_valid_f1_q;
-  node_t node_f1_q;
-  logic [EDGE_IDX_W-1:0] node_parent_edge_f1_q;
-  logic [NODE_EDGES-1:0] node_full_f1_q;
-  logic [QUEUE_ADDR_W-1:0] node_index_f1_q;
-  logic node_advance_f1;
-  node_addr_t node_f2_q;
-  logic [EDGE_IDX_W-1:0] node_parent_edge_f2_q;
-  logic [NODE_EDGES-1:0] node_full_f2_q;
-  logic [QUEUE_ADDR_W-1:0] node_index_f2_q;
-  logic node_facing_layer_f2_q;
-  logic [MAX_HCOLS-1:0] node_facing_f2_q;
-  logic [NODE_EDGES-1:0] node_sent_f2_q;
-  logic [NODE_EDGES-1:0] node_read_mask_f2;
-  logic [NODE_EDGES-1:0] node_remaining_f2;
-  logic [NODE_EDGES-1:0] node_boundary_mask_f2;
+  logic pop_inflight;
+  logic node_valid_f1;
+  node_t node_f1;
+  node_addr_t node_f2;
+  logic [QUEUE_ADDR_W-1:0] node_index_f2;
   logic [EDGE_IDX_W-1:0] node_next_edge_f2;
   logic [EDGE_IDX_W-1:0] node_boundary_edge_f2;
   logic [RankClassW-1:0] node_boundary_class_f2;
-  logic [NODE_EDGES-1:0] node_facing_edge_f2;
-  logic [NODE_EDGES-1:0] node_facing_set_f2;
-  logic [NODE_EDGES-1:0] node_class_mask_f2;
   logic node_boundary_better_f2;
-  seam_phase_e node_phase_f1;
-  side_e node_side_f1;
   logic node_edge_want_f2;
   logic node_edge_accept_f2;
   logic node_done_f2;
@@ -324,7 +303,7 @@ module psc_peel
     end else begin
       tag_push_data.owner = adj_owner_pad[node_next_edge_f2];
       tag_push_data.edge_idx = node_next_edge_f2;
-      tag_push_data.index = node_index_f2_q;
+      tag_push_data.index = node_index_f2;
     end
   end
 
@@ -396,118 +375,50 @@ module psc_peel
   // Search pipeline: pop, adjacency, one read per candidate edge
   //--------------------------------------------------------------------------------------------
 
-  // Pop the next node when the queue RAM is free and the stage after it will be
-  assign pop_issue = (state_q == PEEL_SEARCH) && (head_q != tail_q) && !queue_busy
-      && !pop_inflight_q && (!node_valid_f1_q || node_advance_f1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pop_inflight_q  <= 1'b0;
-      node_valid_f1_q <= 1'b0;
-    end else if (engine_peel_abort_i || fail || start) begin
-      pop_inflight_q  <= 1'b0;
-      node_valid_f1_q <= 1'b0;
-    end else begin
-      pop_inflight_q <= pop_issue;
-      if (pop_inflight_q) begin
-        node_valid_f1_q <= 1'b1;
-      end else if (node_advance_f1) begin
-        node_valid_f1_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pop_issue) begin
-      pop_index_q <= head_q;
-    end
-    if (pop_inflight_q) begin
-      node_f1_q <= queue_entry.node;
-      node_parent_edge_f1_q <= queue_entry.parent_edge;
-      node_full_f1_q <= queue_entry.full;
-      node_index_f1_q <= pop_index_q;
-    end
-  end
-
-  // Merge state of the popped node's layer
-  assign node_phase_f1 = engine_peel_tags_i[node_f1_q.layer].seam_phase;
-  assign node_side_f1 = engine_peel_tags_i[node_f1_q.layer].merged_side;
-
-  // Select the candidate edges of the node in stage 2
-  always_comb begin
-    for (int unsigned i = 0; i < NODE_EDGES; i++) begin
-      node_read_mask_f2[i] = adj_exists[i] && (adj_far_kind[i] == FAR_NODE)
-          && (node_parent_edge_f2_q != EDGE_IDX_W'(i))
-          && (!adj_owner[i] || node_full_f2_q[i]);
-      node_boundary_mask_f2[i] = adj_exists[i] && (adj_far_kind[i] != FAR_NODE)
-          && node_full_f2_q[i];
-    end
-  end
-
-  assign node_remaining_f2 = node_read_mask_f2 & ~node_sent_f2_q;
-
-  always_comb begin
-    node_next_edge_f2 = '0;
-    for (int i = NODE_EDGES - 1; i >= 0; i--) begin
-      if (node_remaining_f2[i]) begin
-        node_next_edge_f2 = EDGE_IDX_W'(i);
-      end
-    end
-  end
-
-  // Rank the boundary edges: facing seam edges with the detector set, other edges, the rest
-  always_comb begin
-    for (int unsigned i = 0; i < NODE_EDGES; i++) begin
-      node_facing_edge_f2[i] = !SEAM_MODE && node_facing_layer_f2_q && (i != int'(EDGE_TD))
-          && (i != int'(EDGE_TU)) && (adj_far_kind[i] == FAR_SEAM);
-      node_facing_set_f2[i] = node_facing_f2_q[adj_far_node[i].hcol];
-    end
-    if ((node_boundary_mask_f2 & node_facing_edge_f2 & node_facing_set_f2) != '0) begin
-      node_boundary_class_f2 = RankFacingSet;
-      node_class_mask_f2 = node_boundary_mask_f2 & node_facing_edge_f2 & node_facing_set_f2;
-    end else if ((node_boundary_mask_f2 & ~node_facing_edge_f2) != '0) begin
-      node_boundary_class_f2 = RankOther;
-      node_class_mask_f2 = node_boundary_mask_f2 & ~node_facing_edge_f2;
-    end else begin
-      node_boundary_class_f2 = RankFacingClear;
-      node_class_mask_f2 = node_boundary_mask_f2;
-    end
-    node_boundary_edge_f2 = '0;
-    for (int i = NODE_EDGES - 1; i >= 0; i--) begin
-      if (node_class_mask_f2[i]) begin
-        node_boundary_edge_f2 = EDGE_IDX_W'(i);
-      end
-    end
-  end
-
-  assign node_boundary_better_f2 = node_done_f2 && !rebuild_q && (node_boundary_mask_f2 != '0)
-      && (!boundary_found_q || ({node_boundary_class_f2, node_f2_q, node_boundary_edge_f2}
-      < {boundary_class_q, boundary_node_q, boundary_edge_q}));
-
-  assign node_edge_want_f2 = (state_q == PEEL_SEARCH) && adj_valid && (node_remaining_f2 != '0);
-  assign node_done_f2 = (state_q == PEEL_SEARCH) && adj_valid
-      && ((node_remaining_f2 == '0) || (node_edge_accept_f2
-      && ((node_remaining_f2 & ~(NODE_EDGES'(1) << node_next_edge_f2)) == '0)));
-  assign node_advance_f1 = node_valid_f1_q && (!adj_valid || node_done_f2);
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == PEEL_SEARCH) && adj_en) begin
-      node_f2_q <= node_f1_q;
-      node_parent_edge_f2_q <= node_parent_edge_f1_q;
-      node_full_f2_q <= node_full_f1_q;
-      node_index_f2_q <= node_index_f1_q;
-      node_facing_layer_f2_q <= (node_phase_f1 != SEAM_NONE)
-          && (((node_side_f1 == SIDE_NORTH) || (node_side_f1 == SIDE_SOUTH)) != (GRAPH == GRAPH_X));
-      node_facing_f2_q <= engine_peel_facing_i[node_f1_q.layer];
-      node_sent_f2_q <= '0;
-    end else if (node_edge_accept_f2) begin
-      node_sent_f2_q[node_next_edge_f2] <= 1'b1;
-    end
-  end
+  psc_peel_pop #(
+      .GRAPH       (GRAPH),
+      .SEAM_MODE   (SEAM_MODE),
+      .RANK_CLASS_W(RankClassW)
+  ) u_pop (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .peel_pop_active_i         (state_q == PEEL_SEARCH),
+      .peel_pop_clear_i          (engine_peel_abort_i || fail || start),
+      .peel_pop_rebuild_i        (rebuild_q),
+      .peel_pop_facing_i         (engine_peel_facing_i),
+      .peel_pop_tags_i           (engine_peel_tags_i),
+      .peel_pop_queue_ready_i    ((head_q != tail_q) && !queue_busy),
+      .peel_pop_head_i           (head_q),
+      .pop_queue_issue_o         (pop_issue),
+      .pop_peel_inflight_o       (pop_inflight),
+      .queue_pop_node_i          (queue_entry.node),
+      .queue_pop_parent_edge_i   (queue_entry.parent_edge),
+      .queue_pop_full_i          (queue_entry.full),
+      .pop_adj_valid_o           (node_valid_f1),
+      .pop_adj_node_o            (node_f1),
+      .pop_adj_done_o            (node_done_f2),
+      .adj_pop_valid_i           (adj_valid),
+      .adj_pop_exists_i          (adj_exists),
+      .adj_pop_far_kind_i        (adj_far_kind),
+      .adj_pop_far_node_i        (adj_far_node),
+      .adj_pop_owner_i           (adj_owner),
+      .pop_peel_edge_want_o      (node_edge_want_f2),
+      .pop_peel_edge_o           (node_next_edge_f2),
+      .pop_peel_node_o           (node_f2),
+      .pop_peel_index_o          (node_index_f2),
+      .peel_pop_edge_accept_i    (node_edge_accept_f2),
+      .peel_pop_boundary_found_i (boundary_found_q),
+      .peel_pop_boundary_class_i (boundary_class_q),
+      .peel_pop_boundary_node_i  (boundary_node_q),
+      .peel_pop_boundary_edge_i  (boundary_edge_q),
+      .pop_peel_boundary_better_o(node_boundary_better_f2),
+      .pop_peel_boundary_class_o (node_boundary_class_f2),
+      .pop_peel_boundary_edge_o  (node_boundary_edge_f2)
+  );
 
   // A pass ends when the queue is empty and every read came back
   assign search_idle = (state_q == PEEL_SEARCH) && !root_issue_q && (reads_pending_q == '0)
-      && !rsp_valid_r0_q && (head_q == tail_q) && !pop_inflight_q && !node_valid_f1_q
+      && !rsp_valid_r0_q && (head_q == tail_q) && !pop_inflight && !node_valid_f1
       && !adj_valid;
   assign search_end = search_idle && !fail;
 
@@ -598,8 +509,8 @@ module psc_peel
   // Adjacency
   //--------------------------------------------------------------------------------------------
 
-  assign adj_node = (state_q == PEEL_WALK) ? walk_adj_node : node_f1_q;
-  assign adj_valid_in = (state_q == PEEL_WALK) ? walk_adj_valid : node_valid_f1_q;
+  assign adj_node = (state_q == PEEL_WALK) ? walk_adj_node : node_f1;
+  assign adj_valid_in = (state_q == PEEL_WALK) ? walk_adj_valid : node_valid_f1;
   assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_adj_advance)
       : (!adj_valid || node_done_f2);
 
@@ -647,7 +558,7 @@ module psc_peel
   //--------------------------------------------------------------------------------------------
 
   assign fail = ((state_q == PEEL_SEARCH) && ((rsp_valid_r0_q && rsp_bad_r0_q)
-      || (pop_inflight_q && queue_uncorrectable)))
+      || (pop_inflight && queue_uncorrectable)))
       || ((state_q == PEEL_WALK) && walk_fail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -750,8 +661,8 @@ module psc_peel
     end
     if (node_boundary_better_f2) begin
       boundary_class_q <= node_boundary_class_f2;
-      boundary_node_q <= node_f2_q;
-      boundary_edge_q <= node_boundary_edge_f2;
+      boundary_node_q  <= node_f2;
+      boundary_edge_q  <= node_boundary_edge_f2;
     end
     if (discover) begin
       recent_node_q <= {recent_node_q[RecentDepth-2:0], rsp_tag_r0_q.node};

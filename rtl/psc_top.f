@@ -34,6 +34,7 @@ psc_uf_engine.sv
 psc_reg_fifo.sv
 psc_peel_queue.sv
 psc_peel_walk.sv
+psc_peel_pop.sv
 psc_peel.sv
 psc_tile_decoder.sv
 psc_seam_reader.sv
