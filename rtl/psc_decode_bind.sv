@@ -53,6 +53,14 @@ bind psc_tile_decoder psc_uf_engine_checker u_checker (
     .touched_overflow({
       u_engine.g_graph[1].u_graph.touched_overflow, u_engine.g_graph[0].u_graph.touched_overflow
     }),
+    .touched_req({
+      u_engine.g_graph[1].u_graph.u_clear.u_touched.req_i,
+      u_engine.g_graph[0].u_graph.u_clear.u_touched.req_i
+    }),
+    .touched_addr({
+      u_engine.g_graph[1].u_graph.u_clear.u_touched.addr_i,
+      u_engine.g_graph[0].u_graph.u_clear.u_touched.addr_i
+    }),
     .result_valid({
       u_engine.g_graph[1].u_graph.result_valid, u_engine.g_graph[0].u_graph.result_valid
     }),
