@@ -13,14 +13,15 @@ module psc_ram_sp #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // Macro shapes: 2048 x 39 in banks, and 256 x 32 for one array of up to 256 words
+  // Macro shapes: 2048 x 39 in banks, and 256 x 32 for one array of up to 256 words of up to 32
+  // bits
 `ifdef PSC_ASAP7_MACROS
   localparam int unsigned BankDepth = 2048;
   localparam int unsigned BankWidth = 39;
   localparam int unsigned SmallDepth = 256;
   localparam int unsigned SmallWidth = 32;
   localparam bit UseBanks = (WIDTH == BankWidth) && (DEPTH % BankDepth == 0);
-  localparam bit UseSmall = (WIDTH == SmallWidth) && (DEPTH <= SmallDepth);
+  localparam bit UseSmall = (WIDTH <= SmallWidth) && (DEPTH <= SmallDepth);
 `else
   localparam bit UseBanks = 1'b0;
   localparam bit UseSmall = 1'b0;
@@ -76,19 +77,33 @@ module psc_ram_sp #(
 `ifdef PSC_ASAP7_MACROS
     localparam int unsigned SmallAddrW = $clog2(SmallDepth);
 
-    // A shallower array leaves the upper words of the macro unused
+    // A smaller array leaves the upper words and bits of the macro unused
     logic [SmallAddrW-1:0] macro_addr;
+    logic [SmallWidth-1:0] macro_wdata;
+    logic [SmallWidth-1:0] macro_rdata;
 
-    assign macro_addr = SmallAddrW'(addr_i);
+    always_comb begin
+      macro_addr = '0;
+      macro_addr[AddrW-1:0] = addr_i;
+      macro_wdata = '0;
+      macro_wdata[WIDTH-1:0] = wdata_i;
+    end
 
     fakeram7_256x32 u_macro (
         .clk    (clk_i),
         .ce_in  (req_i),
         .we_in  (we_i),
         .addr_in(macro_addr),
-        .wd_in  (wdata_i),
-        .rd_out (rdata_o)
+        .wd_in  (macro_wdata),
+        .rd_out (macro_rdata)
     );
+
+    assign rdata_o = macro_rdata[WIDTH-1:0];
+
+    if (WIDTH < SmallWidth) begin : g_unused
+      logic unused_rdata;
+      assign unused_rdata = ^macro_rdata[SmallWidth-1:WIDTH];
+    end
 `endif
   end else begin : g_model
     logic [WIDTH-1:0] mem[DEPTH];

@@ -56,7 +56,15 @@ module psc_uf_clear
   logic sweep_mode;
   logic list_write;
   logic list_read;
-  logic [NODE_ADDR_W:0] list_rdata;
+  logic [TOUCHED_ENTRY_W-1:0] list_entry_new;
+  logic [TOUCHED_ENTRY_W-1:0] list_low_q;
+  logic list_word_read;
+  logic [TOUCHED_WORD_ADDR_W-1:0] list_word_addr;
+  logic [2*TOUCHED_ENTRY_W-1:0] list_wdata;
+  logic [2*TOUCHED_ENTRY_W-1:0] list_rdata;
+  logic list_read_high_q;
+  logic [TOUCHED_ENTRY_W-1:0] list_high_q;
+  logic [TOUCHED_ENTRY_W-1:0] list_entry;
   logic list_bad;
   logic sweep_next;
 
@@ -154,20 +162,53 @@ module psc_uf_clear
     end
   end
 
+  // Two entries share a RAM word. Every append writes the word of its entry, an odd entry with
+  // the even one before it from a register, so the RAM holds the whole list at any time. The
+  // clear pass reads a word for each even entry and keeps the odd one for the next cycle.
+  assign list_entry_new = {^touch_addr_i, touch_addr_i};
+  assign list_wdata = count_q[0] ? {list_entry_new, list_low_q}
+      : {TOUCHED_ENTRY_W'(0), list_entry_new};
+  assign list_word_read = list_read && !index_q[0];
+  assign list_word_addr = list_write ? TOUCHED_WORD_ADDR_W'(count_q[TOUCHED_ADDR_W:1])
+      : TOUCHED_WORD_ADDR_W'(index_q[NODE_ADDR_W:1]);
+
+  always_ff @(posedge clk_i) begin
+    if (list_write && !count_q[0]) begin
+      list_low_q <= list_entry_new;
+    end
+  end
+
   psc_ram_sp #(
-      .DEPTH(TOUCHED_DEPTH),
-      .WIDTH(NODE_ADDR_W + 1)
+      .DEPTH(TOUCHED_WORDS),
+      .WIDTH(2 * TOUCHED_ENTRY_W)
   ) u_touched (
       .clk_i  (clk_i),
-      .req_i  (list_write || list_read),
+      .req_i  (list_write || list_word_read),
       .we_i   (list_write),
-      .addr_i (list_write ? count_q[TOUCHED_ADDR_W-1:0] : index_q[TOUCHED_ADDR_W-1:0]),
-      .wdata_i({^touch_addr_i, touch_addr_i}),
+      .addr_i (list_word_addr),
+      .wdata_i(list_wdata),
       .rdata_o(list_rdata)
   );
 
+  // Keep the odd entry of a word read, for the cycle after its even one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_read_high_q <= 1'b0;
+    end else begin
+      list_read_high_q <= list_read && index_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q && !list_read_high_q) begin
+      list_high_q <= list_rdata[2*TOUCHED_ENTRY_W-1-:TOUCHED_ENTRY_W];
+    end
+  end
+
+  assign list_entry = list_read_high_q ? list_high_q : list_rdata[TOUCHED_ENTRY_W-1:0];
+
   // An entry with a parity error could name any word, so the pass falls back to the sweep
-  assign list_bad = (phase_i == PH_CLEAR) && !sweep_q && read_q && (^list_rdata);
+  assign list_bad = (phase_i == PH_CLEAR) && !sweep_q && read_q && (^list_entry);
 
   // Sweep the whole table when the list overflowed, and after a stop also when an upset word went
   // unnoted. A corrected word beyond the notes at the end of a decode is still written back.
@@ -205,7 +246,7 @@ module psc_uf_clear
       write_addr_o  = upset_q[upset_index_q[UpsetCountW-2:0]];
     end else if (phase_i == PH_CLEAR) begin
       write_valid_o = read_q && !list_bad;
-      write_addr_o  = list_rdata[NODE_ADDR_W-1:0];
+      write_addr_o  = list_entry[NODE_ADDR_W-1:0];
     end else if (phase_i == PH_IDLE) begin
       write_valid_o = scrub_fix;
       write_addr_o  = scrub_addr_q;

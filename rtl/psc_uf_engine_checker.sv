@@ -46,33 +46,33 @@ module psc_uf_engine_checker
     input logic        [NUM_GRAPHS-1:0] defect_end,
 
     // Inside each graph
-    input phase_e     [NUM_GRAPHS-1:0]                     phase,
-    input logic       [NUM_GRAPHS-1:0]                     table_req,
-    input logic       [NUM_GRAPHS-1:0]                     table_we,
-    input node_addr_t [NUM_GRAPHS-1:0]                     table_addr,
-    input code_word_t [NUM_GRAPHS-1:0]                     table_wdata,
-    input logic       [NUM_GRAPHS-1:0]                     touch_valid,
-    input node_addr_t [NUM_GRAPHS-1:0]                     touch_addr,
-    input logic       [NUM_GRAPHS-1:0]                     touched_overflow,
-    input logic       [NUM_GRAPHS-1:0]                     touched_req,
-    input logic       [NUM_GRAPHS-1:0][TOUCHED_ADDR_W-1:0] touched_addr,
-    input logic       [NUM_GRAPHS-1:0]                     result_valid,
-    input uf_op_t     [NUM_GRAPHS-1:0]                     result_op,
-    input logic       [NUM_GRAPHS-1:0]                     issue_valid,
-    input uf_op_t     [NUM_GRAPHS-1:0]                     issue_op,
-    input logic       [NUM_GRAPHS-1:0]                     issue_reads,
-    input logic       [NUM_GRAPHS-1:0]                     union_op_valid,
-    input uf_op_t     [NUM_GRAPHS-1:0]                     union_op,
-    input logic       [NUM_GRAPHS-1:0]                     port_free,
-    input logic       [NUM_GRAPHS-1:0][    QUEUE_ADDR_W:0] list_words,
-    input logic       [NUM_GRAPHS-1:0][    QUEUE_ADDR_W:0] parked_words,
-    input logic       [NUM_GRAPHS-1:0]                     list_push,
-    input logic       [NUM_GRAPHS-1:0][ QUEUE_SPACE_W-1:0] list_space,
-    input logic       [NUM_GRAPHS-1:0]                     park_push,
-    input logic       [NUM_GRAPHS-1:0][ QUEUE_SPACE_W-1:0] parked_space,
-    input logic       [NUM_GRAPHS-1:0]                     fused_push,
-    input logic       [NUM_GRAPHS-1:0][ FUSED_SPACE_W-1:0] fused_count,
-    input logic       [NUM_GRAPHS-1:0][     NODE_ADDR_W:0] odd_count
+    input phase_e     [NUM_GRAPHS-1:0]                          phase,
+    input logic       [NUM_GRAPHS-1:0]                          table_req,
+    input logic       [NUM_GRAPHS-1:0]                          table_we,
+    input node_addr_t [NUM_GRAPHS-1:0]                          table_addr,
+    input code_word_t [NUM_GRAPHS-1:0]                          table_wdata,
+    input logic       [NUM_GRAPHS-1:0]                          touch_valid,
+    input node_addr_t [NUM_GRAPHS-1:0]                          touch_addr,
+    input logic       [NUM_GRAPHS-1:0]                          touched_overflow,
+    input logic       [NUM_GRAPHS-1:0]                          touched_req,
+    input logic       [NUM_GRAPHS-1:0][TOUCHED_WORD_ADDR_W-1:0] touched_addr,
+    input logic       [NUM_GRAPHS-1:0]                          result_valid,
+    input uf_op_t     [NUM_GRAPHS-1:0]                          result_op,
+    input logic       [NUM_GRAPHS-1:0]                          issue_valid,
+    input uf_op_t     [NUM_GRAPHS-1:0]                          issue_op,
+    input logic       [NUM_GRAPHS-1:0]                          issue_reads,
+    input logic       [NUM_GRAPHS-1:0]                          union_op_valid,
+    input uf_op_t     [NUM_GRAPHS-1:0]                          union_op,
+    input logic       [NUM_GRAPHS-1:0]                          port_free,
+    input logic       [NUM_GRAPHS-1:0][         QUEUE_ADDR_W:0] list_words,
+    input logic       [NUM_GRAPHS-1:0][         QUEUE_ADDR_W:0] parked_words,
+    input logic       [NUM_GRAPHS-1:0]                          list_push,
+    input logic       [NUM_GRAPHS-1:0][      QUEUE_SPACE_W-1:0] list_space,
+    input logic       [NUM_GRAPHS-1:0]                          park_push,
+    input logic       [NUM_GRAPHS-1:0][      QUEUE_SPACE_W-1:0] parked_space,
+    input logic       [NUM_GRAPHS-1:0]                          fused_push,
+    input logic       [NUM_GRAPHS-1:0][      FUSED_SPACE_W-1:0] fused_count,
+    input logic       [NUM_GRAPHS-1:0][          NODE_ADDR_W:0] odd_count
 );
 
   // Assertions start on the first edge after reset
@@ -457,11 +457,11 @@ module psc_uf_engine_checker
     assert property (@(posedge clk_i) disable iff (!checks_on)
       issue_valid[g] && (issue_op[g].kind != UOP_NOP) |-> port_free[g]);
 
-    // The touched list has no power-of-two depth, so its RAM model must never be reached past
-    // its last entry
+    // The touched list has no power-of-two depth, so its RAM must never be reached past its last
+    // word
     assert_touched_in_range :
     assert property (@(posedge clk_i) disable iff (!checks_on)
-      touched_req[g] |-> (touched_addr[g] < TOUCHED_ADDR_W'(TOUCHED_DEPTH)));
+      touched_req[g] |-> (touched_addr[g] < TOUCHED_WORD_ADDR_W'(TOUCHED_WORDS)));
 
     // The read flag follows the issued kind, and the union unit issues only finds and links, whose
     // credit the graph tests by the push flag alone

@@ -27,6 +27,10 @@ package psc_uf_pkg;
   // A table of fewer than 630 nodes lists half of them
   localparam int unsigned TOUCHED_DEPTH = (NODE_COUNT / 2 > 315) ? 315 : NODE_COUNT / 2;
   localparam int unsigned TOUCHED_ADDR_W = $clog2(TOUCHED_DEPTH);
+  // Two entries of an address and its parity bit to a RAM word
+  localparam int unsigned TOUCHED_ENTRY_W = NODE_ADDR_W + 1;
+  localparam int unsigned TOUCHED_WORDS = (TOUCHED_DEPTH + 1) / 2;
+  localparam int unsigned TOUCHED_WORD_ADDR_W = (TOUCHED_WORDS > 1) ? $clog2(TOUCHED_WORDS) : 1;
   localparam int unsigned FUSED_DEPTH = 8;
   localparam int unsigned FUSED_SPACE_W = 4;
 

@@ -4,13 +4,14 @@ module psc_ram_sp_macro_top #(
     parameter int unsigned WIDTH = 39
 ) (
     input  logic             clk_i,
-    input  logic [      2:0] req_i,
+    input  logic [      3:0] req_i,
     input  logic             we_i,
     input  logic [     11:0] addr_i,
     input  logic [WIDTH-1:0] wdata_i,
     output logic [WIDTH-1:0] single_rdata_o,
     output logic [WIDTH-1:0] banked_rdata_o,
-    output logic [     31:0] small_rdata_o
+    output logic [     31:0] small_rdata_o,
+    output logic [     25:0] narrow_rdata_o
 );
 
   // One macro
@@ -50,6 +51,19 @@ module psc_ram_sp_macro_top #(
       .addr_i (addr_i[6:0]),
       .wdata_i(wdata_i[31:0]),
       .rdata_o(small_rdata_o)
+  );
+
+  // Part of a 256 x 32 macro in words and bits
+  psc_ram_sp #(
+      .DEPTH(158),
+      .WIDTH(26)
+  ) u_narrow (
+      .clk_i  (clk_i),
+      .req_i  (req_i[3]),
+      .we_i   (we_i),
+      .addr_i (addr_i[7:0]),
+      .wdata_i(wdata_i[25:0]),
+      .rdata_o(narrow_rdata_o)
   );
 
 endmodule

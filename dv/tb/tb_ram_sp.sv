@@ -4,15 +4,15 @@ module tb_ram_sp;
 
   localparam realtime ClockPeriod = 2ns;
   localparam int unsigned Width = 39;
-  localparam int unsigned Shapes = 4;
+  localparam int unsigned Shapes = 5;
   localparam int unsigned MaxDepth = 8192;
   localparam int unsigned MaxAddrW = $clog2(MaxDepth);
   localparam int unsigned ErrorPrintLimit = 20;
 
-  // One, two and four 2048 x 39 macros, and half of a 256 x 32 macro
-  localparam int unsigned ShapeDepth[Shapes] = '{2048, 4096, 8192, 128};
-  localparam int unsigned ShapeWidth[Shapes] = '{39, 39, 39, 32};
-  localparam int unsigned ShapeMacroDepth[Shapes] = '{2048, 2048, 2048, 128};
+  // One, two and four 2048 x 39 macros, and part of a 256 x 32 macro in words, or in words and bits
+  localparam int unsigned ShapeDepth[Shapes] = '{2048, 4096, 8192, 128, 158};
+  localparam int unsigned ShapeWidth[Shapes] = '{39, 39, 39, 32, 26};
+  localparam int unsigned ShapeMacroDepth[Shapes] = '{2048, 2048, 2048, 128, 158};
 
   logic clk;
 

@@ -340,8 +340,8 @@ module tb_tile_decoder;
             dut.u_engine.g_graph[g].u_graph.u_clear.count_q != '0) begin
           touched_entry = $urandom_range(int'(dut.u_engine.g_graph[g].u_graph.u_clear.count_q) - 1);
           touched_bit = $urandom_range(NODE_ADDR_W);
-          dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.g_model.flip_bit(TOUCHED_ADDR_W'(touched_entry),
-                                                                            4'(touched_bit));
+          dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.g_model.flip_bit(
+              TOUCHED_WORD_ADDR_W'(touched_entry / 2), 5'((touched_entry % 2) * TOUCHED_ENTRY_W + touched_bit));
           touched_armed[g] = 1'b0;
           touched_landed++;
           $display("%0t: flipped bit %0d of touched-list entry %0d of %0d in graph %0d", $time, touched_bit,
