@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Synthesis summary of one variant of psc_top.
+"""Synthesis summary of one variant of psc_top, or of one unit alone.
 
-Reads the log and the reports that tools/psc_synth.tcl wrote, prints worst and total negative
-slack, the worst path of each unit, cell area, cell count and macro count, and exits 1 when the log
-holds an error or a failed constraint (SDC-002), or when a report is missing or cannot be parsed.
-Negative slack is reported, not failed.
+Reads the log and the reports that tools/psc_synth.tcl (or tools/psc_synth_unit.tcl with --unit)
+wrote, prints worst and total negative slack, the worst path of each unit (of the unit alone),
+cell area, cell count and macro count, and exits 1 when the log holds an error or a failed
+constraint (SDC-002), or when a report is missing or cannot be parsed. Negative slack is reported,
+not failed. A unit need not contain every macro; the top must.
 """
 
 import argparse
@@ -68,15 +69,18 @@ def parse_results(path):
     return fields
 
 
-def parse_macros(path):
+def parse_macros(path, required=True):
     """Count and area of each macro, from the lines 'count area cell' of the cell usage."""
     text = read(path)
     macros = []
     for cell in MACRO_CELLS:
         match = re.search(rf"^\s*([0-9]+)\s+{NUMBER}\s+{cell}\s*$", text, re.MULTILINE)
-        if not match:
+        if match:
+            macros.append((cell, int(match.group(1)), float(match.group(2))))
+        elif required:
             raise ReportError(f"{path}: no line for {cell}")
-        macros.append((cell, int(match.group(1)), float(match.group(2))))
+        else:
+            macros.append((cell, 0, 0.0))
     return macros
 
 
@@ -107,23 +111,35 @@ def parse_path(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--variant", required=True)
-    parser.add_argument("--surgery", required=True)
+    parser.add_argument("--variant")
+    parser.add_argument("--surgery")
+    parser.add_argument("--unit", help="top module of a unit synthesized alone")
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
+    if args.unit:
+        label = args.unit
+        title = f"synth {args.unit} alone"
+    elif args.variant and args.surgery:
+        label = args.variant
+        title = f"synth {args.variant} (SURGERY_EN={args.surgery})"
+    else:
+        parser.error("give --unit, or --variant and --surgery")
 
     try:
         estimate = check_log(args.dir / "synth.log")
         results = parse_results(args.dir / "results.rpt")
-        macros = parse_macros(args.dir / "cells.rpt")
-        paths = [(name, parse_path(args.dir / f"unit_{name}.rpt")) for name, _ in UNITS]
+        macros = parse_macros(args.dir / "cells.rpt", required=not args.unit)
+        if args.unit:
+            paths = [(args.unit, parse_path(args.dir / "worst.rpt"))]
+        else:
+            paths = [(name, parse_path(args.dir / f"unit_{name}.rpt")) for name, _ in UNITS]
     except ReportError as error:
-        print(f"synth {args.variant}: FAIL: {error}")
+        print(f"synth {label}: FAIL: {error}")
         return 1
 
     lines = [
-        f"synth {args.variant} (SURGERY_EN={args.surgery}), ASAP7 SS RVT, clock 2083 ps",
+        f"{title}, ASAP7 SS RVT, clock 2083 ps",
         f"  worst slack {results['worst slack']:.1f} ps, "
         f"total negative slack {results['total negative slack']:.1f} ps "
         "(ideal clock, wires by fan-out, before repair)",
@@ -140,7 +156,7 @@ def main():
             f"{found['start']} -> {found['end']}"
         )
     args.out.write_text("\n".join(lines) + "\n")
-    print(f"synth {args.variant}: reports parsed")
+    print(f"synth {label}: reports parsed")
     return 0
 
 

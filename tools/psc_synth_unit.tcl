@@ -1,0 +1,58 @@
+# Synthesis of one unit of psc_top alone
+
+# Words: output folder, top module, file list, constraints, settings, Liberty files with the
+# macros' last, because the first file sets the time unit
+if {[llength $argv] < 6} {
+  puts stderr "usage: gatesyn psc_synth_unit.tcl OUT_DIR TOP FILE_LIST SDC SETTINGS LIB.."
+  exit 2
+}
+lassign $argv out_dir top file_list sdc_file settings_file
+set lib_files [lrange $argv 5 end]
+
+# Read a file list without the checkers and their bindings, which only simulation runs
+proc read_file_list {path} {
+  set folder [file dirname $path]
+  set files {}
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "-*" $line] || [string match "+*" $line]} {
+      error "file list $path: option '$line' is not read by this script"
+    }
+    if {[string match "*_checker.sv" $line] || [string match "*_bind.sv" $line]} {
+      continue
+    }
+    lappend files [file join $folder $line]
+  }
+  close $channel
+  return $files
+}
+
+# Libraries and cell settings; four threads leave room for other jobs
+foreach lib $lib_files {
+  read_liberty $lib
+}
+source $settings_file
+set_thread_count 4
+
+# Design rules as for the top
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+
+set sources [read_file_list $file_list]
+puts "synth: [llength $sources] sources, top $top"
+read_rtl -top $top -define PSC_ASAP7_MACROS -ignore_assertions {*}$sources
+read_sdc $sdc_file
+
+synthesize
+puts "synth: synthesis done"
+
+report_results > $out_dir/results.rpt
+report_cell_usage -flat > $out_dir/cells.rpt
+report_checks -path_count 1 > $out_dir/worst.rpt
+report_checks -path_count 20 -format end > $out_dir/worst_ends.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+puts "synth: reports written to $out_dir"
