@@ -164,6 +164,10 @@ model:
 synth: $(SYNTH_STAMPS)
 	@cat $^
 
+.PHONY: synth-unit
+synth-unit: $(SYNTH_UNIT_STAMP)
+	@cat $^
+
 clean:
 	rm -rf $(BUILD)
 
@@ -177,6 +181,7 @@ help:
 	@echo "make model-full single-fault sweeps of merges in the reference model (outside CI)"
 	@echo "make ler        logical failure rates of the reference decoders (outside CI)"
 	@echo "make synth      synthesis and timing of psc_top on ASAP7, as A and B (outside CI)"
+	@echo "make synth-unit synthesis and timing of SYNTH_UNIT alone (psc_tile_decoder by default)"
 	@echo "make perf-decoder  engine time at d = 13, p = 0.1 % over 1,000 windows (outside CI)"
 	@echo "make ci         lint, test, elab and mutants"
 	@echo "make tools      tool versions"

@@ -163,6 +163,7 @@ make known         # known failing tests, reported without failing (doc/known_is
 make test-top_backlog   # 2,000 rounds, eight tiles, four merges at a time (outside CI)
 make test-top_recovery  # 2,000 rounds with corrupted packets and RAM upsets, both variants (outside CI)
 make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
+make synth-unit    # synthesis of one unit alone, SYNTH_UNIT=psc_tile_decoder by default
 ```
 
 `make ci` runs everything under one make, so `make -j N ci` runs at most N
@@ -204,7 +205,8 @@ the mutants run against (`top_mutant`, `top_aborts`, `top_park_end`,
 
 `make synth` synthesizes `psc_top` flat for ASAP7 at the slow corner (SS,
 RVT) at 480 MHz (2,083 ps), with every 39-bit RAM whose depth is a multiple of
-2,048 words on the platform's `fakeram7_2048x39` macros, and prints worst
+2,048 words on the platform's `fakeram7_2048x39` macros and every RAM of up to
+256 words of up to 32 bits on a `fakeram7_256x32`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
 clock and before buffering; no placement has been run.
