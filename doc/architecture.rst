@@ -1009,8 +1009,7 @@ Size rule of the touched list: an erased round gives every timelike edge of
 its layer zero weight, so its layer and the two layers next to it fill
 completely (3 x 84 nodes per graph at d = 13). The clear pass sweeps these
 layers whole and the list takes none of their words. The list's 315 entries
-(``TOUCHED_DEPTH``, 4,095 bits with the parity bit, under the synthesis limit
-of 4,096 bits for one flop array) hold the words that growth from defects and heralded
+(``TOUCHED_DEPTH``) hold the words that growth from defects and heralded
 erasures writes elsewhere: at d = 13 and p = 0.1 % a graph listed at most 105
 words over 1,000 windows without erased rounds and 84 in the windows with one
 erased round; at p = 0.5 % with 1 % heralded erasures 295. A window of more,
@@ -1097,7 +1096,9 @@ The unit has three stages: the search (defect stream, node-table reads and
 marks, the pop pipeline and the boundary edge of the lowest rank), the reverse walk
 (queue reads from the tail, toggles of parent entries, the flipped edges and
 the staged results) and the queue. The search and the walk share one
-adjacency generator.
+adjacency generator. ``psc_peel`` holds the search control and the node-table
+port, ``psc_peel_pop`` the pop pipeline and the rank of boundary edges,
+``psc_peel_walk`` the walk and ``psc_peel_queue`` the queue.
 
 The search keeps the grown boundary edge of the lowest rank {class, node,
 edge} that it has met, as "Lattice and decoding rules", section Tile windows
@@ -1200,6 +1201,85 @@ a crossing or a cut parity twice.
    * - ``DEC_ABORTED``
      - hard deadline
      - clear pass, carry row cleared
+
+Memories of the tile decoder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RAM of the tile decoder sits behind ``psc_ram_sp``, which places it on
+an ASAP7 macro when the design is built with ``PSC_ASAP7_MACROS`` and keeps a
+model of flip-flops otherwise. The wrapper takes a 39-bit array whose depth is
+a multiple of 2,048 words onto ``fakeram7_2048x39`` macros, and an array of up
+to 256 words of up to 32 bits onto one ``fakeram7_256x32``, whose unused words
+and bits stay unconnected. Every other array stays in flip-flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array, per graph
+     - words x bits
+     - placed on
+   * - node table
+     - 4,096 x 39
+     - two ``fakeram7_2048x39``
+   * - peeling queue
+     - 4,096 x 39
+     - two ``fakeram7_2048x39``
+   * - detector words (``psc_uf_defects``)
+     - 128 x 32
+     - one ``fakeram7_256x32``, lower half
+   * - touched list, two entries a word
+     - 158 x 26
+     - one ``fakeram7_256x32``
+   * - list queue and parked queue of the work lists
+     - 2,048 x 39 each
+     - one ``fakeram7_2048x39`` each
+
+Both small arrays see one access a cycle, a read or a write, and take their
+read data in the cycle after the read, which is all that the macro offers. At
+the slow corner its read data arrive 218 ps after the clock and its inputs
+need 50 ps of setup, so both fit the 2,083 ps cycle with room for the logic
+around them. The detector words carry no check bits, as they did in flip-flops.
+They live for one window, written by the row reader and read once by the
+defect stream, and the platform's only 39-bit macro, 2,048 x 39, would take
+ten times the area.
+
+The touched list keeps two entries of 13 bits (address and parity) in one
+word. Every append writes the word of its entry: an odd entry is written
+together with the even one before it, which a register holds, so the RAM holds
+the whole list at any time. The clear pass reads a word for each even entry
+and takes the odd entry from a register in the next cycle, so it still writes
+one node word a cycle. A parity error in either entry turns the pass into the
+whole-table sweep, as before. With 256 words the macro could hold 512 entries
+at no extra area; the list stays at 315 entries.
+
+``make synth-unit`` synthesizes the tile decoder alone with the settings of
+``make synth`` (slow corner, 480 MHz, ideal clock, before repair). It gave
+these figures, the first row on the decoder with the detector words and the
+touched list in flip-flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tile decoder
+     - cells (registers)
+     - cell area
+     - ``fakeram7_256x32``
+     - worst slack
+   * - both arrays in flip-flops
+     - 113,049 (26,372)
+     - 56,792 um2
+     - 0
+     - -177 ps
+   * - detector words on macros
+     - 90,784 (20,425)
+     - 54,229 um2
+     - 2
+     - +75 ps
+   * - both arrays on macros
+     - 60,368 (12,055)
+     - 50,485 um2
+     - 4
+     - +99 ps
 
 Frames and outcomes
 -------------------

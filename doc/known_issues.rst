@@ -128,7 +128,9 @@ Weaknesses found by tests and reasoning
        listed words (seen at p = 1 %) still overflows it and costs the
        4,096-cycle sweep. Touched-list entries carry one parity bit, whose
        failure forces that sweep; a double upset in one entry passes the
-       check and leaves a stale node word for the next window.
+       check and leaves a stale node word for the next window. The list's
+       macro has room for 512 entries, which would cut those sweeps at no
+       area, but the depth has not been raised or tested.
    * - Owner word read at the window store
      - The window store testbench does not drive the partner decoders'
        reads of the seam owner's word 15. Those reads are checked by the top
@@ -174,9 +176,19 @@ Weaknesses found by tests and reasoning
        at the span attempt gave -124 ps (A, link receiver) and -106 ps (B).
        The final tree was not synthesized as a whole: its run was stopped
        after 33 minutes on a loaded machine. No placement has been run.
-   * - Area of the defect words
-     - About a third of the registers are the decoders' 128 x 32 defect word
-       arrays, kept in flops. A register file or macro would be smaller.
+       A later synthesis of the whole top put the tile decoders at -53 ps
+       (A) and -110 ps (B), both on the path from the union unit's issue
+       pointer to the side-write port register. That path, the row reader's
+       path from its pending reads to the facing flags and the path from the
+       peel requests into the side-write entries were shortened since.
+       ``make synth-unit`` now gives the tile decoder alone +99 ps. The whole
+       top has not been synthesized again.
+   * - Detector words without check bits
+     - The 128 detector words of 32 bits per graph now sit in a 256 x 32
+       macro without SECDED, as they sat in flip-flops without it before. An
+       upset between the row read and the defect stream changes a defect of
+       that window and is not seen. The platform has no 39-bit macro smaller
+       than 2,048 words. Found by reasoning.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of
