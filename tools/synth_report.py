@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Synthesis summary of one variant of psc_top.
+"""Synthesis summary of one variant of psc_top, or of one unit alone.
 
-Reads the log and the reports that tools/psc_synth.tcl wrote, prints worst and total negative
-slack, the worst path of each unit, cell area, cell count and macro count, and exits 1 when the log
-holds an error or a failed constraint (SDC-002), or when a report is missing or cannot be parsed.
-Negative slack is reported, not failed.
+Reads the log and the reports that tools/psc_synth.tcl (or tools/psc_synth_unit.tcl with --unit)
+wrote, prints worst and total negative slack, the worst path of each unit (of the unit alone),
+cell area, cell count and macro count, and exits 1 when the log holds an error or a failed
+constraint (SDC-002), or when a report is missing or cannot be parsed. Negative slack is reported,
+not failed. A unit need not contain every macro; the top must.
 """
 
 import argparse
@@ -12,7 +13,7 @@ import re
 import sys
 from pathlib import Path
 
-MACRO_CELL = "fakeram7_2048x39"
+MACRO_CELLS = ("fakeram7_2048x39", "fakeram7_256x32")
 
 # Units in the order of the summary; each has a report unit_NAME.rpt
 UNITS = [
@@ -68,13 +69,19 @@ def parse_results(path):
     return fields
 
 
-def parse_macros(path):
-    """Count and area of the macro instances, from the line 'count area cell' of the cell usage."""
+def parse_macros(path, required=True):
+    """Count and area of each macro, from the lines 'count area cell' of the cell usage."""
     text = read(path)
-    match = re.search(rf"^\s*([0-9]+)\s+{NUMBER}\s+{MACRO_CELL}\s*$", text, re.MULTILINE)
-    if not match:
-        raise ReportError(f"{path}: no line for {MACRO_CELL}")
-    return int(match.group(1)), float(match.group(2))
+    macros = []
+    for cell in MACRO_CELLS:
+        match = re.search(rf"^\s*([0-9]+)\s+{NUMBER}\s+{cell}\s*$", text, re.MULTILINE)
+        if match:
+            macros.append((cell, int(match.group(1)), float(match.group(2))))
+        elif required:
+            raise ReportError(f"{path}: no line for {cell}")
+        else:
+            macros.append((cell, 0, 0.0))
+    return macros
 
 
 def parse_path(path):
@@ -104,30 +111,43 @@ def parse_path(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--variant", required=True)
-    parser.add_argument("--surgery", required=True)
+    parser.add_argument("--variant")
+    parser.add_argument("--surgery")
+    parser.add_argument("--unit", help="top module of a unit synthesized alone")
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
+    if args.unit:
+        label = args.unit
+        title = f"synth {args.unit} alone"
+    elif args.variant and args.surgery:
+        label = args.variant
+        title = f"synth {args.variant} (SURGERY_EN={args.surgery})"
+    else:
+        parser.error("give --unit, or --variant and --surgery")
 
     try:
         estimate = check_log(args.dir / "synth.log")
         results = parse_results(args.dir / "results.rpt")
-        macros, macro_area = parse_macros(args.dir / "cells.rpt")
-        paths = [(name, parse_path(args.dir / f"unit_{name}.rpt")) for name, _ in UNITS]
+        macros = parse_macros(args.dir / "cells.rpt", required=not args.unit)
+        if args.unit:
+            paths = [(args.unit, parse_path(args.dir / "worst.rpt"))]
+        else:
+            paths = [(name, parse_path(args.dir / f"unit_{name}.rpt")) for name, _ in UNITS]
     except ReportError as error:
-        print(f"synth {args.variant}: FAIL: {error}")
+        print(f"synth {label}: FAIL: {error}")
         return 1
 
     lines = [
-        f"synth {args.variant} (SURGERY_EN={args.surgery}), ASAP7 SS RVT, clock 2083 ps",
+        f"{title}, ASAP7 SS RVT, clock 2083 ps",
         f"  worst slack {results['worst slack']:.1f} ps, "
         f"total negative slack {results['total negative slack']:.1f} ps "
         "(ideal clock, wires by fan-out, before repair)",
         f"  layout estimate: {estimate}",
         f"  cells {int(results['cells'])} ({int(results['registers'])} registers), "
-        f"cell area {results['area']:.1f} um2, of which macros {macro_area:.1f} um2, "
-        f"macros {macros} x {MACRO_CELL}",
+        f"cell area {results['area']:.1f} um2, of which macros "
+        f"{sum(area for _, _, area in macros):.1f} um2, macros "
+        + ", ".join(f"{count} x {cell}" for cell, count, _ in macros),
         "  worst path of each unit (slack ps, logic depth, start -> end):",
     ]
     for name, found in paths:
@@ -136,7 +156,7 @@ def main():
             f"{found['start']} -> {found['end']}"
         )
     args.out.write_text("\n".join(lines) + "\n")
-    print(f"synth {args.variant}: reports parsed")
+    print(f"synth {label}: reports parsed")
     return 0
 
 
