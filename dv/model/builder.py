@@ -31,6 +31,20 @@ def tag_top(g):
     return 1 << (5 + g)
 
 
+def lost_pair_tag(previous):
+    """Tag that a rebuild writes for a round whose raw and detector headers are both lost,
+    from the tag of the round before it, for rounds outside a merge."""
+    tops = tag_top(GRAPH_Z) | tag_top(GRAPH_X)
+    bottoms = tag_bottom(GRAPH_Z) | tag_bottom(GRAPH_X)
+    tag = (int(previous) | TAG_ERASED) & ~(tops | bottoms | TAG_READOUT)
+
+    # Mark the readout round after a TOP flag
+    for g in range(NUM_GRAPHS):
+        if int(previous) & tag_top(g):
+            tag |= TAG_READOUT | tag_absent(g)
+    return tag
+
+
 def describe_tag(tag):
     names = []
     if tag & TAG_ERASED:

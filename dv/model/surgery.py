@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from builder import TAG_ERASED, build, first_present, tag_bottom
+from builder import TAG_ERASED, build, first_present, lost_pair_tag, tag_bottom
 from decoder import GraphDecoder, GraphResult, Window, plan_windows
 from lattice import (EDGE_DL, EDGE_DR, EDGE_TD, EDGE_TU, EDGE_UL, EDGE_UR, FAR_BOUNDARY_HIGH,
                      FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP, FAR_OUTCOME_CUT,
@@ -1118,9 +1118,10 @@ class MergeResult:
     seam_records: list = field(default_factory=list)
 
 
-# Raw words that a rebuild meets lost: the raw header of a round of the window, or a payload
-# word of the row before the window
+# Raw words that a rebuild meets lost: the raw header of a round of the window, that header and
+# the round's detector header, or a payload word of the row before the window
 REBUILD_HEADER = "header"
+REBUILD_PAIR = "pair"
 REBUILD_BEFORE = "before"
 
 
@@ -1251,7 +1252,11 @@ class SurgeryRun:
                 raise NotImplementedError(f"tile {patch.tile}: rebuild of window "
                                           f"{rebuild.window} not modelled")
             start, layers = plan[0][0], plan[0][1]
-            if rebuild.kind == REBUILD_HEADER and rebuild.round == patch.measure_round:
+            kind = rebuild.kind
+            if kind == REBUILD_PAIR:
+                self._check_pair_tag(patch, rows, rebuild.round)
+                kind = REBUILD_HEADER
+            if kind == REBUILD_HEADER and rebuild.round == patch.measure_round:
                 # The readout layer is erased in the rebuilt rows, and the readout event that
                 # the rebuild sends again replaces the first one before the outcome is formed
                 if start + layers - 1 != patch.measure_round:
@@ -1265,7 +1270,7 @@ class SurgeryRun:
                 lost.tags[t] |= TAG_ERASED
                 self.rebuilt_readouts.add((patch.tile, patch.alloc_round))
                 found = (start, lost)
-            elif rebuild.kind == REBUILD_HEADER:
+            elif kind == REBUILD_HEADER:
                 if not start <= rebuild.round < rebuild.round + 1 < start + layers:
                     raise ValueError(f"round {rebuild.round} and the next are not in window "
                                      f"{start}")
@@ -1273,7 +1278,7 @@ class SurgeryRun:
                 erased.erased = history.erased.copy()
                 erased.erased[history.index(rebuild.round)] = True
                 found = (start, MergedRows(erased, self.history.seams))
-            elif rebuild.kind == REBUILD_BEFORE:
+            elif kind == REBUILD_BEFORE:
                 if rebuild.round != start - 1 or history.erased[history.index(start)]:
                     raise NotImplementedError(f"tile {patch.tile}: lost row {rebuild.round} "
                                               f"before window {start} not modelled")
@@ -1287,6 +1292,24 @@ class SurgeryRun:
             else:
                 raise ValueError(f"unknown rebuild kind {rebuild.kind}")
         return found
+
+    @staticmethod
+    def _check_pair_tag(patch, rows, round_number):
+        """Refuse a lost header pair whose tag, derived from the round before, differs from
+        the detector header's tag with the erased flag, which a lost raw header alone gives;
+        where they agree, the rebuilt rows are those of a lost raw header."""
+        t = round_number - rows.first_round
+        if not patch.alloc_round < round_number <= patch.measure_round:
+            raise NotImplementedError(f"tile {patch.tile}: lost header pair at round "
+                                      f"{round_number} not modelled")
+        phase_mask = 3 << TAG_PHASE_LSB
+        if (int(rows.tags[t - 1]) | int(rows.tags[t])) & phase_mask:
+            raise NotImplementedError(f"tile {patch.tile}: lost header pair at round "
+                                      f"{round_number} next to a merge not modelled")
+        derived = lost_pair_tag(rows.tags[t - 1])
+        if derived != int(rows.tags[t]) | TAG_ERASED:
+            raise NotImplementedError(f"tile {patch.tile}: lost header pair at round "
+                                      f"{round_number} changes the layout, not modelled")
 
     def _decode_patch(self, patch, rows, windows, rebuilt=None):
         lattice = rows.lattice

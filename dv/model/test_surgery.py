@@ -11,11 +11,11 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 
 import numpy as np  # noqa: E402
 
-from builder import TAG_ERASED, tag_absent, tag_bottom
+from builder import TAG_ERASED, TAG_READOUT, lost_pair_tag, tag_absent, tag_bottom, tag_top
 from circuit import CircuitCheck, framed_outcome, tile_frame_through
 from decoder import plan_windows
 from lattice import (EDGE_TU, FAR_OPEN_TOP, FAR_SEAM, GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice)
-from surgery import (REBUILD_BEFORE, REBUILD_HEADER, MergeGraphDecoder, MergeSpec, PatchSpec,
+from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, MergeGraphDecoder, MergeSpec, PatchSpec,
                      Planted, Rebuild, SeamGeometry,
                      SurgeryRun, plan_patch_windows)
 from tableau import Tableau, pauli_on
@@ -540,11 +540,52 @@ class RebuildLimitTest(unittest.TestCase):
         self.assertEqual(before, [r.fields() for r in rebuilt.commits[(0, 10)]
                                   if r.first_round < start])
 
+    def test_lost_pair_tag_follows_the_round_before(self):
+        self.assertEqual(lost_pair_tag(0), TAG_ERASED)
+        self.assertEqual(lost_pair_tag(TAG_ERASED), TAG_ERASED)
+        self.assertEqual(lost_pair_tag(tag_absent(GRAPH_X) | tag_bottom(GRAPH_Z)),
+                         TAG_ERASED | tag_absent(GRAPH_X))
+        self.assertEqual(lost_pair_tag(tag_top(GRAPH_X)),
+                         TAG_ERASED | TAG_READOUT | tag_absent(GRAPH_X))
+        self.assertEqual(lost_pair_tag(TAG_READOUT | tag_absent(GRAPH_Z)),
+                         TAG_ERASED | tag_absent(GRAPH_Z))
+
+    def test_lost_pair_inside_the_window_matches_a_lost_raw_header(self):
+        header = self.run_tile([Rebuild(0, 15, REBUILD_HEADER, 20)])
+        pair = self.run_tile([Rebuild(0, 15, REBUILD_PAIR, 20)])
+        start, rows = self.window_rows(pair)
+        self.assertEqual(start, 15)
+        self.assertTrue(rows.erased(20))
+        self.assertEqual(int(rows.tags[20 - rows.first_round]), TAG_ERASED)
+        self.assertEqual([r.fields() for r in header.commits[(0, 10)]],
+                         [r.fields() for r in pair.commits[(0, 10)]])
+
+    def test_lost_pair_at_the_readout_round(self):
+        plain = self.run_tile()
+        final = plain.windows[(0, 10)][-1]
+        pair = self.run_tile([Rebuild(0, final[0], REBUILD_PAIR, 50)])
+        start, rows = self.window_rows(pair)
+        t = 50 - rows.first_round
+        self.assertEqual(int(rows.tags[t]), TAG_ERASED | TAG_READOUT | tag_absent(GRAPH_X))
+        readout = pair.readouts[(0, 10)]
+        self.assertTrue(readout.erased)
+        self.assertEqual((readout.value, readout.untrusted), (0, 1))
+
+    def test_lost_pair_in_a_merge_is_refused(self):
+        patches = [PatchSpec(tile, 10, 5, "Z", 60, "Z", 0.01, 3 + tile) for tile in (0, 1)]
+        merge = MergeSpec(0, 1, 30, 5)
+        plain = SurgeryRun(patches, [merge], 1)
+        start = [w[0] for w in plain.windows[(0, 10)] if w[0] <= 30 < w[0] + w[1]][0]
+        with self.assertRaises(NotImplementedError):
+            SurgeryRun(patches, [merge], 1, rebuilds=[Rebuild(0, start, REBUILD_PAIR, 30)])
+
     def test_unmodelled_rebuilds_are_refused(self):
         with self.assertRaises(NotImplementedError):
             self.run_tile([Rebuild(0, 10, REBUILD_HEADER, 12)])
         with self.assertRaises(NotImplementedError):
             self.run_tile([Rebuild(0, 15, REBUILD_BEFORE, 13)])
+        with self.assertRaises(NotImplementedError):
+            self.run_tile([Rebuild(0, 10, REBUILD_PAIR, 12)])
 
 
 class AbortTest(unittest.TestCase):
