@@ -198,6 +198,7 @@ package psc_tb_top_pkg;
     int unsigned placed;
     int unsigned reads;
     longint first_read;
+    longint last_read;
   } upset_t;
 
   function automatic bit upset_kind_seam(upset_kind_e kind);

@@ -120,6 +120,7 @@ module psc_tb_upset
     item.placed = 0;
     item.reads = 0;
     item.first_read = -1;
+    item.last_read = -1;
     upsets.push_back(item);
     armed.push_back(upsets.size() - 1);
     return 1'b1;
@@ -196,6 +197,7 @@ module psc_tb_upset
       if (upsets[u].first_read < 0) begin
         upsets[u].first_read = cycle_i;
       end
+      upsets[u].last_read = cycle_i;
       if (bits_of(u) == 1) begin
         single_reads++;
         single_read_cycles.push_back(cycle_i);
@@ -363,8 +365,9 @@ module psc_tb_upset
     end
     foreach (upsets[u]) begin
       if (!upsets[u].random) begin
-        $display("upset %s: placed %0d times, read %0d times, first read at cycle %0d",
-                 upset_text(upsets[u]), upsets[u].placed, upsets[u].reads, upsets[u].first_read);
+        $display("upset %s: placed %0d times, read %0d times, first read at cycle %0d, last at %0d",
+                 upset_text(upsets[u]), upsets[u].placed, upsets[u].reads, upsets[u].first_read,
+                 upsets[u].last_read);
         report_c::check(upsets[u].reads != 0, $sformatf(
                         "upset %s was never read, so the test does not exercise it",
                         upset_text(upsets[u])));
