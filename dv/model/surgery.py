@@ -1128,11 +1128,13 @@ REBUILD_BEFORE = "before"
 @dataclass(frozen=True)
 class Rebuild:
     """A tile window restarted for an uncorrectable detector-ring word, whose rebuild meets
-    the raw word of a round lost."""
+    the raw word of a round lost. With seam set, the window is a seam window, named by its
+    first round, whose rebuild of the tile's rows meets it."""
     tile: int
     window: int
     kind: str
     round: int
+    seam: bool = False
 
 
 @dataclass
@@ -1208,6 +1210,8 @@ class SurgeryRun:
                 self.seam_deadline_layer[(merge.key, start)] = layer
                 if self.pulsed(layer) or (merge.owner, merge.start, start) in self.seam_aborts:
                     aborted.add(start)
+            owner = self._seam_rebuilt_rows(merge, merge.owner, owner)
+            partner = self._seam_rebuilt_rows(merge, merge.partner, partner)
             context = SeamContext(seam, owner, partner, self.store)
             self.seam_records[merge.key] = decode_seam(context, aborted)
         self._alloc_events()
@@ -1242,7 +1246,7 @@ class SurgeryRun:
         patch = history.patch
         found = None
         for rebuild in self.rebuilds:
-            if (rebuild.tile != patch.tile
+            if (rebuild.seam or rebuild.tile != patch.tile
                     or not patch.alloc_round <= rebuild.window < patch.measure_round):
                 continue
             if found is not None:
@@ -1291,6 +1295,47 @@ class SurgeryRun:
                 found = (start, lost)
             else:
                 raise ValueError(f"unknown rebuild kind {rebuild.kind}")
+        return found
+
+    def _seam_rebuilt_rows(self, merge, tile, rows):
+        """Rows of a tile that the seam windows of a merge read: as the tile windows read
+        them, or rebuilt with round S erased when the first seam window's rebuild of the
+        tile meets both headers of S lost. Only the seam partner is modelled, in merges whose
+        tile windows that hold S have all been decoded when the seam window starts."""
+        found = rows
+        for rebuild in self.rebuilds:
+            if (not rebuild.seam or rebuild.tile != tile
+                    or not merge.start <= rebuild.window <= merge.end):
+                continue
+            first = seam_plan(merge, rows.lattice.distance)[0][0]
+            if (found is not rows or tile == merge.owner or rebuild.window != first
+                    or rebuild.kind != REBUILD_PAIR or rebuild.round != merge.start):
+                raise NotImplementedError(f"tile {tile}: seam rebuild {rebuild} not modelled")
+            key = self._patch_key(tile, merge.start)
+            layer = self.seam_deadline_layer[(merge.key, first)]
+            late = [w for w in self.windows[key]
+                    if w[0] <= merge.start < w[0] + w[1] and w[0] + w[1] - 1 > layer]
+            if late:
+                raise NotImplementedError(f"tile {tile}: window {late[0][0]} reads round "
+                                          f"{merge.start} after the seam window's rebuild")
+
+            # Take the round before for the tag and the next round for the seam fields
+            t = merge.start - rows.first_round
+            seam_fields = 0x7F << TAG_PHASE_LSB
+            if int(rows.tags[t - 1]) & seam_fields:
+                raise NotImplementedError(f"tile {tile}: merge at {merge.start} follows "
+                                          f"another one")
+            derived = (lost_pair_tag(rows.tags[t - 1])
+                       | (int(rows.tags[t + 1]) & seam_fields & ~(3 << TAG_PHASE_LSB))
+                       | PHASE_FIRST << TAG_PHASE_LSB)
+            history = rows.history
+            erased = copy.copy(history)
+            erased.erased = history.erased.copy()
+            erased.erased[history.index(merge.start)] = True
+            found = MergedRows(erased, self.history.seams)
+            if int(found.tags[t]) != derived:
+                raise ValueError(f"tile {tile}: rebuilt tag of S is "
+                                 f"{int(found.tags[t]):#x}, the rule gives {derived:#x}")
         return found
 
     @staticmethod

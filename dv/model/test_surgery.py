@@ -579,6 +579,30 @@ class RebuildLimitTest(unittest.TestCase):
         with self.assertRaises(NotImplementedError):
             SurgeryRun(patches, [merge], 1, rebuilds=[Rebuild(0, start, REBUILD_PAIR, 30)])
 
+    def test_seam_rebuild_erases_s_in_the_partner_rows(self):
+        patches = [PatchSpec(tile, 10 + tile, 5, "Z", 55 + tile, "Z", 0.004, 7 + tile)
+                   for tile in (0, 1)]
+        merge = MergeSpec(0, 1, 30, 5)
+        plain = SurgeryRun(patches, [merge], 1)
+        pair = SurgeryRun(patches, [merge], 1,
+                          rebuilds=[Rebuild(1, 30, REBUILD_PAIR, 30, seam=True)])
+        self.assertEqual({key: [r.fields() for r in records]
+                          for key, records in plain.commits.items()},
+                         {key: [r.fields() for r in records]
+                          for key, records in pair.commits.items()})
+        self.assertFalse(pair.rows[(1, 11)].erased(30))
+
+        # Rebuild the rows as the seam window reads them
+        rows = pair._seam_rebuilt_rows(merge, 1, pair.rows[(1, 11)])
+        t = 30 - rows.first_round
+        self.assertTrue(rows.erased(30))
+        self.assertEqual(int(rows.tags[t]) & ~TAG_ERASED, int(plain.rows[(1, 11)].tags[t]))
+        for g in range(NUM_GRAPHS):
+            self.assertFalse(rows.det(g, 30).any())
+        with self.assertRaises(NotImplementedError):
+            SurgeryRun(patches, [merge], 1,
+                       rebuilds=[Rebuild(0, 30, REBUILD_PAIR, 30, seam=True)])
+
     def test_unmodelled_rebuilds_are_refused(self):
         with self.assertRaises(NotImplementedError):
             self.run_tile([Rebuild(0, 10, REBUILD_HEADER, 12)])
