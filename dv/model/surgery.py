@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from builder import TAG_ERASED, build, first_present, lost_pair_tag, tag_bottom
+from builder import TAG_ERASED, build, first_present, lost_pair_tag, tag_absent, tag_bottom
 from decoder import GraphDecoder, GraphResult, Window, plan_windows
 from lattice import (EDGE_DL, EDGE_DR, EDGE_TD, EDGE_TU, EDGE_UL, EDGE_UR, FAR_BOUNDARY_HIGH,
                      FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP, FAR_OUTCOME_CUT,
@@ -1119,9 +1119,11 @@ class MergeResult:
 
 
 # Raw words that a rebuild meets lost: the raw header of a round of the window, that header and
-# the round's detector header, or a payload word of the row before the window
+# the round's detector header, a payload word of a round of the window, or a payload word of
+# the row before the window
 REBUILD_HEADER = "header"
 REBUILD_PAIR = "pair"
+REBUILD_PAYLOAD = "payload"
 REBUILD_BEFORE = "before"
 
 
@@ -1177,6 +1179,8 @@ class SurgeryRun:
         self.patches = list(patches)
         self.rebuilds = list(rebuilds)
         self.rebuilt_readouts = set()
+        self.rebuilt_erased = {}
+        self.rebuilt_alloc_erased = {}
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
@@ -1252,13 +1256,17 @@ class SurgeryRun:
             if found is not None:
                 raise NotImplementedError(f"tile {patch.tile}: two rebuilds in one patch")
             plan = [w for w in windows if w[0] == rebuild.window]
-            if not plan or plan[0][0] == patch.alloc_round or rows.merges:
+            if plan and plan[0][0] == patch.alloc_round and not rows.merges:
+                found = self._first_window_rows(history, rows, rebuild, plan[0])
+                continue
+            if not plan or rows.merges:
                 raise NotImplementedError(f"tile {patch.tile}: rebuild of window "
                                           f"{rebuild.window} not modelled")
             start, layers = plan[0][0], plan[0][1]
             kind = rebuild.kind
             if kind == REBUILD_PAIR:
                 self._check_pair_tag(patch, rows, rebuild.round)
+            if kind in (REBUILD_PAIR, REBUILD_PAYLOAD):
                 kind = REBUILD_HEADER
             if kind == REBUILD_HEADER and rebuild.round == patch.measure_round:
                 # The readout layer is erased in the rebuilt rows, and the readout event that
@@ -1296,6 +1304,45 @@ class SurgeryRun:
             else:
                 raise ValueError(f"unknown rebuild kind {rebuild.kind}")
         return found
+
+    def _first_window_rows(self, history, rows, rebuild, window):
+        """(first round, rows) of a patch's first window rebuilt after a lost raw word. Two
+        cases are modelled: both headers of A lost while A and A + 1 were present, and a
+        lost word of the window's last round L when every round from A to L - 1 is erased
+        already. The second leaves no round of the window present, so the allocation event
+        is sent again erased and the rows after the window stay as the lane built them."""
+        patch = history.patch
+        key = (patch.tile, patch.alloc_round)
+        start, layers = window[0], window[1]
+        last = start + layers - 1
+        other = other_graph(basis_graph(patch.alloc_basis))
+        present = ~np.asarray(history.erased, dtype=bool)
+        if (rebuild.kind == REBUILD_PAIR and rebuild.round == patch.alloc_round
+                and present[0] and present[1]):
+            # Name the other type of A from the raw header of A + 1, then move its absent and
+            # BOTTOM flags by the erased allocation round rule
+            if not int(rows.tags[1]) & tag_bottom(other):
+                raise ValueError(f"tile {patch.tile}: round A + 1 has no BOTTOM flag")
+            erased = copy.copy(history)
+            erased.erased = history.erased.copy()
+            erased.erased[0] = True
+            lost = MergedRows(erased, self.history.seams)
+            if int(lost.tags[0]) != TAG_ERASED | tag_absent(other):
+                raise ValueError(f"tile {patch.tile}: rebuilt tag of A is {int(lost.tags[0]):#x}")
+            self.rebuilt_erased[key] = erased.erased
+            return start, lost
+        t = last - patch.alloc_round
+        if (rebuild.kind in (REBUILD_HEADER, REBUILD_PAYLOAD) and rebuild.round == last
+                and not present[:t].any() and present[t]):
+            lost = copy.deepcopy(rows)
+            for g in range(NUM_GRAPHS):
+                lost.rows.det[g][t] = 0
+            lost.rows.erasure[t] = False
+            lost.tags[t] |= TAG_ERASED
+            self.rebuilt_alloc_erased[key] = last
+            return start, lost
+        raise NotImplementedError(f"tile {patch.tile}: rebuild of the first window at "
+                                  f"{start} with {rebuild.kind} at {rebuild.round} not modelled")
 
     def _seam_rebuilt_rows(self, merge, tile, rows):
         """Rows of a tile that the seam windows of a merge read: as the tile windows read
@@ -1392,8 +1439,13 @@ class SurgeryRun:
             starts = [m.start for m in self.merges if patch.tile in (m.owner, m.partner)
                       and patch.alloc_round <= m.start <= patch.measure_round]
             limit = min(starts + [patch.measure_round])
-            first = patch.alloc_round + first_present(history.erased)
-            if first < limit:
+            first = patch.alloc_round + first_present(self.rebuilt_erased.get(key,
+                                                                              history.erased))
+            if key in self.rebuilt_alloc_erased:
+                # Sent again erased when the rebuild of the first window ends, before that
+                # window commits
+                self.alloc_event[key] = AllocEvent(self.rebuilt_alloc_erased[key], None, True)
+            elif first < limit:
                 self.alloc_event[key] = AllocEvent(first, first, False)
             elif limit == patch.measure_round:
                 raise NotImplementedError(f"tile {patch.tile}: every round of the patch at "

@@ -15,7 +15,8 @@ from builder import TAG_ERASED, TAG_READOUT, lost_pair_tag, tag_absent, tag_bott
 from circuit import CircuitCheck, framed_outcome, tile_frame_through
 from decoder import plan_windows
 from lattice import (EDGE_TU, FAR_OPEN_TOP, FAR_SEAM, GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice)
-from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, MergeGraphDecoder, MergeSpec, PatchSpec,
+from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, REBUILD_PAYLOAD,
+                     MergeGraphDecoder, MergeSpec, PatchSpec,
                      Planted, Rebuild, SeamGeometry,
                      SurgeryRun, plan_patch_windows)
 from tableau import Tableau, pauli_on
@@ -602,6 +603,53 @@ class RebuildLimitTest(unittest.TestCase):
         with self.assertRaises(NotImplementedError):
             SurgeryRun(patches, [merge], 1,
                        rebuilds=[Rebuild(0, 30, REBUILD_PAIR, 30, seam=True)])
+
+    def test_lost_pair_at_a_moves_the_first_round(self):
+        plain = self.run_tile()
+        pair = self.run_tile([Rebuild(0, 10, REBUILD_PAIR, 10)])
+        start, rows = self.window_rows(pair)
+        self.assertEqual(start, 10)
+        self.assertEqual([int(tag) for tag in rows.tags[:4]],
+                         [TAG_ERASED | tag_absent(GRAPH_X), tag_absent(GRAPH_X),
+                          tag_bottom(GRAPH_X), 0])
+        self.assertEqual([int(tag) for tag in plain.rows[(0, 10)].tags[:3]],
+                         [tag_absent(GRAPH_X), tag_bottom(GRAPH_X), 0])
+        self.assertFalse(rows.det(GRAPH_X, 11).any())
+        event = pair.alloc_event[(0, 10)]
+        self.assertEqual((event.product_round, event.erased), (11, False))
+        self.assertEqual(plain.alloc_event[(0, 10)].product_round, 10)
+
+        # Offset of the X graph from the products of A + 1 and the committed bottom flips
+        history = pair.history.tiles[0]
+        offset = int(np.bitwise_xor.reduce(history.raw[GRAPH_X][1].reshape(-1)))
+        for record in pair.commits[(0, 10)]:
+            offset ^= record.offset[GRAPH_X]
+        self.assertEqual(pair.offsets[(0, 10)][GRAPH_X], offset)
+
+    def test_lost_last_round_of_an_erased_first_window(self):
+        patch = PatchSpec(0, 10, 5, "Z", 50, "Z", 0.01, 3)
+        plain = SurgeryRun([patch], [], 1)
+        first = plain.windows[(0, 10)][0]
+        last = first[0] + first[1] - 1
+        dropped = [(0, r) for r in range(10, last)]
+        before = SurgeryRun([patch], [], 1, dropped=dropped)
+        self.assertEqual(before.alloc_event[(0, 10)].product_round, last)
+        after = SurgeryRun([patch], [], 1, dropped=dropped,
+                           rebuilds=[Rebuild(0, 10, REBUILD_PAYLOAD, last)])
+        event = after.alloc_event[(0, 10)]
+        self.assertTrue(event.erased)
+        self.assertEqual(after.offsets[(0, 10)][GRAPH_X],
+                         np.bitwise_xor.reduce([r.offset[GRAPH_X]
+                                                for r in after.commits[(0, 10)]]))
+        start, rows = self.window_rows(after)
+        self.assertTrue(all(rows.erased(r) for r in range(10, last + 1)))
+        self.assertFalse(rows.erased(last + 1))
+        self.assertEqual(int(rows.tags[last + 1 - 10]),
+                         int(before.rows[(0, 10)].tags[last + 1 - 10]))
+        states = after.frame_states[(0, 10)]
+        self.assertEqual(states[1].through, 9)
+        self.assertEqual(states[1].untrusted, 1)
+        self.assertEqual(after.readouts[(0, 10)].untrusted, 1)
 
     def test_unmodelled_rebuilds_are_refused(self):
         with self.assertRaises(NotImplementedError):
