@@ -48,7 +48,7 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
                        SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
                        result_word)
-from surgery import REBUILD_BEFORE, REBUILD_HEADER, Planted, Rebuild
+from surgery import REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, Planted, Rebuild
 
 # Rounds between a command's send round and the round it names
 SEND_LEAD = 9
@@ -1306,6 +1306,50 @@ def rebuild_readout(scenario):
 SCENARIOS["rebuild_readout"] = lambda seed: recovery_static_scenario(
     "rebuild_readout", "A", seed, extra=rebuild_readout)
 DEFAULT_SEEDS["rebuild_readout"] = 202
+
+
+def rebuild_pair(scenario):
+    """The window 19..32 of tile 2 in rebuild_header, with the raw header and the detector
+    header of round 28 both given double-bit upsets at round 31.5, after window 12..25 has
+    decoded and before window 19..32 is decoded. The first decode reads the detector header
+    and restarts. The rebuild reads the raw header lost and then the detector header, lost
+    too, so round 28 takes the tag of round 27 with the erased flag. Both upsets must be read
+    twice, by the first decode and by the rebuild, and the rebuild's write of the row ends
+    them. Results as in rebuild_header, whose seed this scenario takes."""
+    scenario.expect_hold = True
+    cycle = 31 * ROUND_CYCLES + ROUND_CYCLES // 2
+    upset_now(scenario, 2, bank_address(DETECTOR_RING, 28, 0), 0x6, cycle,
+              "detector row header of tile 2 round 28, before window 19..32 is decoded")
+    upset_now(scenario, 2, bank_address(RAW_RING, 28, 0), 0x6, cycle,
+              "raw header of tile 2 round 28, after the builder has built the round")
+    scenario.rebuilds.append(Rebuild(2, 19, REBUILD_PAIR, 28))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+def rebuild_pair_readout(scenario):
+    """The final window 61..72 of tile 2 in rebuild_readout, restarted for a double-bit
+    upset in the detector row header of round M = 72, placed after the builder writes it,
+    with the raw header of M upset after the link receiver writes it. The rebuild reads the
+    raw header lost and then the detector header, lost too, so M takes the tag of round 71:
+    erased, READOUT set and the X graph, whose TOP flag round 71 carries, absent. The
+    readout event is sent again erased, the outcome is 0 and untrusted, and
+    FAULT_READOUT_ERASED is logged with the tile and M. Results as in rebuild_readout,
+    whose seed this scenario takes."""
+    scenario.expect_hold = True
+    upset_detector_header(scenario, 2, 72, 0x6)
+    raw_header = f"bank:2:{bank_address(RAW_RING, 72, 0)}:6:{71 * ROUND_CYCLES}:write"
+    scenario.upsets.append((raw_header, "raw header of tile 2 round 72 = M, after the "
+                            "link receiver writes it"))
+    scenario.rebuilds.append(Rebuild(2, 61, REBUILD_PAIR, 72))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+SCENARIOS["rebuild_pair"] = lambda seed: recovery_static_scenario(
+    "rebuild_pair", "A", seed, extra=rebuild_pair)
+SCENARIOS["rebuild_pair_readout"] = lambda seed: recovery_static_scenario(
+    "rebuild_pair_readout", "A", seed, extra=rebuild_pair_readout)
+DEFAULT_SEEDS["rebuild_pair"] = DEFAULT_SEEDS["rebuild_header"]
+DEFAULT_SEEDS["rebuild_pair_readout"] = DEFAULT_SEEDS["rebuild_readout"]
 
 
 def seam_rebuild(scenario, start, end):

@@ -17,7 +17,7 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
-  seam_rebuild rebuild_readout
+  seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -284,8 +284,18 @@ $(eval $(call top_test,top_seam_rebuild,1,$(call top_vec,seam_rebuild),,1))
 # rebuild meets a raw header of the readout round M lost after the first build read it: M is
 # erased and its readout event sent again, which replaces the first in the frame unit
 $(eval $(call top_test,top_rebuild_readout,1,$(call top_vec,rebuild_readout),,1))
+
+# Both headers of a round lost when the rebuild reads them: the raw and detector row headers of
+# tile 2 round 28 upset at round 31.5, so the first decode of window 19..32 restarts on the
+# detector header and its rebuild finds both lost, or the detector header of the readout round M
+# upset after its write with the raw header of M upset as in top_rebuild_readout. The round is
+# erased with the tag of the round before it, and M with READOUT set and the X graph absent;
+# results as in top_rebuild_header and top_rebuild_readout, whose seeds these take
+$(eval $(call top_test,top_rebuild_pair,1,$(call top_vec,rebuild_pair),,1))
+$(eval $(call top_test,top_rebuild_pair_readout,1,$(call top_vec,rebuild_pair_readout),,1))
 TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuild_header \
-  top_rebuild_before top_seam_rebuild top_rebuild_readout
+  top_rebuild_before top_seam_rebuild top_rebuild_readout top_rebuild_pair \
+  top_rebuild_pair_readout
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
