@@ -1202,6 +1202,7 @@ class SurgeryRun:
             self.commits[key] = self._decode_patch(patch, rows, self.windows[key], rebuilt)
         self.seam_records = {}
         self.seam_deadline_layer = {}
+        self.seam_owner_rows = {}
         for seam in self.history.seams:
             merge = seam.merge
             owner = self._rows_at(merge.owner, merge.start)
@@ -1216,6 +1217,7 @@ class SurgeryRun:
                     aborted.add(start)
             owner = self._seam_rebuilt_rows(merge, merge.owner, owner)
             partner = self._seam_rebuilt_rows(merge, merge.partner, partner)
+            self.seam_owner_rows[merge.key] = owner
             context = SeamContext(seam, owner, partner, self.store)
             self.seam_records[merge.key] = decode_seam(context, aborted)
         self._alloc_events()
@@ -1256,7 +1258,8 @@ class SurgeryRun:
             if found is not None:
                 raise NotImplementedError(f"tile {patch.tile}: two rebuilds in one patch")
             plan = [w for w in windows if w[0] == rebuild.window]
-            if plan and plan[0][0] == patch.alloc_round and not rows.merges:
+            if plan and plan[0][0] == patch.alloc_round and all(
+                    geometry.merge.start >= plan[0][0] + plan[0][1] for geometry in rows.merges):
                 found = self._first_window_rows(history, rows, rebuild, plan[0])
                 continue
             if not plan or rows.merges:
@@ -1347,15 +1350,16 @@ class SurgeryRun:
     def _seam_rebuilt_rows(self, merge, tile, rows):
         """Rows of a tile that the seam windows of a merge read: as the tile windows read
         them, or rebuilt with round S erased when the first seam window's rebuild of the
-        tile meets both headers of S lost. Only the seam partner is modelled, in merges whose
-        tile windows that hold S have all been decoded when the seam window starts."""
+        tile meets both headers of S lost. Only merges whose tile windows that hold S have
+        all been decoded when the seam window starts are modelled. For the seam owner the
+        seam-start event is sent again erased, so the seam product is 0."""
         found = rows
         for rebuild in self.rebuilds:
             if (not rebuild.seam or rebuild.tile != tile
                     or not merge.start <= rebuild.window <= merge.end):
                 continue
             first = seam_plan(merge, rows.lattice.distance)[0][0]
-            if (found is not rows or tile == merge.owner or rebuild.window != first
+            if (found is not rows or rebuild.window != first
                     or rebuild.kind != REBUILD_PAIR or rebuild.round != merge.start):
                 raise NotImplementedError(f"tile {tile}: seam rebuild {rebuild} not modelled")
             key = self._patch_key(tile, merge.start)
@@ -1518,7 +1522,7 @@ class SurgeryRun:
             result.seam_records = self.seam_records[merge.key]
             aborted = any(record.aborted for record in result.seam_records)
             split_erased = owner_rows.erased(merge.end)
-            if not owner_rows.erased(merge.start):
+            if not self.seam_owner_rows[merge.key].erased(merge.start):
                 result.raw_product = int(np.bitwise_xor.reduce(seam.raw[0]))
             if not split_erased:
                 result.seam_readout = int(seam.readout[0])

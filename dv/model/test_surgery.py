@@ -600,9 +600,19 @@ class RebuildLimitTest(unittest.TestCase):
         self.assertEqual(int(rows.tags[t]) & ~TAG_ERASED, int(plain.rows[(1, 11)].tags[t]))
         for g in range(NUM_GRAPHS):
             self.assertFalse(rows.det(g, 30).any())
+
+        # The owner's seam-start event is sent again erased: seam product 0
+        flip = [Planted(0, 30, "SM", (2,))]
+        self.assertEqual(SurgeryRun(patches, [merge], 1, planted=flip)
+                         .merge_results[merge.key].raw_product, 1)
+        owner = SurgeryRun(patches, [merge], 1, planted=flip,
+                           rebuilds=[Rebuild(0, 30, REBUILD_PAIR, 30, seam=True)])
+        self.assertTrue(owner.seam_owner_rows[merge.key].erased(30))
+        self.assertFalse(owner.rows[(0, 10)].erased(30))
+        self.assertEqual(owner.merge_results[merge.key].raw_product, 0)
         with self.assertRaises(NotImplementedError):
             SurgeryRun(patches, [merge], 1,
-                       rebuilds=[Rebuild(0, 30, REBUILD_PAIR, 30, seam=True)])
+                       rebuilds=[Rebuild(1, 30, REBUILD_PAIR, 31, seam=True)])
 
     def test_lost_pair_at_a_moves_the_first_round(self):
         plain = self.run_tile()
