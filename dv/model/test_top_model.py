@@ -556,6 +556,14 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(model.aborted_windows(), len(model.windows(2)))
         with self.assertRaises(NotImplementedError):
             TopModel("A", 40, commands, noise, hard_deadline=2)
+        with self.assertRaises(NotImplementedError):
+            TopModel("A", 40, commands, noise, hard_deadline=26)
+
+        # A deadline longer than every default is modelled as the default
+        long = TopModel("A", 40, commands, noise, hard_deadline=27)
+        plain = TopModel("A", 40, commands, noise)
+        self.assertEqual(long.result_words(), plain.result_words())
+        self.assertEqual(long.aborted_windows(), 0)
 
     def test_timing_dependent_verdict_is_refused(self):
         commands = [(10, OP_ALLOC, dict(tile_a=0, distance=3, round=15))]

@@ -612,7 +612,7 @@ class TopModel:
     queued, but nothing of them is expected.
 
     hard_deadline is the DEADLINES.HARD_DEADLINE value of the whole run. At 0 every window
-    commits. At 1 every window is aborted: its last layer L is built only after the packet
+    commits, and so it does at LONG_HARD_DEADLINE or more, which no default reaches. At 1 every window is aborted: its last layer L is built only after the packet
     of round L, which anchors the current round to L + 1 at the latest, and the window is
     aborted when the current round reaches L + 1. Other values depend on the decode timing
     and are not modelled, except in deadline_pulses: spans (X, Y) of rounds in which the
@@ -627,6 +627,9 @@ class TopModel:
     lists surgery.Rebuild entries: tile windows restarted for an uncorrectable detector-ring
     word whose rebuild meets a raw word lost, and which it still completes.
     """
+
+    # Hard deadline above the largest default, 2 d at d = 13
+    LONG_HARD_DEADLINE = 27
 
     # Spread of the block's round against the sender's, and of the builder behind it
     ROUND_SPREAD = (-1, 0, 1)
@@ -644,6 +647,8 @@ class TopModel:
         self.deadline_pulses = tuple(deadline_pulses)
         self.merges = []
         self._open_merges = {}
+        if hard_deadline >= self.LONG_HARD_DEADLINE:
+            hard_deadline = 0
         if hard_deadline not in (0, 1):
             raise NotImplementedError(f"hard deadline {hard_deadline} depends on decode timing")
         self.hard_deadline = hard_deadline
