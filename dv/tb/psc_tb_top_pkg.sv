@@ -176,15 +176,16 @@ package psc_tb_top_pkg;
       "seam_queue", "seam_parked"};
 
   // Flip at the cycle, after the next write of the word from the cycle on, after every such
-  // write until a read has seen the word, or as sticky on the first word written from the cycle
-  // on, whatever the address field says
+  // write until a read has seen the word, as sticky on the first word written from the cycle
+  // on, whatever the address field says, or after the next read of the word from the cycle on
   typedef enum int unsigned {
     UPSET_NOW,
     UPSET_WRITE,
     UPSET_STICKY,
-    UPSET_FIRST
+    UPSET_FIRST,
+    UPSET_READ
   } upset_mode_e;
-  localparam string UpsetModeNames[4] = '{"now", "write", "sticky", "first"};
+  localparam string UpsetModeNames[5] = '{"now", "write", "sticky", "first", "read"};
 
   // One upset: bits is the mask of flipped bits, cycle counts from the START write
   typedef struct {
@@ -237,9 +238,9 @@ package psc_tb_top_pkg;
     end
     item.mode = UPSET_NOW;
     if (fields.size() == 6) begin
-      found &= fields[5] inside {"now", "write", "sticky", "first"};
+      found &= fields[5] inside {"now", "write", "sticky", "first", "read"};
       item.mode = fields[5] == "write" ? UPSET_WRITE : fields[5] == "sticky" ? UPSET_STICKY :
-          fields[5] == "first" ? UPSET_FIRST : UPSET_NOW;
+          fields[5] == "first" ? UPSET_FIRST : fields[5] == "read" ? UPSET_READ : UPSET_NOW;
     end
     count = $sscanf(fields[1], "%d", item.index);
     count += $sscanf(fields[2], "%d", item.address);
@@ -249,6 +250,7 @@ package psc_tb_top_pkg;
     item.placed = 0;
     item.reads = 0;
     item.first_read = -1;
+    item.last_read = -1;
     return found && count == 4;
   endfunction
 

@@ -207,11 +207,24 @@ module psc_tb_upset
       end
     end
 
+    // Place the upsets that wait for a read of this word; the read at this edge sees none
+    if (!write) begin
+      for (int i = armed.size() - 1; i >= 0; i--) begin
+        u = armed[i];
+        if (upsets[u].kind == kind && upsets[u].index == index && upsets[u].mode == UPSET_READ &&
+            upsets[u].address == address && cycle_i >= start_cycle + upsets[u].cycle) begin
+          armed.delete(i);
+          place(u);
+        end
+      end
+    end
+
     // Place the upsets that wait for a write of this word
     if (write) begin
       for (int i = armed.size() - 1; i >= 0; i--) begin
         u = armed[i];
-        if (upsets[u].kind != kind || upsets[u].index != index || upsets[u].mode == UPSET_NOW ||
+        if (upsets[u].kind != kind || upsets[u].index != index ||
+            upsets[u].mode inside {UPSET_NOW, UPSET_READ} ||
             cycle_i < start_cycle + upsets[u].cycle) begin
           continue;
         end
