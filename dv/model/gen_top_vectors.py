@@ -48,7 +48,9 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
                        SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
                        result_word)
-from surgery import REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, Planted, Rebuild
+from lattice import GRAPH_Z
+from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, REBUILD_PAYLOAD, Planted,
+                     Rebuild)
 
 # Rounds between a command's send round and the round it names
 SEND_LEAD = 9
@@ -1368,6 +1370,103 @@ RECOVERY_SCENARIOS["seam_rebuild"] = lambda seed: recovery_merge_scenario(
     "seam_rebuild", seed, extra=seam_rebuild)
 SCENARIOS["seam_rebuild"] = RECOVERY_SCENARIOS["seam_rebuild"]
 DEFAULT_SEEDS["seam_rebuild"] = 210
+
+
+def seam_pair(scenario, start, end):
+    """The upset of seam_rebuild with the raw header of tile 1 round S upset at the same
+    time: the seam window's rebuild of tile 1 reads that header lost and then the detector
+    header, lost too. Round S - 1 has no merge and the raw header of S + 1 shows a merged
+    round, so S is erased in tile 1's rows with phase FIRST and the seam fields of S + 1,
+    and the seam window is decoded again with it. Tile 1 is the seam partner, so no seam
+    event is sent again."""
+    cycle = 38 * ROUND_CYCLES + ROUND_CYCLES // 2
+    upset_now(scenario, 1, bank_address(DETECTOR_RING, start, 0), UPSET_BITS_3_17, cycle,
+              "detector row header of tile 1 round S, after its tile windows have read it")
+    upset_now(scenario, 1, bank_address(RAW_RING, start, 0), UPSET_BITS_3_17, cycle,
+              "raw header of tile 1 round S, long after the builder has built it")
+    scenario.rebuilds.append(Rebuild(1, start, REBUILD_PAIR, start, seam=True))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+def seam_pair_owner(scenario, start, end):
+    """The upsets of seam_pair on tile 0, the seam owner, with a measurement error planted
+    on seam stabilizer 2 in round S so that the seam product at S is 1. The rebuild erases
+    S in tile 0's rows and sends the seam-start event again erased, so the frame unit takes
+    a seam product of 0 into the merge outcome."""
+    plant(scenario, 0, start, "SM", (2,))
+    cycle = 38 * ROUND_CYCLES + ROUND_CYCLES // 2
+    upset_now(scenario, 0, bank_address(DETECTOR_RING, start, 0), UPSET_BITS_3_17, cycle,
+              "detector row header of tile 0 round S, after its tile windows have read it")
+    upset_now(scenario, 0, bank_address(RAW_RING, start, 0), UPSET_BITS_3_17, cycle,
+              "raw header of tile 0 round S, long after the builder has built it")
+    scenario.rebuilds.append(Rebuild(0, start, REBUILD_PAIR, start, seam=True))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+RECOVERY_SCENARIOS["seam_pair_owner"] = lambda seed: recovery_merge_scenario(
+    "seam_pair_owner", seed, extra=seam_pair_owner)
+SCENARIOS["seam_pair_owner"] = RECOVERY_SCENARIOS["seam_pair_owner"]
+DEFAULT_SEEDS["seam_pair_owner"] = DEFAULT_SEEDS["seam_rebuild"]
+RECOVERY_SCENARIOS["seam_pair"] = lambda seed: recovery_merge_scenario(
+    "seam_pair", seed, extra=seam_pair)
+SCENARIOS["seam_pair"] = RECOVERY_SCENARIOS["seam_pair"]
+DEFAULT_SEEDS["seam_pair"] = DEFAULT_SEEDS["seam_rebuild"]
+
+
+def rebuild_alloc_pair(scenario, start, end):
+    """Tile 1 (d = 5, X, A = 11), east of a ZZ merge from S = 30 whose outcome takes the
+    tile's Z-graph offset, loses the raw and detector headers of A at round 19.5, before
+    its first window 11..20 is decoded. The first decode reads the detector header of A,
+    its first layer, and restarts. The rebuild reads both headers lost, writes A erased with
+    only the Z graph absent, which the raw header of A + 1 names by its BOTTOM flag, and
+    then moves the Z graph's reference to A + 1, absent there, with BOTTOM at A + 2. The
+    allocation event is sent again with the products of A + 1. A measurement error planted
+    on a Z stabilizer in round A makes the products of A and A + 1 differ, so an offset
+    that kept the products of A would flip the merge outcome."""
+    plant(scenario, 1, 11, "M", (GRAPH_Z, 1, 1))
+    scenario.expect_hold = True
+    cycle = 19 * ROUND_CYCLES + ROUND_CYCLES // 2
+    upset_now(scenario, 1, bank_address(DETECTOR_RING, 11, 0), 0x6, cycle,
+              "detector row header of tile 1 round A = 11, before window 11..20 is decoded")
+    upset_now(scenario, 1, bank_address(RAW_RING, 11, 0), 0x6, cycle,
+              "raw header of tile 1 round A = 11, long after the builder has built it")
+    scenario.rebuilds.append(Rebuild(1, 11, REBUILD_PAIR, 11))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+SCENARIOS["rebuild_alloc_pair"] = lambda seed: recovery_merge_scenario(
+    "rebuild_alloc_pair", seed, extra=rebuild_alloc_pair, bases="ZX")
+DEFAULT_SEEDS["rebuild_alloc_pair"] = 211
+
+
+def rebuild_alloc_erased(scenario):
+    """Tile 2 (d = 7, Z, A = 12) loses the packets of rounds 12 to 24, so its first window
+    12..25 holds one round that arrives, 25, whose products the allocation event carries.
+    Payload word 2 of round 25 is upset right after the builder's first read of it, and the
+    detector row header of round 25 right after the builder writes it, which the first
+    decode reads and restarts on. The rebuild reads the payload word lost and erases 25, so
+    every round of the window is erased and the allocation event is sent again erased:
+    FAULT_ALLOC_ERASED with the tile and A, and the frame and the readout outcome
+    untrusted.
+
+    The first decode waits for the erasure of round 24 at 30, and with the default hard
+    deadline of 14 rounds the restart delayed window 19..32 until it was aborted at 46.
+    HARD_DEADLINE is therefore 32 rounds from round 5 on, so that every window commits as
+    the model expects."""
+    scenario.csr(5, CSR_DEADLINES, 32 << HARD_DEADLINE_LSB)
+    scenario.dropped.extend((2, r) for r in range(12, 25))
+    address = bank_address(RAW_RING, 25, 2)
+    scenario.upsets.append((f"bank:2:{address}:6:{29 * ROUND_CYCLES + ROUND_CYCLES // 2}:read",
+                            "raw payload word 2 of tile 2 round 25, after the builder's first "
+                            "read of it, which waits for the erasure of round 24 at 30"))
+    upset_detector_header(scenario, 2, 25, 0x6)
+    scenario.rebuilds.append(Rebuild(2, 12, REBUILD_PAYLOAD, 25))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+
+
+SCENARIOS["rebuild_alloc_erased"] = lambda seed: recovery_static_scenario(
+    "rebuild_alloc_erased", "A", seed, extra=rebuild_alloc_erased)
+DEFAULT_SEEDS["rebuild_alloc_erased"] = 212
 
 
 # Checks and output

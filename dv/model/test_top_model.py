@@ -675,7 +675,9 @@ class GeneratorTest(unittest.TestCase):
                 "alloc_erased_merge", "live_change_drop", "live_change_corrupt",
                 "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
                 "rebuild_before", "seam_rebuild", "rebuild_readout", "rebuild_pair",
-                "rebuild_pair_readout", "seam_tie_d3",
+                "rebuild_pair_readout", "seam_pair", "seam_pair_owner", "rebuild_alloc_pair",
+                "rebuild_alloc_erased",
+                "seam_tie_d3",
                 "park_end") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",

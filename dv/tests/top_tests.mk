@@ -17,7 +17,8 @@ TOP_RECOVERY_SCENARIOS := $(foreach v,a b,replay_erased_$(v) missing_erased_$(v)
 TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long alloc_erased_merge
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
-  seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout
+  seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout seam_pair seam_pair_owner \
+  rebuild_alloc_pair rebuild_alloc_erased
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -293,9 +294,30 @@ $(eval $(call top_test,top_rebuild_readout,1,$(call top_vec,rebuild_readout),,1)
 # results as in top_rebuild_header and top_rebuild_readout, whose seeds these take
 $(eval $(call top_test,top_rebuild_pair,1,$(call top_vec,rebuild_pair),,1))
 $(eval $(call top_test,top_rebuild_pair_readout,1,$(call top_vec,rebuild_pair_readout),,1))
+
+# The upset of top_seam_rebuild with tile 1's raw header of S upset too: the seam window's
+# rebuild of tile 1, the seam partner, erases S with phase FIRST and the seam fields of S + 1
+$(eval $(call top_test,top_seam_pair,1,$(call top_vec,seam_pair),,1))
+
+# The same on tile 0, the seam owner, with a seam measurement error planted in S: the seam-start
+# event is sent again erased and the merge outcome takes a seam product of 0
+$(eval $(call top_test,top_seam_pair_owner,1,$(call top_vec,seam_pair_owner),,1))
+
+# Both headers of round A of tile 1, an X patch east of a ZZ merge, lost before its first window
+# is decoded, with a measurement error planted in A: the rebuild erases A, moves the Z graph's
+# reference to A + 1 and sends the allocation event again with the products of A + 1, which the
+# merge outcome shows through the tile's Z-graph offset
+$(eval $(call top_test,top_rebuild_alloc_pair,1,$(call top_vec,rebuild_alloc_pair),,1))
+
+# Rounds 12 to 24 of tile 2 dropped, so round 25 alone of its first window arrives, and payload
+# word 2 of round 25 upset after the builder's first read of it: the restarted window's rebuild
+# erases 25, the allocation event is sent again erased, FAULT_ALLOC_ERASED names tile 2 and A,
+# and the frame and the readout outcome are untrusted
+$(eval $(call top_test,top_rebuild_alloc_erased,1,$(call top_vec,rebuild_alloc_erased),,1))
 TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuild_header \
   top_rebuild_before top_seam_rebuild top_rebuild_readout top_rebuild_pair \
-  top_rebuild_pair_readout
+  top_rebuild_pair_readout top_seam_pair top_seam_pair_owner top_rebuild_alloc_pair \
+  top_rebuild_alloc_erased
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
