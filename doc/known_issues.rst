@@ -41,19 +41,37 @@ Weaknesses found by tests and reasoning
    * - item
      - reason
    * - Repeated raw events
-     - ``top_rebuild_readout`` repeats a readout event: the rebuild of the
-       final window of a tile meets an uncorrectable raw header of the readout
-       round. The header is upset when the link receiver writes it, so the
-       first build may already read it and erase the round itself, with the
-       same results. Only the frame unit's cover point
-       ``cover_readout_replace`` tells the two apart. No test repeats an
-       allocation event, a merge start or a split round, because the
-       reference model refuses a rebuild of a patch's first window or of a
-       window with merges. A repeated split round is replaced only before its
-       byproduct is folded. The fold waits for the seam window that ends the
-       merge, and the bound checker asserts that no repeated split comes after
-       it, but no test or proof shows that a rebuild of the owner's window
-       always comes first.
+     - ``top_rebuild_readout`` and ``top_rebuild_pair_readout`` repeat a
+       readout event, ``top_rebuild_alloc_pair`` and
+       ``top_rebuild_alloc_erased`` an allocation event and
+       ``top_seam_pair_owner`` a merge start. In each, the bench's upset
+       report shows the lost raw word read only after the restarting read of
+       the detector ring, so the rebuild met it. No test repeats a split
+       round. A repeated split round is replaced only before its byproduct is
+       folded. The fold waits for the seam window that ends the merge, and
+       the bound checker asserts that no repeated split comes after it, but no
+       test or proof shows that a rebuild of the owner's window always comes
+       first. The reference model still refuses a lost raw word in a window
+       that holds a merged round, a lost header pair at a merged round other
+       than S, and a first window's rebuild other than the two that these
+       tests use.
+   * - Seam partner's erased S
+     - In ``top_seam_pair`` the seam window's rebuild erases S in the
+       partner's rows, but no checked result depends on it. The reference
+       model gives the same seam commit records, tile commit records and
+       results with and without the erasure, also with any one of 162
+       planted errors in S or S + 1 that were tried (stabilizer flips and
+       data errors of tile 1, seam qubit errors and seam stabilizer flips). The test shows that the rebuild met both headers lost
+       (upset reads, fault log, erased round count), not that the rebuilt tag
+       of S carries the right seam phase.
+   * - Restart of a first window at the replay deadline
+     - A first window whose last round waits out the replay deadline is
+       decoded only when the round before it is erased. In the first run of
+       ``top_rebuild_alloc_erased`` (tile 2, d = 7, rounds 12 to 24 dropped)
+       its restart held the tile's decoder until window 19..32 passed its
+       default hard deadline of 14 rounds and was aborted at round 46. The
+       test now sets ``HARD_DEADLINE`` to 32 rounds. The reference model does
+       not predict aborts that depend on decode time.
    * - Erased readout round in the reference model
      - When the readout packet of round M never arrives, the model still
        builds the readout layer from the readouts that the front end measured,
