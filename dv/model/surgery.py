@@ -1446,7 +1446,7 @@ class SurgeryRun:
             first = patch.alloc_round + first_present(self.rebuilt_erased.get(key,
                                                                               history.erased))
             if key in self.rebuilt_alloc_erased:
-                # Sent again erased when the rebuild of the first window ends, before that
+                # Send it again erased when the first window's rebuild ends, before that
                 # window commits
                 self.alloc_event[key] = AllocEvent(self.rebuilt_alloc_erased[key], None, True)
             elif first < limit:

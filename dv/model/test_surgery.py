@@ -601,7 +601,7 @@ class RebuildLimitTest(unittest.TestCase):
         for g in range(NUM_GRAPHS):
             self.assertFalse(rows.det(g, 30).any())
 
-        # The owner's seam-start event is sent again erased: seam product 0
+        # Check the seam product of 0 after the owner's seam-start event is sent again
         flip = [Planted(0, 30, "SM", (2,))]
         self.assertEqual(SurgeryRun(patches, [merge], 1, planted=flip)
                          .merge_results[merge.key].raw_product, 1)
@@ -629,7 +629,7 @@ class RebuildLimitTest(unittest.TestCase):
         self.assertEqual((event.product_round, event.erased), (11, False))
         self.assertEqual(plain.alloc_event[(0, 10)].product_round, 10)
 
-        # Offset of the X graph from the products of A + 1 and the committed bottom flips
+        # Form the X-graph offset from the products of A + 1 and the bottom flips
         history = pair.history.tiles[0]
         offset = int(np.bitwise_xor.reduce(history.raw[GRAPH_X][1].reshape(-1)))
         for record in pair.commits[(0, 10)]:
