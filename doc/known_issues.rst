@@ -64,14 +64,17 @@ Weaknesses found by tests and reasoning
        data errors of tile 1, seam qubit errors and seam stabilizer flips). The test shows that the rebuild met both headers lost
        (upset reads, fault log, erased round count), not that the rebuilt tag
        of S carries the right seam phase.
-   * - Restart of a first window at the replay deadline
-     - A first window whose last round waits out the replay deadline is
-       decoded only when the round before it is erased. In the first run of
-       ``top_rebuild_alloc_erased`` (tile 2, d = 7, rounds 12 to 24 dropped)
-       its restart held the tile's decoder until window 19..32 passed its
-       default hard deadline of 14 rounds and was aborted at round 46. The
-       test now sets ``HARD_DEADLINE`` to 32 rounds. The reference model does
-       not predict aborts that depend on decode time.
+   * - First window with every round but the last erased
+     - With the packets of rounds 12 to 24 of tile 2 (d = 7) dropped and the
+       default hard deadline of 14 rounds, the windows 12..25 and 19..32 were
+       both aborted (``WINDOW_ABORT`` records) without any upset, in a probe
+       run of the stimulus of ``top_rebuild_alloc_erased`` in Verilator. The first decode can start only when round 24 is erased
+       at 30. With ``HARD_DEADLINE`` at 32 rounds, where these windows
+       commit, the longest engine time was 3,151 cycles per graph, against
+       762 in ``top_rebuild_pair``. The reference model does not predict aborts
+       that depend on decode time, so ``top_rebuild_alloc_erased`` sets
+       ``HARD_DEADLINE`` to 32 rounds. Whether the default deadline should
+       hold such a window was not examined further.
    * - Erased readout round in the reference model
      - When the readout packet of round M never arrives, the model still
        builds the readout layer from the readouts that the front end measured,

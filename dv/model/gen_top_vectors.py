@@ -1449,10 +1449,10 @@ def rebuild_alloc_erased(scenario):
     FAULT_ALLOC_ERASED with the tile and A, and the frame and the readout outcome
     untrusted.
 
-    The first decode waits for the erasure of round 24 at 30, and with the default hard
-    deadline of 14 rounds the restart delayed window 19..32 until it was aborted at 46.
-    HARD_DEADLINE is therefore 32 rounds from round 5 on, so that every window commits as
-    the model expects."""
+    The first decode waits for the erasure of round 24 at 30. With the default hard
+    deadline of 14 rounds, windows 12..25 and 19..32 were aborted even without the upsets,
+    so HARD_DEADLINE is 32 rounds from round 5 on, and every window commits as the model
+    expects."""
     scenario.csr(5, CSR_DEADLINES, 32 << HARD_DEADLINE_LSB)
     scenario.dropped.extend((2, r) for r in range(12, 25))
     address = bank_address(RAW_RING, 25, 2)
