@@ -312,7 +312,8 @@ $(eval $(call top_test,top_rebuild_alloc_pair,1,$(call top_vec,rebuild_alloc_pai
 # Rounds 12 to 24 of tile 2 dropped, so round 25 alone of its first window arrives, and payload
 # word 2 of round 25 upset after the builder's first read of it: the restarted window's rebuild
 # erases 25, the allocation event is sent again erased, FAULT_ALLOC_ERASED names tile 2 and A,
-# and the frame and the readout outcome are untrusted
+# and the frame and the readout outcome are untrusted. HARD_DEADLINE is 32 rounds, because at the
+# default two of the nearly erased windows are aborted, as Known issues states
 $(eval $(call top_test,top_rebuild_alloc_erased,1,$(call top_vec,rebuild_alloc_erased),,1))
 TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuild_header \
   top_rebuild_before top_seam_rebuild top_rebuild_readout top_rebuild_pair \
