@@ -61,17 +61,19 @@ Weaknesses found by tests and reasoning
        model gives the same seam commit records, tile commit records and
        results with and without the erasure, also with any one of 162
        planted errors in S or S + 1 that were tried (stabilizer flips and
-       data errors of tile 1, seam qubit errors and seam stabilizer flips). The test shows that the rebuild met both headers lost
-       (upset reads, fault log, erased round count), not that the rebuilt tag
-       of S carries the right seam phase.
+       data errors of tile 1, seam qubit errors and seam stabilizer flips).
+       The test shows that the rebuild met both headers lost (upset reads,
+       fault log, erased round count), not that the rebuilt tag of S carries
+       the right seam phase.
    * - First window with every round but the last erased
      - With the packets of rounds 12 to 24 of tile 2 (d = 7) dropped and the
        default hard deadline of 14 rounds, the windows 12..25 and 19..32 were
        both aborted (``WINDOW_ABORT`` records) without any upset, in a probe
-       run of the stimulus of ``top_rebuild_alloc_erased`` in Verilator. The first decode can start only when round 24 is erased
-       at 30. With ``HARD_DEADLINE`` at 32 rounds, where these windows
-       commit, the longest engine time was 3,151 cycles per graph, against
-       762 in ``top_rebuild_pair``. The reference model does not predict aborts
+       run of the stimulus of ``top_rebuild_alloc_erased`` in Verilator. The
+       first decode can start only when round 24 is erased at 30. With
+       ``HARD_DEADLINE`` at 32 rounds, where these windows commit, the
+       longest engine time was 3,151 cycles per graph, against 762 in
+       ``top_rebuild_pair``. The reference model does not predict aborts
        that depend on decode time, so ``top_rebuild_alloc_erased`` sets
        ``HARD_DEADLINE`` to 32 rounds. Whether the default deadline should
        hold such a window was not examined further.

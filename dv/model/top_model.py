@@ -612,9 +612,10 @@ class TopModel:
     queued, but nothing of them is expected.
 
     hard_deadline is the DEADLINES.HARD_DEADLINE value of the whole run. At 0 every window
-    commits, and so it does at LONG_HARD_DEADLINE or more, which no default reaches. At 1 every window is aborted: its last layer L is built only after the packet
-    of round L, which anchors the current round to L + 1 at the latest, and the window is
-    aborted when the current round reaches L + 1. Other values depend on the decode timing
+    commits, and so it does at LONG_HARD_DEADLINE or more, which no default reaches. At 1
+    every window is aborted: its last layer L is built only after the packet of round L,
+    which anchors the current round to L + 1 at the latest, and the window is aborted when
+    the current round reaches L + 1. Other values depend on the decode timing
     and are not modelled, except in deadline_pulses: spans (X, Y) of rounds in which the
     scenario holds HARD_DEADLINE at 1 and outside which it is 0 (see SurgeryRun).
 
