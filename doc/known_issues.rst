@@ -41,20 +41,44 @@ Weaknesses found by tests and reasoning
    * - item
      - reason
    * - Repeated raw events
-     - ``top_rebuild_readout`` repeats a readout event: the rebuild of the
-       final window of a tile meets an uncorrectable raw header of the readout
-       round. The header is upset when the link receiver writes it, so the
-       first build could read it and erase the round itself with the same
-       results. The frame unit's cover point ``cover_readout_replace`` was
-       hit once in its Verilator run, so the event did go out twice and the
-       second replaced the first. No test repeats an
-       allocation event, a merge start or a split round, because the
-       reference model refuses a rebuild of a patch's first window or of a
-       window with merges. A repeated split round is replaced only before its
-       byproduct is folded. The fold waits for the seam window that ends the
-       merge, and the bound checker asserts that no repeated split comes after
-       it, but no test or proof shows that a rebuild of the owner's window
-       always comes first.
+     - ``top_rebuild_readout`` and ``top_rebuild_pair_readout`` repeat a
+       readout event, ``top_rebuild_alloc_pair`` and
+       ``top_rebuild_alloc_erased`` an allocation event and
+       ``top_seam_pair_owner`` a merge start. In each, the bench's upset
+       report shows the lost raw word read only after the restarting read of
+       the detector ring, so the rebuild met it, and the frame unit's
+       replacement cover points were hit in their Verilator runs. No test
+       repeats a split
+       round. A repeated split round is replaced only before its byproduct is
+       folded. The fold waits for the seam window that ends the merge, and
+       the bound checker asserts that no repeated split comes after it, but no
+       test or proof shows that a rebuild of the owner's window always comes
+       first. The reference model still refuses a lost raw word in a window
+       that holds a merged round, a lost header pair at a merged round other
+       than S, and a first window's rebuild other than the two that these
+       tests use.
+   * - Seam partner's erased S
+     - In ``top_seam_pair`` the seam window's rebuild erases S in the
+       partner's rows, but no checked result depends on it. The reference
+       model gives the same seam commit records, tile commit records and
+       results with and without the erasure, also with any one of 162
+       planted errors in S or S + 1 that were tried (stabilizer flips and
+       data errors of tile 1, seam qubit errors and seam stabilizer flips).
+       The test shows that the rebuild met both headers lost (upset reads,
+       fault log, erased round count), not that the rebuilt tag of S carries
+       the right seam phase.
+   * - First window with every round but the last erased
+     - With the packets of rounds 12 to 24 of tile 2 (d = 7) dropped and the
+       default hard deadline of 14 rounds, the windows 12..25 and 19..32 were
+       both aborted (``WINDOW_ABORT`` records) without any upset, in a probe
+       run of the stimulus of ``top_rebuild_alloc_erased`` in Verilator. The
+       first decode can start only when round 24 is erased at 30. With
+       ``HARD_DEADLINE`` at 32 rounds, where these windows commit, the
+       longest engine time was 3,151 cycles per graph, against 762 in
+       ``top_rebuild_pair``. The reference model does not predict aborts
+       that depend on decode time, so ``top_rebuild_alloc_erased`` sets
+       ``HARD_DEADLINE`` to 32 rounds. Whether the default deadline should
+       hold such a window was not examined further.
    * - Erased readout round in the reference model
      - When the readout packet of round M never arrives, the model still
        builds the readout layer from the readouts that the front end measured,

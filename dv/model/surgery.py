@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from builder import TAG_ERASED, build, first_present, tag_bottom
+from builder import TAG_ERASED, build, first_present, lost_pair_tag, tag_absent, tag_bottom
 from decoder import GraphDecoder, GraphResult, Window, plan_windows
 from lattice import (EDGE_DL, EDGE_DR, EDGE_TD, EDGE_TU, EDGE_UL, EDGE_UR, FAR_BOUNDARY_HIGH,
                      FAR_BOUNDARY_LOW, FAR_NODE, FAR_NONE, FAR_OPEN_TOP, FAR_OUTCOME_CUT,
@@ -1118,20 +1118,25 @@ class MergeResult:
     seam_records: list = field(default_factory=list)
 
 
-# Raw words that a rebuild meets lost: the raw header of a round of the window, or a payload
-# word of the row before the window
+# Raw words that a rebuild meets lost: the raw header of a round of the window, that header and
+# the round's detector header, a payload word of a round of the window, or a payload word of
+# the row before the window
 REBUILD_HEADER = "header"
+REBUILD_PAIR = "pair"
+REBUILD_PAYLOAD = "payload"
 REBUILD_BEFORE = "before"
 
 
 @dataclass(frozen=True)
 class Rebuild:
     """A tile window restarted for an uncorrectable detector-ring word, whose rebuild meets
-    the raw word of a round lost."""
+    the raw word of a round lost. With seam set, the window is a seam window, named by its
+    first round, whose rebuild of the tile's rows meets it."""
     tile: int
     window: int
     kind: str
     round: int
+    seam: bool = False
 
 
 @dataclass
@@ -1174,6 +1179,8 @@ class SurgeryRun:
         self.patches = list(patches)
         self.rebuilds = list(rebuilds)
         self.rebuilt_readouts = set()
+        self.rebuilt_erased = {}
+        self.rebuilt_alloc_erased = {}
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
@@ -1195,6 +1202,7 @@ class SurgeryRun:
             self.commits[key] = self._decode_patch(patch, rows, self.windows[key], rebuilt)
         self.seam_records = {}
         self.seam_deadline_layer = {}
+        self.seam_owner_rows = {}
         for seam in self.history.seams:
             merge = seam.merge
             owner = self._rows_at(merge.owner, merge.start)
@@ -1207,6 +1215,9 @@ class SurgeryRun:
                 self.seam_deadline_layer[(merge.key, start)] = layer
                 if self.pulsed(layer) or (merge.owner, merge.start, start) in self.seam_aborts:
                     aborted.add(start)
+            owner = self._seam_rebuilt_rows(merge, merge.owner, owner)
+            partner = self._seam_rebuilt_rows(merge, merge.partner, partner)
+            self.seam_owner_rows[merge.key] = owner
             context = SeamContext(seam, owner, partner, self.store)
             self.seam_records[merge.key] = decode_seam(context, aborted)
         self._alloc_events()
@@ -1241,17 +1252,26 @@ class SurgeryRun:
         patch = history.patch
         found = None
         for rebuild in self.rebuilds:
-            if (rebuild.tile != patch.tile
+            if (rebuild.seam or rebuild.tile != patch.tile
                     or not patch.alloc_round <= rebuild.window < patch.measure_round):
                 continue
             if found is not None:
                 raise NotImplementedError(f"tile {patch.tile}: two rebuilds in one patch")
             plan = [w for w in windows if w[0] == rebuild.window]
-            if not plan or plan[0][0] == patch.alloc_round or rows.merges:
+            if plan and plan[0][0] == patch.alloc_round and all(
+                    geometry.merge.start >= plan[0][0] + plan[0][1] for geometry in rows.merges):
+                found = self._first_window_rows(history, rows, rebuild, plan[0])
+                continue
+            if not plan or rows.merges:
                 raise NotImplementedError(f"tile {patch.tile}: rebuild of window "
                                           f"{rebuild.window} not modelled")
             start, layers = plan[0][0], plan[0][1]
-            if rebuild.kind == REBUILD_HEADER and rebuild.round == patch.measure_round:
+            kind = rebuild.kind
+            if kind == REBUILD_PAIR:
+                self._check_pair_tag(patch, rows, rebuild.round)
+            if kind in (REBUILD_PAIR, REBUILD_PAYLOAD):
+                kind = REBUILD_HEADER
+            if kind == REBUILD_HEADER and rebuild.round == patch.measure_round:
                 # The readout layer is erased in the rebuilt rows, and the readout event that
                 # the rebuild sends again replaces the first one before the outcome is formed
                 if start + layers - 1 != patch.measure_round:
@@ -1265,7 +1285,7 @@ class SurgeryRun:
                 lost.tags[t] |= TAG_ERASED
                 self.rebuilt_readouts.add((patch.tile, patch.alloc_round))
                 found = (start, lost)
-            elif rebuild.kind == REBUILD_HEADER:
+            elif kind == REBUILD_HEADER:
                 if not start <= rebuild.round < rebuild.round + 1 < start + layers:
                     raise ValueError(f"round {rebuild.round} and the next are not in window "
                                      f"{start}")
@@ -1273,7 +1293,7 @@ class SurgeryRun:
                 erased.erased = history.erased.copy()
                 erased.erased[history.index(rebuild.round)] = True
                 found = (start, MergedRows(erased, self.history.seams))
-            elif rebuild.kind == REBUILD_BEFORE:
+            elif kind == REBUILD_BEFORE:
                 if rebuild.round != start - 1 or history.erased[history.index(start)]:
                     raise NotImplementedError(f"tile {patch.tile}: lost row {rebuild.round} "
                                               f"before window {start} not modelled")
@@ -1287,6 +1307,105 @@ class SurgeryRun:
             else:
                 raise ValueError(f"unknown rebuild kind {rebuild.kind}")
         return found
+
+    def _first_window_rows(self, history, rows, rebuild, window):
+        """(first round, rows) of a patch's first window rebuilt after a lost raw word. Two
+        cases are modelled: both headers of A lost while A and A + 1 were present, and a
+        lost word of the window's last round L when every round from A to L - 1 is erased
+        already. The second leaves no round of the window present, so the allocation event
+        is sent again erased and the rows after the window stay as the lane built them."""
+        patch = history.patch
+        key = (patch.tile, patch.alloc_round)
+        start, layers = window[0], window[1]
+        last = start + layers - 1
+        other = other_graph(basis_graph(patch.alloc_basis))
+        present = ~np.asarray(history.erased, dtype=bool)
+        if (rebuild.kind == REBUILD_PAIR and rebuild.round == patch.alloc_round
+                and present[0] and present[1]):
+            # Name the other type of A from the raw header of A + 1, then move its absent and
+            # BOTTOM flags by the erased allocation round rule
+            if not int(rows.tags[1]) & tag_bottom(other):
+                raise ValueError(f"tile {patch.tile}: round A + 1 has no BOTTOM flag")
+            erased = copy.copy(history)
+            erased.erased = history.erased.copy()
+            erased.erased[0] = True
+            lost = MergedRows(erased, self.history.seams)
+            if int(lost.tags[0]) != TAG_ERASED | tag_absent(other):
+                raise ValueError(f"tile {patch.tile}: rebuilt tag of A is {int(lost.tags[0]):#x}")
+            self.rebuilt_erased[key] = erased.erased
+            return start, lost
+        t = last - patch.alloc_round
+        if (rebuild.kind in (REBUILD_HEADER, REBUILD_PAYLOAD) and rebuild.round == last
+                and not present[:t].any() and present[t]):
+            lost = copy.deepcopy(rows)
+            for g in range(NUM_GRAPHS):
+                lost.rows.det[g][t] = 0
+            lost.rows.erasure[t] = False
+            lost.tags[t] |= TAG_ERASED
+            self.rebuilt_alloc_erased[key] = last
+            return start, lost
+        raise NotImplementedError(f"tile {patch.tile}: rebuild of the first window at "
+                                  f"{start} with {rebuild.kind} at {rebuild.round} not modelled")
+
+    def _seam_rebuilt_rows(self, merge, tile, rows):
+        """Rows of a tile that the seam windows of a merge read: as the tile windows read
+        them, or rebuilt with round S erased when the first seam window's rebuild of the
+        tile meets both headers of S lost. Only merges whose tile windows that hold S have
+        all been decoded when the seam window starts are modelled. For the seam owner the
+        seam-start event is sent again erased, so the seam product is 0."""
+        found = rows
+        for rebuild in self.rebuilds:
+            if (not rebuild.seam or rebuild.tile != tile
+                    or not merge.start <= rebuild.window <= merge.end):
+                continue
+            first = seam_plan(merge, rows.lattice.distance)[0][0]
+            if (found is not rows or rebuild.window != first
+                    or rebuild.kind != REBUILD_PAIR or rebuild.round != merge.start):
+                raise NotImplementedError(f"tile {tile}: seam rebuild {rebuild} not modelled")
+            key = self._patch_key(tile, merge.start)
+            layer = self.seam_deadline_layer[(merge.key, first)]
+            late = [w for w in self.windows[key]
+                    if w[0] <= merge.start < w[0] + w[1] and w[0] + w[1] - 1 > layer]
+            if late:
+                raise NotImplementedError(f"tile {tile}: window {late[0][0]} reads round "
+                                          f"{merge.start} after the seam window's rebuild")
+
+            # Take the round before for the tag and the next round for the seam fields
+            t = merge.start - rows.first_round
+            seam_fields = 0x7F << TAG_PHASE_LSB
+            if int(rows.tags[t - 1]) & seam_fields:
+                raise NotImplementedError(f"tile {tile}: merge at {merge.start} follows "
+                                          f"another one")
+            derived = (lost_pair_tag(rows.tags[t - 1])
+                       | (int(rows.tags[t + 1]) & seam_fields & ~(3 << TAG_PHASE_LSB))
+                       | PHASE_FIRST << TAG_PHASE_LSB)
+            history = rows.history
+            erased = copy.copy(history)
+            erased.erased = history.erased.copy()
+            erased.erased[history.index(merge.start)] = True
+            found = MergedRows(erased, self.history.seams)
+            if int(found.tags[t]) != derived:
+                raise ValueError(f"tile {tile}: rebuilt tag of S is "
+                                 f"{int(found.tags[t]):#x}, the rule gives {derived:#x}")
+        return found
+
+    @staticmethod
+    def _check_pair_tag(patch, rows, round_number):
+        """Refuse a lost header pair whose tag, derived from the round before, differs from
+        the detector header's tag with the erased flag, which a lost raw header alone gives;
+        where they agree, the rebuilt rows are those of a lost raw header."""
+        t = round_number - rows.first_round
+        if not patch.alloc_round < round_number <= patch.measure_round:
+            raise NotImplementedError(f"tile {patch.tile}: lost header pair at round "
+                                      f"{round_number} not modelled")
+        phase_mask = 3 << TAG_PHASE_LSB
+        if (int(rows.tags[t - 1]) | int(rows.tags[t])) & phase_mask:
+            raise NotImplementedError(f"tile {patch.tile}: lost header pair at round "
+                                      f"{round_number} next to a merge not modelled")
+        derived = lost_pair_tag(rows.tags[t - 1])
+        if derived != int(rows.tags[t]) | TAG_ERASED:
+            raise NotImplementedError(f"tile {patch.tile}: lost header pair at round "
+                                      f"{round_number} changes the layout, not modelled")
 
     def _decode_patch(self, patch, rows, windows, rebuilt=None):
         lattice = rows.lattice
@@ -1324,8 +1443,13 @@ class SurgeryRun:
             starts = [m.start for m in self.merges if patch.tile in (m.owner, m.partner)
                       and patch.alloc_round <= m.start <= patch.measure_round]
             limit = min(starts + [patch.measure_round])
-            first = patch.alloc_round + first_present(history.erased)
-            if first < limit:
+            first = patch.alloc_round + first_present(self.rebuilt_erased.get(key,
+                                                                              history.erased))
+            if key in self.rebuilt_alloc_erased:
+                # Send it again erased when the first window's rebuild ends, before that
+                # window commits
+                self.alloc_event[key] = AllocEvent(self.rebuilt_alloc_erased[key], None, True)
+            elif first < limit:
                 self.alloc_event[key] = AllocEvent(first, first, False)
             elif limit == patch.measure_round:
                 raise NotImplementedError(f"tile {patch.tile}: every round of the patch at "
@@ -1398,7 +1522,7 @@ class SurgeryRun:
             result.seam_records = self.seam_records[merge.key]
             aborted = any(record.aborted for record in result.seam_records)
             split_erased = owner_rows.erased(merge.end)
-            if not owner_rows.erased(merge.start):
+            if not self.seam_owner_rows[merge.key].erased(merge.start):
                 result.raw_product = int(np.bitwise_xor.reduce(seam.raw[0]))
             if not split_erased:
                 result.seam_readout = int(seam.readout[0])

@@ -11,11 +11,12 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 
 import numpy as np  # noqa: E402
 
-from builder import TAG_ERASED, tag_absent, tag_bottom
+from builder import TAG_ERASED, TAG_READOUT, lost_pair_tag, tag_absent, tag_bottom, tag_top
 from circuit import CircuitCheck, framed_outcome, tile_frame_through
 from decoder import plan_windows
 from lattice import (EDGE_TU, FAR_OPEN_TOP, FAR_SEAM, GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice)
-from surgery import (REBUILD_BEFORE, REBUILD_HEADER, MergeGraphDecoder, MergeSpec, PatchSpec,
+from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, REBUILD_PAYLOAD,
+                     MergeGraphDecoder, MergeSpec, PatchSpec,
                      Planted, Rebuild, SeamGeometry,
                      SurgeryRun, plan_patch_windows)
 from tableau import Tableau, pauli_on
@@ -540,11 +541,133 @@ class RebuildLimitTest(unittest.TestCase):
         self.assertEqual(before, [r.fields() for r in rebuilt.commits[(0, 10)]
                                   if r.first_round < start])
 
+    def test_lost_pair_tag_follows_the_round_before(self):
+        self.assertEqual(lost_pair_tag(0), TAG_ERASED)
+        self.assertEqual(lost_pair_tag(TAG_ERASED), TAG_ERASED)
+        self.assertEqual(lost_pair_tag(tag_absent(GRAPH_X) | tag_bottom(GRAPH_Z)),
+                         TAG_ERASED | tag_absent(GRAPH_X))
+        self.assertEqual(lost_pair_tag(tag_top(GRAPH_X)),
+                         TAG_ERASED | TAG_READOUT | tag_absent(GRAPH_X))
+        self.assertEqual(lost_pair_tag(TAG_READOUT | tag_absent(GRAPH_Z)),
+                         TAG_ERASED | tag_absent(GRAPH_Z))
+
+    def test_lost_pair_inside_the_window_matches_a_lost_raw_header(self):
+        header = self.run_tile([Rebuild(0, 15, REBUILD_HEADER, 20)])
+        pair = self.run_tile([Rebuild(0, 15, REBUILD_PAIR, 20)])
+        start, rows = self.window_rows(pair)
+        self.assertEqual(start, 15)
+        self.assertTrue(rows.erased(20))
+        self.assertEqual(int(rows.tags[20 - rows.first_round]), TAG_ERASED)
+        self.assertEqual([r.fields() for r in header.commits[(0, 10)]],
+                         [r.fields() for r in pair.commits[(0, 10)]])
+
+    def test_lost_pair_at_the_readout_round(self):
+        plain = self.run_tile()
+        final = plain.windows[(0, 10)][-1]
+        pair = self.run_tile([Rebuild(0, final[0], REBUILD_PAIR, 50)])
+        start, rows = self.window_rows(pair)
+        t = 50 - rows.first_round
+        self.assertEqual(int(rows.tags[t]), TAG_ERASED | TAG_READOUT | tag_absent(GRAPH_X))
+        readout = pair.readouts[(0, 10)]
+        self.assertTrue(readout.erased)
+        self.assertEqual((readout.value, readout.untrusted), (0, 1))
+
+    def test_lost_pair_in_a_merge_is_refused(self):
+        patches = [PatchSpec(tile, 10, 5, "Z", 60, "Z", 0.01, 3 + tile) for tile in (0, 1)]
+        merge = MergeSpec(0, 1, 30, 5)
+        plain = SurgeryRun(patches, [merge], 1)
+        start = [w[0] for w in plain.windows[(0, 10)] if w[0] <= 30 < w[0] + w[1]][0]
+        with self.assertRaises(NotImplementedError):
+            SurgeryRun(patches, [merge], 1, rebuilds=[Rebuild(0, start, REBUILD_PAIR, 30)])
+
+    def test_seam_rebuild_erases_s_in_the_partner_rows(self):
+        patches = [PatchSpec(tile, 10 + tile, 5, "Z", 55 + tile, "Z", 0.004, 7 + tile)
+                   for tile in (0, 1)]
+        merge = MergeSpec(0, 1, 30, 5)
+        plain = SurgeryRun(patches, [merge], 1)
+        pair = SurgeryRun(patches, [merge], 1,
+                          rebuilds=[Rebuild(1, 30, REBUILD_PAIR, 30, seam=True)])
+        self.assertEqual({key: [r.fields() for r in records]
+                          for key, records in plain.commits.items()},
+                         {key: [r.fields() for r in records]
+                          for key, records in pair.commits.items()})
+        self.assertFalse(pair.rows[(1, 11)].erased(30))
+
+        # Rebuild the rows as the seam window reads them
+        rows = pair._seam_rebuilt_rows(merge, 1, pair.rows[(1, 11)])
+        t = 30 - rows.first_round
+        self.assertTrue(rows.erased(30))
+        self.assertEqual(int(rows.tags[t]) & ~TAG_ERASED, int(plain.rows[(1, 11)].tags[t]))
+        for g in range(NUM_GRAPHS):
+            self.assertFalse(rows.det(g, 30).any())
+
+        # Check the seam product of 0 after the owner's seam-start event is sent again
+        flip = [Planted(0, 30, "SM", (2,))]
+        self.assertEqual(SurgeryRun(patches, [merge], 1, planted=flip)
+                         .merge_results[merge.key].raw_product, 1)
+        owner = SurgeryRun(patches, [merge], 1, planted=flip,
+                           rebuilds=[Rebuild(0, 30, REBUILD_PAIR, 30, seam=True)])
+        self.assertTrue(owner.seam_owner_rows[merge.key].erased(30))
+        self.assertFalse(owner.rows[(0, 10)].erased(30))
+        self.assertEqual(owner.merge_results[merge.key].raw_product, 0)
+        with self.assertRaises(NotImplementedError):
+            SurgeryRun(patches, [merge], 1,
+                       rebuilds=[Rebuild(1, 30, REBUILD_PAIR, 31, seam=True)])
+
+    def test_lost_pair_at_a_moves_the_first_round(self):
+        plain = self.run_tile()
+        pair = self.run_tile([Rebuild(0, 10, REBUILD_PAIR, 10)])
+        start, rows = self.window_rows(pair)
+        self.assertEqual(start, 10)
+        self.assertEqual([int(tag) for tag in rows.tags[:4]],
+                         [TAG_ERASED | tag_absent(GRAPH_X), tag_absent(GRAPH_X),
+                          tag_bottom(GRAPH_X), 0])
+        self.assertEqual([int(tag) for tag in plain.rows[(0, 10)].tags[:3]],
+                         [tag_absent(GRAPH_X), tag_bottom(GRAPH_X), 0])
+        self.assertFalse(rows.det(GRAPH_X, 11).any())
+        event = pair.alloc_event[(0, 10)]
+        self.assertEqual((event.product_round, event.erased), (11, False))
+        self.assertEqual(plain.alloc_event[(0, 10)].product_round, 10)
+
+        # Form the X-graph offset from the products of A + 1 and the bottom flips
+        history = pair.history.tiles[0]
+        offset = int(np.bitwise_xor.reduce(history.raw[GRAPH_X][1].reshape(-1)))
+        for record in pair.commits[(0, 10)]:
+            offset ^= record.offset[GRAPH_X]
+        self.assertEqual(pair.offsets[(0, 10)][GRAPH_X], offset)
+
+    def test_lost_last_round_of_an_erased_first_window(self):
+        patch = PatchSpec(0, 10, 5, "Z", 50, "Z", 0.01, 3)
+        plain = SurgeryRun([patch], [], 1)
+        first = plain.windows[(0, 10)][0]
+        last = first[0] + first[1] - 1
+        dropped = [(0, r) for r in range(10, last)]
+        before = SurgeryRun([patch], [], 1, dropped=dropped)
+        self.assertEqual(before.alloc_event[(0, 10)].product_round, last)
+        after = SurgeryRun([patch], [], 1, dropped=dropped,
+                           rebuilds=[Rebuild(0, 10, REBUILD_PAYLOAD, last)])
+        event = after.alloc_event[(0, 10)]
+        self.assertTrue(event.erased)
+        self.assertEqual(after.offsets[(0, 10)][GRAPH_X],
+                         np.bitwise_xor.reduce([r.offset[GRAPH_X]
+                                                for r in after.commits[(0, 10)]]))
+        start, rows = self.window_rows(after)
+        self.assertTrue(all(rows.erased(r) for r in range(10, last + 1)))
+        self.assertFalse(rows.erased(last + 1))
+        self.assertEqual(int(rows.tags[last + 1 - 10]),
+                         int(before.rows[(0, 10)].tags[last + 1 - 10]))
+        states = after.frame_states[(0, 10)]
+        self.assertEqual(states[1].through, 9)
+        self.assertEqual(states[1].untrusted, 1)
+        self.assertEqual(after.readouts[(0, 10)].untrusted, 1)
+
     def test_unmodelled_rebuilds_are_refused(self):
         with self.assertRaises(NotImplementedError):
             self.run_tile([Rebuild(0, 10, REBUILD_HEADER, 12)])
         with self.assertRaises(NotImplementedError):
             self.run_tile([Rebuild(0, 15, REBUILD_BEFORE, 13)])
+        with self.assertRaises(NotImplementedError):
+            self.run_tile([Rebuild(0, 10, REBUILD_PAIR, 12)])
 
 
 class AbortTest(unittest.TestCase):

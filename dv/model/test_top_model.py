@@ -556,6 +556,14 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(model.aborted_windows(), len(model.windows(2)))
         with self.assertRaises(NotImplementedError):
             TopModel("A", 40, commands, noise, hard_deadline=2)
+        with self.assertRaises(NotImplementedError):
+            TopModel("A", 40, commands, noise, hard_deadline=26)
+
+        # A deadline longer than every default is modelled as the default
+        long = TopModel("A", 40, commands, noise, hard_deadline=27)
+        plain = TopModel("A", 40, commands, noise)
+        self.assertEqual(long.result_words(), plain.result_words())
+        self.assertEqual(long.aborted_windows(), 0)
 
     def test_timing_dependent_verdict_is_refused(self):
         commands = [(10, OP_ALLOC, dict(tile_a=0, distance=3, round=15))]
@@ -666,7 +674,10 @@ class GeneratorTest(unittest.TestCase):
                 "alloc_erased_a", "alloc_erased_b", "alloc_erased_long",
                 "alloc_erased_merge", "live_change_drop", "live_change_corrupt",
                 "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
-                "rebuild_before", "seam_rebuild", "rebuild_readout", "seam_tie_d3",
+                "rebuild_before", "seam_rebuild", "rebuild_readout", "rebuild_pair",
+                "rebuild_pair_readout", "seam_pair", "seam_pair_owner", "rebuild_alloc_pair",
+                "rebuild_alloc_erased",
+                "seam_tie_d3",
                 "park_end") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",

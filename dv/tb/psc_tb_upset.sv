@@ -120,6 +120,7 @@ module psc_tb_upset
     item.placed = 0;
     item.reads = 0;
     item.first_read = -1;
+    item.last_read = -1;
     upsets.push_back(item);
     armed.push_back(upsets.size() - 1);
     return 1'b1;
@@ -196,6 +197,7 @@ module psc_tb_upset
       if (upsets[u].first_read < 0) begin
         upsets[u].first_read = cycle_i;
       end
+      upsets[u].last_read = cycle_i;
       if (bits_of(u) == 1) begin
         single_reads++;
         single_read_cycles.push_back(cycle_i);
@@ -205,11 +207,24 @@ module psc_tb_upset
       end
     end
 
+    // Place the upsets that wait for a read of this word; the read at this edge sees none
+    if (!write) begin
+      for (int i = armed.size() - 1; i >= 0; i--) begin
+        u = armed[i];
+        if (upsets[u].kind == kind && upsets[u].index == index && upsets[u].mode == UPSET_READ &&
+            upsets[u].address == address && cycle_i >= start_cycle + upsets[u].cycle) begin
+          armed.delete(i);
+          place(u);
+        end
+      end
+    end
+
     // Place the upsets that wait for a write of this word
     if (write) begin
       for (int i = armed.size() - 1; i >= 0; i--) begin
         u = armed[i];
-        if (upsets[u].kind != kind || upsets[u].index != index || upsets[u].mode == UPSET_NOW ||
+        if (upsets[u].kind != kind || upsets[u].index != index ||
+            upsets[u].mode inside {UPSET_NOW, UPSET_READ} ||
             cycle_i < start_cycle + upsets[u].cycle) begin
           continue;
         end
@@ -363,8 +378,9 @@ module psc_tb_upset
     end
     foreach (upsets[u]) begin
       if (!upsets[u].random) begin
-        $display("upset %s: placed %0d times, read %0d times, first read at cycle %0d",
-                 upset_text(upsets[u]), upsets[u].placed, upsets[u].reads, upsets[u].first_read);
+        $display("upset %s: placed %0d times, read %0d times, first read at cycle %0d, last at %0d",
+                 upset_text(upsets[u]), upsets[u].placed, upsets[u].reads, upsets[u].first_read,
+                 upsets[u].last_read);
         report_c::check(upsets[u].reads != 0, $sformatf(
                         "upset %s was never read, so the test does not exercise it",
                         upset_text(upsets[u])));
