@@ -18,6 +18,7 @@ psc_uf_clear.sv
 psc_uf_reader.sv
 psc_uf_graph.sv
 psc_uf_engine.sv
+psc_reg_fifo_core.sv
 psc_reg_fifo.sv
 psc_peel_queue.sv
 psc_peel_walk.sv

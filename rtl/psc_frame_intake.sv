@@ -44,9 +44,12 @@ module psc_frame_intake
     output raw_event_t intake_merge_event_o,
     output logic       intake_merge_start_valid_o,
     output logic       intake_merge_split_valid_o,
-    output logic       intake_outcome_split_fault_o,
-    input  logic       outcome_intake_fault_busy_i,
     input  logic       merge_intake_split_quiet_i,
+
+    // Erased split rounds that wait for the fault register
+    output logic   [NUM_TILES-1:0] intake_outcome_split_fault_request_o,
+    output round_t [NUM_TILES-1:0] intake_outcome_split_fault_round_o,
+    input  logic   [NUM_TILES-1:0] outcome_intake_split_fault_grant_i,
 
     // Allocations that take effect, and erased ones that wait for the fault register
     output logic         [NUM_TILES-1:0] intake_state_alloc_o,
@@ -59,6 +62,7 @@ module psc_frame_intake
 
     // Patch state
     output logic           [NUM_TILES-1:0] intake_frame_live_o,
+    output round_t         [NUM_TILES-1:0] intake_frame_alloc_round_o,
     output logic           [NUM_TILES-1:0] intake_outcome_final_done_o,
     output round_t         [NUM_TILES-1:0] intake_outcome_committed_o,
     output frame_readout_t [NUM_TILES-1:0] intake_outcome_readout_o,
@@ -100,7 +104,6 @@ module psc_frame_intake
   logic event_take;
   logic event_valid_q;
   raw_event_t event_q;
-  logic event_stall;
   logic [NUM_TILES-1:0] outcome_wait;
   logic [NUM_TILES-1:0] form;
 
@@ -120,8 +123,9 @@ module psc_frame_intake
   assign frame_sched_end_ready_o = run_q && !end_hold;
   assign end_take = sched_frame_end_valid_i && frame_sched_end_ready_o;
 
-  // Take every raw event; a tile's events that cannot take effect are parked per tile
-  assign frame_build_event_ready_o = run_q && !event_stall;
+  // Take every raw event; a tile's events that cannot take effect are parked per tile, and an
+  // erased split round waits for the fault register in its owner's own record
+  assign frame_build_event_ready_o = run_q;
   assign event_take = build_frame_event_valid_i && frame_build_event_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,11 +136,7 @@ module psc_frame_intake
     end else begin
       commit_valid_q <= commit_take | commit_hold;
       end_valid_q <= end_take || end_hold;
-      if (event_take) begin
-        event_valid_q <= 1'b1;
-      end else if (!event_stall) begin
-        event_valid_q <= 1'b0;
-      end
+      event_valid_q <= event_take;
     end
   end
 
@@ -177,7 +177,6 @@ module psc_frame_intake
   frame_park_t [NUM_TILES-1:0] park_head;
   frame_park_t park_word;
   logic [NUM_TILES-1:0] park_empty;
-  logic [NUM_TILES-1:0] park_full;
   logic [NUM_TILES-1:0] park_push;
   logic [NUM_TILES-1:0] park_pop;
   logic [NUM_TILES-1:0] park_lookup;
@@ -200,6 +199,10 @@ module psc_frame_intake
   logic [NUM_TILES-1:0] end_final;
   round_t [NUM_TILES-1:0] end_round;
   logic [NUM_TILES-1:0] commit_behind;
+
+  // Erased split rounds of each seam owner
+  logic [NUM_TILES-1:0] split_fault_q;
+  round_t [NUM_TILES-1:0] split_fault_round_q;
 
   // Route the held raw event; seam events go to the merge unit in variant A
   logic event_alloc;
@@ -242,16 +245,10 @@ module psc_frame_intake
 
   assign event_repeat = (repeat_hit != '0);
 
-  // Stall the port only for a full park queue, which the ring rule excludes, or when an erased
-  // split round finds the fault register full
+  // Log an erased split round; a repeated split round of an erased one has logged its record
+  // already
   assign split_quiet = merge_intake_split_quiet_i;
-  assign event_stall = ((event_alloc || event_readout) && !event_repeat &&
-      park_full[event_q.tile]) ||
-      (event_split && event_q.erased && !split_quiet && outcome_intake_fault_busy_i);
-
-  // A repeated split round of an erased one has logged its record already
-  assign split_fault = event_split && event_q.erased && !split_quiet &&
-      !outcome_intake_fault_busy_i;
+  assign split_fault = event_split && event_q.erased && !split_quiet;
 
   // Decode the inputs of each tile
   logic [NUM_TILES-1:0] alloc_now;
@@ -274,8 +271,8 @@ module psc_frame_intake
     logic end_event;
     logic patch_open;
 
-    assign alloc_event = event_alloc && !event_stall && !event_repeat && event_tile[t];
-    assign readout_event = event_readout && !event_stall && !event_repeat && event_tile[t];
+    assign alloc_event = event_alloc && !event_repeat && event_tile[t];
+    assign readout_event = event_readout && !event_repeat && event_tile[t];
 
     // Classify the oldest parked event
     assign head_alloc[t] = !park_empty[t] && park_head[t].alloc;
@@ -419,7 +416,6 @@ module psc_frame_intake
     );
 
     assign park_hold[t] = park_replace[t];
-    assign park_full[t] = (park_count[t] == $bits(park_count[t])'(FRAME_PARK_DEPTH));
     assign intake_outcome_alloc_fault_round_o[t] = alloc_refault_q[t] ? alloc_round_q[t] :
         park_head[t].round;
 
@@ -468,6 +464,21 @@ module psc_frame_intake
       end
     end
 
+    // Keep an erased split round of the tile until its record is logged
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        split_fault_q[t] <= 1'b0;
+        split_fault_round_q[t] <= '0;
+      end else begin
+        if (split_fault && event_tile[t]) begin
+          split_fault_q[t] <= 1'b1;
+          split_fault_round_q[t] <= event_q.round;
+        end else if (outcome_intake_split_fault_grant_i[t]) begin
+          split_fault_q[t] <= 1'b0;
+        end
+      end
+    end
+
     assign intake_outcome_readout_o[t] = '{
             valid: readout_valid_q[t],
             parity: readout_parity_q[t],
@@ -485,9 +496,10 @@ module psc_frame_intake
   assign intake_merge_end_o = end_q;
   assign intake_state_end_hit_o = end_hit;
   assign intake_merge_event_o = event_q;
-  assign intake_merge_start_valid_o = event_start && !event_stall;
-  assign intake_merge_split_valid_o = event_split && !event_stall;
-  assign intake_outcome_split_fault_o = split_fault;
+  assign intake_merge_start_valid_o = event_start;
+  assign intake_merge_split_valid_o = event_split;
+  assign intake_outcome_split_fault_request_o = split_fault_q;
+  assign intake_outcome_split_fault_round_o = split_fault_round_q;
   assign intake_state_alloc_o = alloc_hit;
   assign intake_state_realloc_info_o = '{
           round: event_q.round,
@@ -497,6 +509,7 @@ module psc_frame_intake
       };
   assign intake_outcome_alloc_fault_request_o = alloc_fault_request;
   assign intake_frame_live_o = live_q;
+  assign intake_frame_alloc_round_o = alloc_round_q;
   assign intake_outcome_final_done_o = final_done_q;
   assign intake_outcome_committed_o = committed_q;
 

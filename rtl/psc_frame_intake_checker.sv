@@ -38,16 +38,18 @@ module psc_frame_intake_checker
     input frame_park_t [NUM_TILES-1:0] park_head,
     input logic                        park_alloc,
     input tile_t                       event_tile,
-    input logic                        event_split_erased,
-    input logic                        outcome_intake_fault_busy_i,
-    input logic        [NUM_TILES-1:0] park_full,
+    input logic        [NUM_TILES-1:0][$clog2(FRAME_PARK_DEPTH+1)-1:0] park_count,
+    input logic        [NUM_TILES-1:0] park_empty,
     input logic        [NUM_TILES-1:0] park_push,
     input logic        [NUM_TILES-1:0] park_pop,
     input logic        [NUM_TILES-1:0] head_alloc,
     input logic        [NUM_TILES-1:0] head_readout,
     input logic        [NUM_TILES-1:0] alloc_fault_request,
     input round_t      [NUM_TILES-1:0] readout_round_q,
-    input logic                        event_stall,
+    input round_t                      park_round,
+    input logic                        split_fault,
+    input logic        [NUM_TILES-1:0] split_fault_q,
+    input logic        [NUM_TILES-1:0] outcome_intake_split_fault_grant_i,
 
     // Repeated events
     input logic                         event_valid_q,
@@ -172,11 +174,24 @@ module psc_frame_intake_checker
   // Parked events: never pushed into a full queue, released in order, each ALLOC for the patch
   // after the held readout and each READOUT after it
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_pending
+    logic park_full;
+
+    assign park_full = (park_count[t] == $bits(park_count[t])'(FRAME_PARK_DEPTH));
+
     assert_alloc_idle :
     assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |-> !live_q[t]);
 
+    // The ring bounds the backlog, so a queue never fills and the port never waits
     assert_park_room :
-    assert property (@(posedge clk_i) disable iff (checks_off) park_push[t] |-> !park_full[t]);
+    assert property (@(posedge clk_i) disable iff (checks_off) park_push[t] |-> !park_full);
+
+    // A pushed round and the head's lie less than half the short round range apart, so the
+    // queue extends the head's round without error
+    assert_park_span :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      park_push[t] && !park_empty[t] |-> round_after(
+        park_round, park_head[t].round
+    ) && ((park_round - park_head[t].round) < round_t'(2 ** (FRAME_PARK_ROUND_W - 1))));
 
     assert_park_pop_held :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -249,13 +264,19 @@ module psc_frame_intake_checker
   cover_end_park :
   cover property (@(posedge clk_i) disable iff (checks_off) end_park != '0);
 
-  // The port waits only for the full park queue of the event's tile or for the fault register
-  assert_stall_cause :
+  // The event port never waits after the sweep
+  assert_event_ready :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    event_stall |-> park_full[event_tile] || (event_split_erased && outcome_intake_fault_busy_i));
+    init_done_i && $past(init_done_i) |-> frame_build_event_ready_o);
 
-  cover_event_stall :
-  cover property (@(posedge clk_i) disable iff (checks_off) event_stall);
+  // An owner's erased split round is logged before its next one arrives; its splits lie at
+  // least two rounds apart
+  assert_split_fault_room :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    split_fault |-> !split_fault_q[event_tile] || outcome_intake_split_fault_grant_i[event_tile]);
+
+  cover_split_fault :
+  cover property (@(posedge clk_i) disable iff (checks_off) split_fault);
 
   // Tell a repeated ALLOC or READOUT by a round not after the newest one of its tile and kind
   logic [NUM_TILES-1:0][1:0] kind_seen_q;
@@ -295,7 +316,7 @@ module psc_frame_intake_checker
   // A repeated event always finds its earlier one, in one place, and a first one never does
   assert_repeat_found :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    event_valid_q && expect_repeat_q |-> event_repeat && !event_stall && (park_push == '0));
+    event_valid_q && expect_repeat_q |-> event_repeat && (park_push == '0));
 
   assert_repeat_only :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -404,16 +425,18 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .park_head(park_head),
     .park_alloc(park_word.alloc),
     .event_tile(event_q.tile),
-    .event_split_erased((event_q.kind == RAW_SEAM_SPLIT) && event_q.erased),
-    .outcome_intake_fault_busy_i(outcome_intake_fault_busy_i),
-    .park_full(park_full),
+    .park_count(park_count),
+    .park_empty(park_empty),
     .park_push(park_push),
     .park_pop(park_pop),
     .head_alloc(head_alloc),
     .head_readout(head_readout),
     .alloc_fault_request(alloc_fault_request),
     .readout_round_q(readout_round_q),
-    .event_stall(event_stall),
+    .park_round(park_word.round),
+    .split_fault(split_fault),
+    .split_fault_q(split_fault_q),
+    .outcome_intake_split_fault_grant_i(outcome_intake_split_fault_grant_i),
     .event_valid_q(event_valid_q),
     .event_repeat(event_repeat),
     .park_hold(park_hold),

@@ -34,8 +34,11 @@ module psc_frame_merge
     input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_high_i,
     input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_offset_i,
 
-    // Tiles whose ALLOC takes effect
-    input logic [NUM_TILES-1:0] frame_merge_alloc_i,
+    // Tiles whose ALLOC takes effect, and the allocation round of each live patch
+    input logic   [NUM_TILES-1:0] frame_merge_alloc_i,
+    input round_t [NUM_TILES-1:0] frame_merge_alloc_round_i,
+    input logic   [NUM_TILES-1:0] frame_merge_live_i,
+    input round_t [NUM_TILES-1:0] frame_merge_live_round_i,
 
     // Aborted tile windows, and the frame terms of their tiles by measured graph
     input logic                    frame_merge_end_valid_i,
@@ -286,9 +289,23 @@ module psc_frame_merge
         (owner_q[s] == seam_q.owner) && (start_q[s] == seam_q.merge_start);
   end
 
-  // Last merge of each tile whose split round has been built, kept after its record retires
-  // for a tile window that ends late with a round in S - 1 to E + 1
+  // Retire one record a cycle; its result slot is freed a cycle later at most
+  slot_mask_t retire_ready;
+  slot_mask_t retire;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_retire
+    assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s];
+  end
+
+  assign retire = lowest_slot(retire_ready);
+
+  // Last retired merge of each tile, kept for a tile window of the merge's patch that ends late
+  // with a round in S - 1 to E + 1. It is written only when its record retires, after both
+  // tiles have sampled their frames at S, so a split of a later patch never replaces it while
+  // a window of the merge's own patch can still end. An ALLOC after E drops it on that tile, and
+  // on the partner only the partner's mark
   logic [NUM_TILES-1:0] tail_valid_q;
+  logic [NUM_TILES-1:0] tail_partner_valid_q;
   tile_t [NUM_TILES-1:0] tail_partner_q;
   round_t [NUM_TILES-1:0] tail_start_q;
   round_t [NUM_TILES-1:0] tail_split_q;
@@ -299,14 +316,12 @@ module psc_frame_merge
   round_t tail_split;
 
   always_comb begin
-    tail_write   = 1'b0;
     tail_owner   = '0;
     tail_partner = '0;
     tail_start   = '0;
     tail_split   = '0;
     for (int s = 0; s < Slots; s++) begin
-      if (split_hit[s]) begin
-        tail_write   = 1'b1;
+      if (retire[s]) begin
         tail_owner   = tail_owner | owner_q[s];
         tail_partner = tail_partner | partner_q[s];
         tail_start   = tail_start | start_q[s];
@@ -315,24 +330,58 @@ module psc_frame_merge
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_valid_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)))) begin
-          tail_valid_q[t] <= 1'b1;
-        end else if (frame_merge_alloc_i[t] || frame_merge_alloc_i[tail_partner_q[t]]) begin
-          tail_valid_q[t] <= 1'b0;
-        end
+  assign tail_write = (retire != '0);
+
+  // A tile has moved on from the merge once its live patch started after E
+  logic [NUM_TILES-1:0] tail_moved;
+  logic [NUM_TILES-1:0] tail_take;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
+    logic tail_named;
+    tile_t other;
+    logic written_valid;
+    logic written_partner_valid;
+    tile_t next_partner;
+    round_t next_split;
+    logic alloc_drop;
+    logic partner_drop;
+
+    assign tail_moved[t] = frame_merge_live_i[t] && round_after(
+        frame_merge_live_round_i[t], tail_split
+    );
+
+    // Keep the merge with the later split round
+    assign tail_named = tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)));
+    assign tail_take[t] = tail_named &&
+        (!tail_valid_q[t] || round_after(tail_split, tail_split_q[t]));
+    assign other = (tail_owner == tile_t'(t)) ? tail_partner : tail_owner;
+
+    assign written_valid = tail_take[t] ? !tail_moved[t] : tail_valid_q[t];
+    assign written_partner_valid = tail_take[t] ? !tail_moved[other] : tail_partner_valid_q[t];
+    assign next_partner = tail_take[t] ? other : tail_partner_q[t];
+    assign next_split = tail_take[t] ? tail_split : tail_split_q[t];
+
+    // Drop the tail of a tile or its partner whose next patch starts after E
+    assign alloc_drop = frame_merge_alloc_i[t] && round_after(
+        frame_merge_alloc_round_i[t], next_split
+    );
+    assign partner_drop = frame_merge_alloc_i[next_partner] && round_after(
+        frame_merge_alloc_round_i[next_partner], next_split
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tail_valid_q[t] <= 1'b0;
+        tail_partner_valid_q[t] <= 1'b0;
+      end else begin
+        tail_valid_q[t] <= written_valid && !alloc_drop;
+        tail_partner_valid_q[t] <= written_partner_valid && !partner_drop;
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < NUM_TILES; t++) begin
-      if (tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)))) begin
-        tail_partner_q[t] <= (tail_owner == tile_t'(t)) ? tail_partner : tail_owner;
+    always_ff @(posedge clk_i) begin
+      if (tail_take[t]) begin
+        tail_partner_q[t] <= other;
         tail_start_q[t]   <= tail_start;
         tail_split_q[t]   <= tail_split;
       end
@@ -374,7 +423,9 @@ module psc_frame_merge
     end
     if (end_tail_lost) begin
       merge_frame_lost_o[frame_merge_end_tile_i] = 1'b1;
-      merge_frame_lost_o[end_tail_partner] = 1'b1;
+      if (tail_partner_valid_q[frame_merge_end_tile_i]) begin
+        merge_frame_lost_o[end_tail_partner] = 1'b1;
+      end
     end
   end
 
@@ -512,7 +563,6 @@ module psc_frame_merge
   slot_mask_t split_clear;
   slot_mask_t form;
   slot_mask_t form_untrusted;
-  slot_mask_t retire;
 
   for (genvar s = 0; s < Slots; s++) begin : g_form
     assign split_clear[s] = (split_wait_q[s] == '0);
@@ -520,7 +570,6 @@ module psc_frame_merge
         seam_done_q[s] && split_clear[s];
     assign form_untrusted[s] = untrusted_q[s] || aborted_q[s] ||
         frame_merge_untrusted_i[owner_q[s]] || frame_merge_untrusted_i[partner_q[s]];
-    assign retire[s] = active_q[s] && formed_q[s] && folded_q[s];
   end
 
   assign merge_queue_split_clear_o = split_clear;

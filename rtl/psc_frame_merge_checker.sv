@@ -56,6 +56,10 @@ module psc_frame_merge_checker
     input logic                          tail_write,
     input tile_t                         tail_owner,
     input tile_t                         tail_partner,
+    input round_t                        tail_split,
+    input logic   [NUM_TILES-1:0]        tail_take,
+    input logic   [NUM_TILES-1:0]        tail_valid_q,
+    input round_t [NUM_TILES-1:0]        tail_split_q,
     input logic  [RESULT_SLOTS-1:0]      end_lost,
     input logic                          end_tail_lost
 );
@@ -160,11 +164,26 @@ module psc_frame_merge_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     fold_valid && ((fold_mask & aborted_q) != '0) |-> !fold_value && (fold_closure == '0));
 
-  // Both tiles of a merge are live at its split round, so no ALLOC takes effect on them then
-  assert_tail_live :
+  // A tail comes from one retiring record of two tiles, and it never replaces the tail of a
+  // later merge, so a tile window of an earlier patch always finds its own merge
+  assert_retire_one :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(retire));
+
+  assert_tail_write :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    tail_write |-> !frame_merge_alloc_i[tail_owner] && !frame_merge_alloc_i[tail_partner] &&
+    tail_write |-> ((retire & active_q & formed_q & folded_q) == retire) &&
         (tail_owner != tail_partner));
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
+    assert_tail_later :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      tail_take[t] && tail_valid_q[t] |-> round_after(tail_split, tail_split_q[t]));
+
+    // A tail of a tile is kept until that tile starts a patch after the merge
+    assert_tail_kept :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      tail_valid_q[t] && !frame_merge_alloc_i[t] && !tail_take[t] |=> tail_valid_q[t]);
+  end
 
   // Cover a merge outcome, a fold and a record retiring
   cover_form :
@@ -336,6 +355,10 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .tail_write(tail_write),
     .tail_owner(tail_owner),
     .tail_partner(tail_partner),
+    .tail_split(tail_split),
+    .tail_take(tail_take),
+    .tail_valid_q(tail_valid_q),
+    .tail_split_q(tail_split_q),
     .end_lost(end_lost),
     .end_tail_lost(end_tail_lost)
 );

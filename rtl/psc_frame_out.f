@@ -1,6 +1,7 @@
 // Frame and outcome unit
 -F psc_common.f
 psc_frame_pkg.sv
+psc_reg_fifo_core.sv
 psc_reg_fifo.sv
 psc_result_queue.sv
 psc_frame_park.sv

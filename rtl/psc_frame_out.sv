@@ -67,9 +67,10 @@ module psc_frame_out
   raw_event_t event_word;
   logic start_valid;
   logic split_valid;
-  logic split_fault;
-  logic fault_busy;
   logic split_quiet;
+  logic [NUM_TILES-1:0] split_fault_request;
+  round_t [NUM_TILES-1:0] split_fault_round;
+  logic [NUM_TILES-1:0] split_fault_grant;
   logic [NUM_TILES-1:0] alloc_hit;
   frame_alloc_t [NUM_TILES-1:0] alloc_info;
   logic [NUM_TILES-1:0] realloc;
@@ -78,6 +79,7 @@ module psc_frame_out
   round_t [NUM_TILES-1:0] alloc_fault_round;
   logic [NUM_TILES-1:0] alloc_fault_grant;
   logic [NUM_TILES-1:0] live;
+  round_t [NUM_TILES-1:0] live_round;
   logic [NUM_TILES-1:0] final_done;
   round_t [NUM_TILES-1:0] committed;
   frame_readout_t [NUM_TILES-1:0] readout;
@@ -110,9 +112,10 @@ module psc_frame_out
       .intake_merge_event_o(event_word),
       .intake_merge_start_valid_o(start_valid),
       .intake_merge_split_valid_o(split_valid),
-      .intake_outcome_split_fault_o(split_fault),
-      .outcome_intake_fault_busy_i(fault_busy),
       .merge_intake_split_quiet_i(split_quiet),
+      .intake_outcome_split_fault_request_o(split_fault_request),
+      .intake_outcome_split_fault_round_o(split_fault_round),
+      .outcome_intake_split_fault_grant_i(split_fault_grant),
       .intake_state_alloc_o(alloc_hit),
       .intake_state_alloc_info_o(alloc_info),
       .intake_state_realloc_o(realloc),
@@ -121,6 +124,7 @@ module psc_frame_out
       .intake_outcome_alloc_fault_round_o(alloc_fault_round),
       .outcome_intake_alloc_fault_grant_i(alloc_fault_grant),
       .intake_frame_live_o(live),
+      .intake_frame_alloc_round_o(live_round),
       .intake_outcome_final_done_o(final_done),
       .intake_outcome_committed_o(committed),
       .intake_outcome_readout_o(readout),
@@ -195,9 +199,9 @@ module psc_frame_out
       .intake_outcome_committed_i(committed),
       .intake_outcome_readout_i(readout),
       .outcome_intake_form_o(form),
-      .intake_outcome_split_fault_i(split_fault),
-      .intake_outcome_event_i(event_word),
-      .outcome_intake_fault_busy_o(fault_busy),
+      .intake_outcome_split_fault_request_i(split_fault_request),
+      .intake_outcome_split_fault_round_i(split_fault_round),
+      .outcome_intake_split_fault_grant_o(split_fault_grant),
       .intake_outcome_alloc_fault_request_i(alloc_fault_request),
       .intake_outcome_alloc_fault_round_i(alloc_fault_round),
       .outcome_intake_alloc_fault_grant_o(alloc_fault_grant),
@@ -227,6 +231,13 @@ module psc_frame_out
     // Take every seam result; the merge unit registers it
     assign frame_sched_seam_ready_o = run;
 
+    // Allocation round of each tile whose ALLOC takes effect
+    round_t [NUM_TILES-1:0] alloc_round;
+
+    for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc_round
+      assign alloc_round[t] = alloc_info[t].round;
+    end
+
     psc_frame_merge u_merge (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -251,6 +262,9 @@ module psc_frame_out
         .frame_merge_seg_high_i(segment_high),
         .frame_merge_seg_offset_i(segment_offset),
         .frame_merge_alloc_i(alloc_hit),
+        .frame_merge_alloc_round_i(alloc_round),
+        .frame_merge_live_i(live),
+        .frame_merge_live_round_i(live_round),
         .frame_merge_end_valid_i(end_valid),
         .frame_merge_end_tile_i(window_end.tile),
         .frame_merge_end_first_i(window_end.first_round),
@@ -308,7 +322,8 @@ module psc_frame_out
       segment_offset,
       end_valid,
       window_end,
-      event_word.closure,
+      event_word,
+      live_round,
       frame_high,
       offset
     };

@@ -29,12 +29,12 @@ module psc_frame_outcome
     output logic           [NUM_TILES-1:0] outcome_intake_form_o,
 
     // Erased split rounds and allocations
-    input  logic                       intake_outcome_split_fault_i,
-    input  raw_event_t                 intake_outcome_event_i,
-    output logic                       outcome_intake_fault_busy_o,
-    input  logic       [NUM_TILES-1:0] intake_outcome_alloc_fault_request_i,
-    input  round_t     [NUM_TILES-1:0] intake_outcome_alloc_fault_round_i,
-    output logic       [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_o,
+    input  logic   [NUM_TILES-1:0] intake_outcome_split_fault_request_i,
+    input  round_t [NUM_TILES-1:0] intake_outcome_split_fault_round_i,
+    output logic   [NUM_TILES-1:0] outcome_intake_split_fault_grant_o,
+    input  logic   [NUM_TILES-1:0] intake_outcome_alloc_fault_request_i,
+    input  round_t [NUM_TILES-1:0] intake_outcome_alloc_fault_round_i,
+    output logic   [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_o,
 
     // Frames
     input logic [NUM_TILES-1:0] state_outcome_frame_x_i,
@@ -86,16 +86,21 @@ module psc_frame_outcome
   assign form_ready  = intake_outcome_final_done_i & readout_valid & head_valid;
   assign form_erased = form_ready & readout_erased;
 
-  // Grant the fault record to an erased split round, else to the lowest erased allocation, else
-  // to the lowest erased readout, while the record register is empty
+  // Grant the fault record to the lowest erased split round, else to the lowest erased
+  // allocation, else to the lowest erased readout, while the record register is empty
+  logic [NUM_TILES-1:0] split_request;
+  logic [NUM_TILES-1:0] split_grant;
   logic [NUM_TILES-1:0] alloc_request;
   logic [NUM_TILES-1:0] alloc_grant;
 
+  assign split_request = intake_outcome_split_fault_request_i;
   assign alloc_request = intake_outcome_alloc_fault_request_i;
-  assign alloc_grant = (fault_valid_q || intake_outcome_split_fault_i) ? '0 :
+  assign split_grant = fault_valid_q ? '0 : (split_request & ~(split_request - NUM_TILES'(1)));
+  assign alloc_grant = (fault_valid_q || (split_request != '0)) ? '0 :
       (alloc_request & ~(alloc_request - NUM_TILES'(1)));
-  assign erased_grant = (fault_valid_q || intake_outcome_split_fault_i || (alloc_request != '0)) ?
+  assign erased_grant = (fault_valid_q || (split_request != '0) || (alloc_request != '0)) ?
       '0 : (form_erased & ~(form_erased - NUM_TILES'(1)));
+  assign outcome_intake_split_fault_grant_o = split_grant;
   assign outcome_intake_alloc_fault_grant_o = alloc_grant;
 
   assign form = (form_ready & ~form_erased) | erased_grant;
@@ -113,14 +118,19 @@ module psc_frame_outcome
 
   // Log an erased split round of the seam owner, an erased allocation or an erased readout
   tile_t grant_tile;
+  tile_t split_tile;
   tile_t alloc_tile;
 
   always_comb begin
     grant_tile = '0;
+    split_tile = '0;
     alloc_tile = '0;
     for (int t = 0; t < NUM_TILES; t++) begin
       if (erased_grant[t]) begin
         grant_tile = tile_t'(t);
+      end
+      if (split_grant[t]) begin
+        split_tile = tile_t'(t);
       end
       if (alloc_grant[t]) begin
         alloc_tile = tile_t'(t);
@@ -133,11 +143,11 @@ module psc_frame_outcome
       fault_valid_q <= 1'b0;
       fault_q <= '0;
     end else begin
-      if (intake_outcome_split_fault_i) begin
+      if (split_grant != '0) begin
         fault_valid_q <= 1'b1;
         fault_q.kind  <= FAULT_SPLIT_ERASED;
-        fault_q.tile  <= TILE_FIELD_W'(intake_outcome_event_i.tile);
-        fault_q.round <= intake_outcome_event_i.round;
+        fault_q.tile  <= TILE_FIELD_W'(split_tile);
+        fault_q.round <= intake_outcome_split_fault_round_i[split_tile];
       end else if (alloc_grant != '0) begin
         fault_valid_q <= 1'b1;
         fault_q.kind  <= FAULT_ALLOC_ERASED;
@@ -154,7 +164,6 @@ module psc_frame_outcome
     end
   end
 
-  assign outcome_intake_fault_busy_o = fault_valid_q;
   assign frame_health_fault_valid_o = fault_valid_q;
   assign frame_health_fault_o = fault_q;
 
@@ -277,12 +286,7 @@ module psc_frame_outcome
   assign unused_inputs = ^{
     cmd_frame_cmd_i.distance,
     cmd_frame_cmd_i.reserved,
-    cmd_frame_cmd_i.length,
-    intake_outcome_event_i.kind,
-    intake_outcome_event_i.basis,
-    intake_outcome_event_i.erased,
-    intake_outcome_event_i.parity,
-    intake_outcome_event_i.closure
+    cmd_frame_cmd_i.length
   };
 
 endmodule

@@ -4,7 +4,6 @@ module psc_frame_park
   import psc_pkg::*;
   import psc_frame_pkg::*;
 #(
-    localparam int unsigned PtrW   = $clog2(FRAME_PARK_DEPTH),
     localparam int unsigned CountW = $clog2(FRAME_PARK_DEPTH + 1)
 ) (
     input logic clk_i,
@@ -24,74 +23,84 @@ module psc_frame_park
     output logic        replace_hit_o
 );
 
-  frame_park_t [FRAME_PARK_DEPTH-1:0] slots_q;
-  logic [FRAME_PARK_DEPTH-1:0] full_q;
-  logic [PtrW-1:0] read_ptr_q;
-  logic [PtrW-1:0] write_ptr_q;
-  logic [CountW-1:0] count_q;
-
-  // Move the pointers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_ptr_q <= '0;
-      write_ptr_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (push_i) begin
-        write_ptr_q <= (write_ptr_q == PtrW'(FRAME_PARK_DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
-      end
-      if (pop_i) begin
-        read_ptr_q <= (read_ptr_q == PtrW'(FRAME_PARK_DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
-      end
-      count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
-    end
-  end
-
-  // Mark the held slots
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q <= '0;
-    end else begin
-      for (int s = 0; s < FRAME_PARK_DEPTH; s++) begin
-        if (push_i && (write_ptr_q == PtrW'(s))) begin
-          full_q[s] <= 1'b1;
-        end else if (pop_i && (read_ptr_q == PtrW'(s))) begin
-          full_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Find the held event of the same kind and round
+  frame_park_entry_t push_entry;
+  frame_park_entry_t head_entry;
+  frame_park_entry_t [FRAME_PARK_DEPTH-1:0] entries;
+  logic [FRAME_PARK_DEPTH-1:0] held;
   logic [FRAME_PARK_DEPTH-1:0] replace_match;
+  frame_park_entry_t [FRAME_PARK_DEPTH-1:0] replace_entry;
 
+  assign push_entry = '{
+          alloc: data_i.alloc,
+          round: data_i.round[FRAME_PARK_ROUND_W-1:0],
+          basis: data_i.basis,
+          erased: data_i.erased,
+          parity: data_i.parity
+      };
+
+  // Find the held event of the same kind and round. Every parked round lies within 64 of the
+  // newest, so the low bits tell them apart
   for (genvar s = 0; s < FRAME_PARK_DEPTH; s++) begin : g_match
-    assign replace_match[s] = replace_valid_i && full_q[s] &&
-        (slots_q[s].alloc == replace_i.alloc) && (slots_q[s].round == replace_i.round);
+    assign replace_match[s] = replace_valid_i && held[s] &&
+        (entries[s].alloc == replace_i.alloc) &&
+        (entries[s].round == replace_i.round[FRAME_PARK_ROUND_W-1:0]);
+
+    // Keep the erased flag of an erased event, because a rebuild only erases rounds
+    always_comb begin
+      replace_entry[s] = entries[s];
+      replace_entry[s].erased = entries[s].erased || replace_i.erased;
+      replace_entry[s].parity = replace_i.parity;
+    end
   end
 
   assign replace_hit_o = (replace_match != '0);
 
-  // Store a pushed word, or the new values of a repeated one. An erased event stays erased,
-  // because a rebuild only erases rounds
-  for (genvar s = 0; s < FRAME_PARK_DEPTH; s++) begin : g_slot
-    always_ff @(posedge clk_i) begin
-      if (push_i && (write_ptr_q == PtrW'(s))) begin
-        slots_q[s] <= data_i;
-      end else if (replace_match[s]) begin
-        slots_q[s].erased <= slots_q[s].erased || replace_i.erased;
-        slots_q[s].parity <= replace_i.parity;
-      end
+  psc_reg_fifo_core #(
+      .DATA_W($bits(frame_park_entry_t)),
+      .DEPTH (FRAME_PARK_DEPTH)
+  ) u_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_i(push_i),
+      .data_i(push_entry),
+      .pop_i(pop_i),
+      .data_o(head_entry),
+      .empty_o(empty_o),
+      .count_o(count_o),
+      .replace_i(replace_match),
+      .replace_data_i(replace_entry),
+      .slots_o(entries),
+      .held_o(held)
+  );
+
+  // Keep the full round of the newest pushed event
+  round_t newest_round_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_round_q <= '0;
+    end else if (push_i) begin
+      newest_round_q <= data_i.round;
     end
   end
 
-  assign data_o  = slots_q[read_ptr_q];
-  assign empty_o = (count_q == '0);
-  assign count_o = count_q;
+  // Extend the head's round against the newest one
+  park_round_t head_behind;
+
+  assign head_behind = newest_round_q[FRAME_PARK_ROUND_W-1:0] - head_entry.round;
+
+  assign data_o = '{
+          alloc: head_entry.alloc,
+          round: newest_round_q - round_t'(head_behind),
+          basis: head_entry.basis,
+          erased: head_entry.erased,
+          parity: head_entry.parity
+      };
 
   // The repeated event carries the basis of the earlier one
-  logic unused_basis;
+  logic unused_replace;
 
-  assign unused_basis = ^replace_i.basis;
+  assign unused_replace = ^{replace_i.basis, replace_i.round[ROUND_W-1:FRAME_PARK_ROUND_W]};
 
 endmodule

@@ -11,10 +11,10 @@ package psc_frame_pkg;
     logic [NUM_GRAPHS-1:0] parity;
   } frame_alloc_t;
 
-  // Parked ALLOC or READOUT event of a tile. A tile's final window ends by its hard deadline, and
-  // until then the builder builds at most HARD + AHEAD_ROUNDS + 1 later rounds of the tile, at
-  // most 32 under the ring rule, with one such event a round at most
-  localparam int unsigned FRAME_PARK_DEPTH = 32;
+  // Parked ALLOC or READOUT event of a tile. The ring keeps the builder within 63 rounds after
+  // the readout round of the tile's oldest unformed patch (see the park bound in the
+  // architecture), with one such event a round at most
+  localparam int unsigned FRAME_PARK_DEPTH = 64;
 
   typedef struct packed {
     logic alloc;
@@ -23,6 +23,19 @@ package psc_frame_pkg;
     logic erased;
     logic [NUM_GRAPHS-1:0] parity;
   } frame_park_t;
+
+  // Parked entries keep the low round bits, which the queue extends against its newest round
+  localparam int unsigned FRAME_PARK_ROUND_W = 8;
+
+  typedef logic [FRAME_PARK_ROUND_W-1:0] park_round_t;
+
+  typedef struct packed {
+    logic alloc;
+    park_round_t round;
+    basis_e basis;
+    logic erased;
+    logic [NUM_GRAPHS-1:0] parity;
+  } frame_park_entry_t;
 
   // Readout event held for the tile's next outcome
   typedef struct packed {

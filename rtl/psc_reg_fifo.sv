@@ -3,7 +3,6 @@
 module psc_reg_fifo #(
     parameter  int unsigned DATA_W = 8,
     parameter  int unsigned DEPTH  = 8,
-    localparam int unsigned PtrW   = $clog2(DEPTH),
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input  logic              clk_i,
@@ -17,41 +16,31 @@ module psc_reg_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  logic [DEPTH-1:0][DATA_W-1:0] slots_q;
-  logic [PtrW-1:0] read_ptr_q;
-  logic [PtrW-1:0] write_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [DEPTH-1:0][DATA_W-1:0] slots;
+  logic [DEPTH-1:0] held;
 
-  // Move the pointers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_ptr_q <= '0;
-      write_ptr_q <= '0;
-      count_q <= '0;
-    end else if (clear_i) begin
-      read_ptr_q <= '0;
-      write_ptr_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (push_i) begin
-        write_ptr_q <= (write_ptr_q == PtrW'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
-      end
-      if (pop_i) begin
-        read_ptr_q <= (read_ptr_q == PtrW'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
-      end
-      count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
-    end
-  end
+  psc_reg_fifo_core #(
+      .DATA_W(DATA_W),
+      .DEPTH (DEPTH)
+  ) u_core (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(clear_i),
+      .push_i(push_i),
+      .data_i(data_i),
+      .pop_i(pop_i),
+      .data_o(data_o),
+      .empty_o(empty_o),
+      .count_o(count_o),
+      .replace_i('0),
+      .replace_data_i('0),
+      .slots_o(slots),
+      .held_o(held)
+  );
 
-  // Store a pushed word
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      slots_q[write_ptr_q] <= data_i;
-    end
-  end
+  // Only the head is read
+  logic unused_slots;
 
-  assign data_o  = slots_q[read_ptr_q];
-  assign empty_o = (count_q == '0);
-  assign count_o = count_q;
+  assign unused_slots = ^{slots, held};
 
 endmodule

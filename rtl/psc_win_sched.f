@@ -5,6 +5,7 @@ psc_sched_span.sv
 psc_sched_cover.sv
 psc_sched_rebuild_arb.sv
 psc_sched_tile.sv
+psc_reg_fifo_core.sv
 psc_reg_fifo.sv
 psc_sched_events.sv
 psc_seam_rebuild.sv
