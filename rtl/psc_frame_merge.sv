@@ -40,6 +40,10 @@ module psc_frame_merge
     input logic   [NUM_TILES-1:0] frame_merge_live_i,
     input round_t [NUM_TILES-1:0] frame_merge_live_round_i,
 
+    // Readout events held for the live patches
+    input logic   [NUM_TILES-1:0] frame_merge_readout_valid_i,
+    input round_t [NUM_TILES-1:0] frame_merge_readout_round_i,
+
     // Aborted tile windows, and the frame terms of their tiles by measured graph
     input logic                    frame_merge_end_valid_i,
     input tile_t                   frame_merge_end_tile_i,
@@ -289,12 +293,14 @@ module psc_frame_merge
         (owner_q[s] == seam_q.owner) && (start_q[s] == seam_q.merge_start);
   end
 
-  // Retire one record a cycle; its result slot is freed a cycle later at most
+  // Retire one record a cycle, once every lost mark has reached its patch; its result slot is
+  // freed a cycle later at most
+  logic [Slots-1:0][1:0] lost_wait_q;
   slot_mask_t retire_ready;
   slot_mask_t retire;
 
   for (genvar s = 0; s < Slots; s++) begin : g_retire
-    assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s];
+    assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s] && (lost_wait_q[s] == '0);
   end
 
   assign retire = lowest_slot(retire_ready);
@@ -411,14 +417,64 @@ module psc_frame_merge
       tail_start_q[frame_merge_end_tile_i] - round_t'(1), frame_merge_end_round_i
   );
 
+  // A side of a merge is ahead while its tile's live patch ended before S, or no patch is live:
+  // the merge belongs to a later patch of the tile, which has not started
+  logic [Slots-1:0][1:0] side_ahead;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_ahead
+    for (genvar k = 0; k < 2; k++) begin : g_side
+      tile_t side_tile;
+
+      assign side_tile = (k == SideOwner) ? owner_q[s] : partner_q[s];
+      assign side_ahead[s][k] = !frame_merge_live_i[side_tile] ||
+          (frame_merge_readout_valid_i[side_tile] && !round_after(
+          frame_merge_readout_round_i[side_tile], start_q[s]
+      ));
+    end
+  end
+
   // Mark both tiles when the seam readouts, a seam window or the crossings of a tile window
-  // are lost, as soon as it is known
+  // are lost, as soon as it is known. A side that is ahead keeps the mark until the merge's
+  // patch has started on its tile, so that it never marks an earlier patch, whose start would
+  // then clear the mark of the later one
+  slot_mask_t record_lost;
+  logic [Slots-1:0][1:0] lost_mark;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_lost
+    assign record_lost[s] = ((split_hit[s] || split_change[s]) && frame_merge_event_i.erased) ||
+        (seam_hit[s] && seam_q.aborted) || end_lost[s];
+
+    for (genvar k = 0; k < 2; k++) begin : g_side
+      assign lost_mark[s][k] = (record_lost[s] || lost_wait_q[s][k]) && !side_ahead[s][k];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (check_hit[s] && frame_merge_check_merge_i) begin
+            lost_wait_q[s][k] <= 1'b0;
+          end else if (record_lost[s] && side_ahead[s][k]) begin
+            lost_wait_q[s][k] <= 1'b1;
+          end else if (!side_ahead[s][k]) begin
+            lost_wait_q[s][k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     merge_frame_lost_o = '0;
     for (int s = 0; s < Slots; s++) begin
-      if (((split_hit[s] || split_change[s]) && frame_merge_event_i.erased) ||
-          (seam_hit[s] && seam_q.aborted) || end_lost[s]) begin
-        merge_frame_lost_o = merge_frame_lost_o | tiles_q[s];
+      if (lost_mark[s][SideOwner]) begin
+        merge_frame_lost_o[owner_q[s]] = 1'b1;
+      end
+      if (lost_mark[s][SidePartner]) begin
+        merge_frame_lost_o[partner_q[s]] = 1'b1;
       end
     end
     if (end_tail_lost) begin

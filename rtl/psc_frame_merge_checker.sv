@@ -61,6 +61,11 @@ module psc_frame_merge_checker
     input logic   [NUM_TILES-1:0]        tail_valid_q,
     input round_t [NUM_TILES-1:0]        tail_split_q,
     input logic  [RESULT_SLOTS-1:0]      end_lost,
+    input logic  [RESULT_SLOTS-1:0]      match_mask_q,
+    input tile_t                         match_tile_q,
+    input tile_t [RESULT_SLOTS-1:0]      owner_q,
+    input logic  [RESULT_SLOTS-1:0][1:0] side_ahead,
+    input logic  [RESULT_SLOTS-1:0][1:0] lost_wait_q,
     input logic                          end_tail_lost
 );
 
@@ -184,6 +189,21 @@ module psc_frame_merge_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       tail_valid_q[t] && !frame_merge_alloc_i[t] && !tail_take[t] |=> tail_valid_q[t]);
   end
+
+  // A commit record samples a side only within the merge's own patch, so a side that is ahead
+  // is never sampled by one, and a retiring record has no lost mark waiting
+  for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_ahead
+    assert_sample_not_ahead :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      match_mask_q[s] |-> !side_ahead[s][(owner_q[s] == match_tile_q) ? 0 : 1]);
+
+    assert_retire_marked :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      retire[s] |-> (lost_wait_q[s] == '0));
+  end
+
+  cover_lost_wait :
+  cover property (@(posedge clk_i) disable iff (checks_off) lost_wait_q != '0);
 
   // Cover a merge outcome, a fold and a record retiring
   cover_form :
@@ -360,5 +380,10 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .tail_valid_q(tail_valid_q),
     .tail_split_q(tail_split_q),
     .end_lost(end_lost),
+    .match_mask_q(match_mask_q),
+    .match_tile_q(match_tile_q),
+    .owner_q(owner_q),
+    .side_ahead(side_ahead),
+    .lost_wait_q(lost_wait_q),
     .end_tail_lost(end_tail_lost)
 );

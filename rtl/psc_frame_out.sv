@@ -231,11 +231,15 @@ module psc_frame_out
     // Take every seam result; the merge unit registers it
     assign frame_sched_seam_ready_o = run;
 
-    // Allocation round of each tile whose ALLOC takes effect
+    // Allocation round of each tile whose ALLOC takes effect, and its held readout
     round_t [NUM_TILES-1:0] alloc_round;
+    logic [NUM_TILES-1:0] readout_valid;
+    round_t [NUM_TILES-1:0] readout_round;
 
-    for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc_round
+    for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile_round
       assign alloc_round[t] = alloc_info[t].round;
+      assign readout_valid[t] = readout[t].valid;
+      assign readout_round[t] = readout[t].round;
     end
 
     psc_frame_merge u_merge (
@@ -265,6 +269,8 @@ module psc_frame_out
         .frame_merge_alloc_round_i(alloc_round),
         .frame_merge_live_i(live),
         .frame_merge_live_round_i(live_round),
+        .frame_merge_readout_valid_i(readout_valid),
+        .frame_merge_readout_round_i(readout_round),
         .frame_merge_end_valid_i(end_valid),
         .frame_merge_end_tile_i(window_end.tile),
         .frame_merge_end_first_i(window_end.first_round),
