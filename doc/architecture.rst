@@ -1313,19 +1313,45 @@ no other. A FRAME reply in that gap still describes the old patch. A parked
 event waits only for its own tile's outcome, or for the fault register, so one
 tile's backlog never delays the events, windows or results of another.
 
-Each park queue holds 32 events. The final window of the live patch ends by
-its hard deadline, M + HARD, and until then the link receiver accepts rounds
-of the tile up to ``AHEAD_ROUNDS`` beyond the current round, so at most
-HARD + ``AHEAD_ROUNDS`` + 1 rounds after M are built while the outcome waits.
-Every patch takes at least two rounds and sends two events, an ALLOC and a
-readout, so no more events than rounds are parked. The ring rule of the
-interface specification (section Window deadlines) keeps HARD +
-``AHEAD_ROUNDS`` at or below 31, which gives 32. Outside that rule a full
-queue makes the event port wait, which delays every tile. The eight queues
-take about 7,900 flops (30 bits and a held flag an entry).
+Each park queue holds 64 events, and no register setting fills it. Apart
+from an erased ALLOC that waits a few cycles for the fault register, a queue
+holds only events of rounds from the readout round M of the tile's oldest
+patch whose readout outcome has not been formed, because every earlier event
+has taken effect. That outcome waits for the patch's final window and for the
+last seam window of each pending split of the tile with E before M, and the
+first round F of each of these windows lies at or before M. A tile window
+holds the raw-ring slots from F - 1 on until it commits or is aborted, and
+the link receiver aborts it rather than accept a round that reuses one of
+them (interface specification, section Slot reuse), so no round after F + 62
+is accepted while it runs. A seam window is aborted once the current round
+reaches its ring limit, F + 63 - ``AHEAD_ROUNDS``, so its tiles accept no
+round after F + 62 either. The builder therefore builds no round after M +
+62 while the outcome waits, whatever the deadlines and ``AHEAD_ROUNDS`` are
+set to. A tile sends at most one ALLOC or readout event a round, because a
+patch's ALLOC and readout lie in different rounds and the next ALLOC follows
+the readout, so at most 63 events, of rounds M to M + 62, are parked. The
+outcome is formed a few cycles after the last of these windows ends, and the
+queue releases one event a cycle. The event port therefore never waits for a
+park queue, and the checker asserts that no event is pushed into a full one.
 
-The event port also waits while an erased split round finds the fault
-register occupied, which lasts until the health unit takes the record.
+A parked entry keeps the low 8 bits of its round, and the queue extends the
+head's round against the full round of its newest event. Every parked round
+lies within 63 rounds of the newest, and the checker asserts that a pushed
+round lies less than 128 rounds after the head's. An entry takes 14 bits and
+a held flag, so the eight queues take about 7,900 flops, as many as the
+32-entry queues of full rounds that they replace. A RAM behind the
+``psc_ram_sp`` wrapper would be smaller, but a repeated event compares the
+kind and round of every held entry at once, which a RAM cannot do in one
+cycle.
+
+An erased split round is kept in a fault record of its owner tile, which
+holds the round until the fault register takes it, so the event port never
+waits for the fault register either. The fault register is free again once
+the health unit takes its record, which its fault log does within a few
+cycles, because the log takes one record a cycle and only records of the
+scheduler and the builder go ahead of the frame unit's. An owner's next split
+round is at least two rounds later, and the checker asserts that its record
+has been logged by then.
 
 No record of a patch is applied before the patch's ALLOC, which would clear
 it. A tile takes commit records only while its ALLOC has been applied and its
@@ -1351,18 +1377,18 @@ offset from these products and sets the committed-through round to A - 1. An
 allocation event with its erased flag set carries no products. It then leaves
 the offset at 0, marks the frame untrusted and logs ``FAULT_ALLOC_ERASED``
 with the tile and A. Such an event always waits in the park queue until the
-fault register is free, and an erased split round goes first, then the lowest
-tile's erased allocation, then the lowest tile's erased readout.
+fault register is free. The lowest tile's erased split round goes first, then
+the lowest tile's erased allocation, then the lowest tile's erased readout.
 
 A raw event that a rebuild sends again replaces the earlier event of the same
 tile, kind and round (interface specification, section Rebuilt windows). The
 intake stage compares an ALLOC or readout event with the rounds of its tile's
 park queue, its held readout and the allocation of its live patch, and
 overwrites the erased flag and products of the one entry that matches instead
-of parking or applying the event. Each park queue compares all of its held
-entries at once, 256 compares of 25 bits over the eight queues. To avoid
-releasing an entry in the cycle that it is overwritten, a park queue keeps its
-head in that cycle. The allocation of a live patch keeps its round and erased
+of parking or applying the event. Each park queue compares the kind and the
+low 8 round bits of all of its held entries at once, 512 compares of 9 bits
+over the eight queues. To avoid releasing an entry in the cycle that it is
+overwritten, a park queue keeps its head in that cycle. The allocation of a live patch keeps its round and erased
 flag in the intake stage, and the frame stage keeps the products that went
 into the offset, so a replacement swaps the old products for the new. An
 allocation replaced with the erased flag asks for the fault register ahead of
@@ -1377,6 +1403,29 @@ wait for the fault register. The bound checkers hold that every repeated
 event, told by a round no later than the newest of its tile and kind, finds
 its earlier one in exactly one place, that a first event never does, and
 that the earlier event has not been formed, folded or applied twice.
+
+A tile window that is aborted late can still meet the range S - 1 to E + 1 of
+a merge whose record has retired (chapter "Lattice and decoding rules",
+section Where rules meet). The merge unit therefore keeps, for each tile, the
+rounds and the partner of the tile's last merge whose record has retired.
+Records retire one a cycle, and only after both tiles have sampled their
+frames at S, from a commit record or a window end of the merge's own patch.
+Each tile's windows end in order, so every window of an earlier patch of
+either tile has ended by then, and a merge of a later patch never replaces
+the range that such a window needs. Of two merges of a tile, the one with the
+later E is kept. The range is dropped when the tile starts a patch whose
+allocation round lies after E, and only the partner's mark is dropped when
+the partner does, so a late window never marks a later patch of the partner.
+The checker asserts that a kept range is replaced only by a later merge.
+
+A merge can belong to a later patch of a tile than the live one, while the
+earlier patch still waits for its readout outcome. A lost mark of such a
+merge (an erased split round, an aborted seam window or a lost tile window)
+is held in the merge record for that tile until the merge's patch has
+started there, because it would otherwise fall on the earlier patch, and the
+later patch's ALLOC would clear it. The merge's patch has started on a tile
+once the tile is live and holds no readout event, or one after S. A record
+retires only when no mark waits.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits

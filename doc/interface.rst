@@ -1426,8 +1426,7 @@ One tile's wait never delays another tile. A tile may complete further
 patches while the final window of an earlier patch still decodes, and the
 frame unit then keeps that tile's allocation and readout events until each
 can take effect, without holding back the raw events, windows or OUTCOME
-words of any other tile. This holds while HARD + ``AHEAD_ROUNDS`` stays at or
-below 31 (section Window deadlines).
+words of any other tile, at every register setting.
 
 Frames and outcomes
 -------------------

@@ -190,24 +190,26 @@ Weaknesses found by tests and reasoning
        ``hold_logical_clock_o``. The recovery tests allow hold in that case.
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
-   * - Park queues of the frame unit
-     - Each tile's park queue holds 32 ALLOC and readout events in flops, about
-       7,700 flops for the eight tiles, where a RAM behind the wrapper would be
-       smaller. When HARD + ``AHEAD_ROUNDS`` exceeds 31 a queue can fill, and
-       the event port then waits and delays every tile. The depth also assumes
-       that a readout outcome's pending splits have folded by M + HARD, which a
-       seam window that ends late can break. The event port also waits while
-       an erased split round finds the fault register occupied. ``top_alloc_behind_wait`` runs a tile two
-       patches ahead; no test fills a queue, and no top-level test checks the
-       other tiles' windows and deadlines during such a backlog yet.
-       ``top_park_end`` parks one window end, of a patch whose allocation
-       event is late, but no test parks an end behind an old patch that still
-       waits for its readout outcome.
-   * - Last merge of a tile several patches ahead
-     - The merge unit keeps one last merge per tile for a tile window that
-       ends late near a merge. A split event of a later patch replaces it as
-       soon as it arrives, also while an earlier patch of the tile still
-       waits for its outcome. Found by reading, not tested.
+   * - Park queues and lost marks not tested
+     - The park queues hold 64 events and the event port no longer waits,
+       but no test parks more than a few events, sends an erased split round
+       while the fault register is busy, or runs a merge of a later patch of a
+       tile while an earlier patch still waits for its readout outcome. The
+       merge unit's kept range of a retired merge and its held lost marks of
+       a later patch are checked only by the bound checker's assertions in
+       the existing merge tests, which never reach them. These changes have
+       not been synthesized: the park queue's 64-entry head select and round
+       extension lie on the path of an applied allocation.
+   * - Lost marks of a lagging partner
+     - A merge's lost mark (erased split round, aborted seam window, lost
+       tile window) waits while a tile's live patch has ended before S. A
+       partner whose stream lags so far that the readout event of its earlier
+       patch arrives after the mark takes the mark on that earlier patch,
+       and its later patch then starts trusted. That needs the partner's built
+       rounds to lag the seam owner's by more than L + 1 rounds. A tile window
+       end of a later patch that reaches S samples the earlier patch's frame
+       for the merge outcome, which is untrusted in any case. Found by
+       reasoning, not tested.
    * - Port wait test
      - ``top_wait_others`` passed also on the design before the frame unit's
        park queues, so it does not show that port wait as a failure. The wait
