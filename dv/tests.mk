@@ -22,6 +22,13 @@ secded_SEEDS := 1 2
 
 include dv/tests/decoder_tests.mk
 
+# Frame unit park queue against a reference queue, across the wrap of the round counter
+TESTS += frame_park
+frame_park_TOP := tb_frame_park
+frame_park_FILES := rtl/psc_common.f rtl/psc_frame_pkg.sv rtl/psc_reg_fifo_core.sv \
+  rtl/psc_frame_park.sv dv/tb/tb_frame_park.sv
+frame_park_SEEDS := 1 2
+
 # Adjacency generator against edges derived from the stabilizer supports
 TESTS += adj_gen
 adj_gen_TOP := tb_adj_gen

@@ -48,7 +48,7 @@ adjacency generator behind one job interface.
 | health and CSR unit `psc_health_csr` | built | `health_csr_a`, `health_csr_b`, `health_csr_soak` |
 | detector builder `psc_det_build` | built, with merged rounds, erased allocation rounds and rebuilds that meet uncorrectable raw words; one row-forming module `psc_det_row` for the lane and the rebuild | top-level tests |
 | window scheduler `psc_win_sched` | built, tile and seam windows, seam-window rebuilds | top-level tests; formal proof of commit order |
-| frame and outcome unit `psc_frame_out` | built in intake, frame state and outcome stages, with per-tile park queues and replacement of repeated raw events | top-level tests; formal proof that frame updates are neither lost nor duplicated |
+| frame and outcome unit `psc_frame_out` | built in intake, frame state and outcome stages, with per-tile park queues and replacement of repeated raw events | top-level tests; `frame_park` (park queue against a reference queue across the round wrap, filled to its depth); formal proof that frame updates are neither lost nor duplicated |
 | seam decoders `psc_seam_decoder` | built (variant A) | top-level merge tests (seam commit records against the model) |
 | top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, `top_park_end`, 26 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_seam_tie_d3`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`), 12 tests of the release fixes (`top_alloc_erased_*`, `top_live_change_*`, `top_wait_others`, `top_late_unstarted`, `top_seam_soft`, `top_rebuild_header`, `top_rebuild_before`, `top_seam_rebuild`) and 10 register tests (`top_regs_*`) |
 
