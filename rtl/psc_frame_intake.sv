@@ -104,6 +104,7 @@ module psc_frame_intake
   logic event_take;
   logic event_valid_q;
   raw_event_t event_q;
+  round_t event_before_q;
   logic [NUM_TILES-1:0] outcome_wait;
   logic [NUM_TILES-1:0] form;
 
@@ -161,6 +162,7 @@ module psc_frame_intake
     end
     if (event_take) begin
       event_q <= build_frame_event_i;
+      event_before_q <= build_frame_event_i.round - round_t'(1);
     end
   end
 
@@ -175,6 +177,7 @@ module psc_frame_intake
   // Parked events: the ALLOC and READOUT events of each tile that cannot take effect yet, in
   // the order of arrival, so a tile may run any number of patches ahead of its outcomes
   frame_park_t [NUM_TILES-1:0] park_head;
+  round_t [NUM_TILES-1:0] park_before;
   frame_park_t park_word;
   logic [NUM_TILES-1:0] park_empty;
   logic [NUM_TILES-1:0] park_push;
@@ -331,6 +334,7 @@ module psc_frame_intake
   // Update the patch state; a window end in the same cycle as a commit is the later window
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     frame_alloc_t alloc_info;
+    round_t alloc_before;
 
     assign alloc_info.round = alloc_resume[t] ? park_head[t].round : event_q.round;
     assign alloc_info.basis = alloc_resume[t] ? park_head[t].basis : event_q.basis;
@@ -338,6 +342,9 @@ module psc_frame_intake
     assign alloc_info.parity = alloc_resume[t] ? park_head[t].parity : event_q.parity;
 
     assign intake_state_alloc_info_o[t] = alloc_info;
+
+    // The round before A, formed ahead of the select
+    assign alloc_before = alloc_resume[t] ? park_before[t] : event_before_q;
 
     // Keep the applied allocation; a repeated one replaces the products of one not erased
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,7 +379,7 @@ module psc_frame_intake
         // Start a patch; the event names round A even when A is erased
         if (alloc_hit[t]) begin
           live_q[t] <= 1'b1;
-          committed_q[t] <= alloc_info.round - round_t'(1);
+          committed_q[t] <= alloc_before;
           final_done_q[t] <= 1'b0;
         end
 
@@ -408,6 +415,7 @@ module psc_frame_intake
         .data_i(park_word),
         .pop_i(park_pop[t]),
         .data_o(park_head[t]),
+        .round_before_o(park_before[t]),
         .empty_o(park_empty[t]),
         .count_o(park_count[t]),
         .replace_valid_i(park_lookup[t]),

@@ -293,23 +293,56 @@ module psc_frame_merge
         (owner_q[s] == seam_q.owner) && (start_q[s] == seam_q.merge_start);
   end
 
-  // Retire one record a cycle, once every lost mark has reached its patch; its result slot is
-  // freed a cycle later at most
+  // Retire one record a cycle, once every lost mark has reached its patch. A picked record
+  // stays active for two more cycles, while its range moves into the kept tail, so that a
+  // window end always finds it in one of the two
   logic [Slots-1:0][1:0] lost_wait_q;
   slot_mask_t retire_ready;
+  slot_mask_t retire_pick;
+  slot_mask_t retire_pick_q;
   slot_mask_t retire;
 
   for (genvar s = 0; s < Slots; s++) begin : g_retire
     assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s] && (lost_wait_q[s] == '0);
   end
 
-  assign retire = lowest_slot(retire_ready);
+  assign retire_pick = lowest_slot(retire_ready & ~retire_pick_q & ~retire);
+
+  // Stage the picked record's range
+  logic stage_valid_q;
+  tile_t stage_owner_q;
+  tile_t stage_partner_q;
+  round_t stage_start_q;
+  round_t stage_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_pick_q <= '0;
+      retire <= '0;
+      stage_valid_q <= 1'b0;
+    end else begin
+      retire_pick_q <= retire_pick;
+      retire <= retire_pick_q;
+      stage_valid_q <= (retire_pick_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (retire_pick_q[s]) begin
+        stage_owner_q   <= owner_q[s];
+        stage_partner_q <= partner_q[s];
+        stage_start_q   <= start_q[s];
+        stage_split_q   <= split_round_q[s];
+      end
+    end
+  end
 
   // Last retired merge of each tile, kept for a tile window of the merge's patch that ends late
-  // with a round in S - 1 to E + 1. It is written only when its record retires, after both
-  // tiles have sampled their frames at S, so a split of a later patch never replaces it while
-  // a window of the merge's own patch can still end. An ALLOC after E drops it on that tile, and
-  // on the partner only the partner's mark
+  // with a round in S - 1 to E + 1. It is written in the cycle that its record retires, after
+  // both tiles have sampled their frames at S, so a split of a later patch never replaces it
+  // while a window of the merge's own patch can still end. An ALLOC after E drops it on that
+  // tile, and on the partner only the partner's mark
   logic [NUM_TILES-1:0] tail_valid_q;
   logic [NUM_TILES-1:0] tail_partner_valid_q;
   tile_t [NUM_TILES-1:0] tail_partner_q;
@@ -321,22 +354,11 @@ module psc_frame_merge
   round_t tail_start;
   round_t tail_split;
 
-  always_comb begin
-    tail_owner   = '0;
-    tail_partner = '0;
-    tail_start   = '0;
-    tail_split   = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (retire[s]) begin
-        tail_owner   = tail_owner | owner_q[s];
-        tail_partner = tail_partner | partner_q[s];
-        tail_start   = tail_start | start_q[s];
-        tail_split   = tail_split | split_round_q[s];
-      end
-    end
-  end
-
-  assign tail_write = (retire != '0);
+  assign tail_write   = stage_valid_q;
+  assign tail_owner   = stage_owner_q;
+  assign tail_partner = stage_partner_q;
+  assign tail_start   = stage_start_q;
+  assign tail_split   = stage_split_q;
 
   // A tile has moved on from the merge once its live patch started after E
   logic [NUM_TILES-1:0] tail_moved;
@@ -417,8 +439,9 @@ module psc_frame_merge
       tail_start_q[frame_merge_end_tile_i] - round_t'(1), frame_merge_end_round_i
   );
 
-  // A side of a merge is ahead while its tile's live patch ended before S, or no patch is live:
-  // the merge belongs to a later patch of the tile, which has not started
+  // A side of a merge is ahead until it has sampled its frame, while its tile's live patch ended
+  // before S or no patch is live: the merge belongs to a later patch of the tile, which has not
+  // started. A sampled side is never ahead, so a mark never waits for a tile that has moved on
   logic [Slots-1:0][1:0] side_ahead;
 
   for (genvar s = 0; s < Slots; s++) begin : g_ahead
@@ -426,10 +449,10 @@ module psc_frame_merge
       tile_t side_tile;
 
       assign side_tile = (k == SideOwner) ? owner_q[s] : partner_q[s];
-      assign side_ahead[s][k] = !frame_merge_live_i[side_tile] ||
+      assign side_ahead[s][k] = !sampled_q[s][k] && (!frame_merge_live_i[side_tile] ||
           (frame_merge_readout_valid_i[side_tile] && !round_after(
           frame_merge_readout_round_i[side_tile], start_q[s]
-      ));
+      )));
     end
   end
 

@@ -176,7 +176,7 @@ module psc_frame_merge_checker
 
   assert_tail_write :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    tail_write |-> ((retire & active_q & formed_q & folded_q) == retire) &&
+    tail_write |-> (retire != '0) && ((retire & active_q & formed_q & folded_q) == retire) &&
         (tail_owner != tail_partner));
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
@@ -191,7 +191,8 @@ module psc_frame_merge_checker
   end
 
   // A commit record samples a side only within the merge's own patch, so a side that is ahead
-  // is never sampled by one, and a retiring record has no lost mark waiting
+  // is never sampled by one, and a retiring record has no lost mark waiting, because both of
+  // its sides have sampled
   for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_ahead
     assert_sample_not_ahead :
     assert property (@(posedge clk_i) disable iff (checks_off)

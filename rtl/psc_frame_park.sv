@@ -14,6 +14,7 @@ module psc_frame_park
     input  frame_park_t              data_i,
     input  logic                     pop_i,
     output frame_park_t              data_o,
+    output round_t                   round_before_o,
     output logic                     empty_o,
     output logic        [CountW-1:0] count_o,
 
@@ -74,29 +75,51 @@ module psc_frame_park
       .held_o(held)
   );
 
-  // Keep the full round of the newest pushed event
-  round_t newest_round_q;
+  // Keep the high round bits of the newest pushed event, and the same less one
+  localparam int unsigned HighW = ROUND_W - FRAME_PARK_ROUND_W;
+
+  typedef logic [HighW-1:0] round_high_t;
+
+  round_high_t newest_high_q;
+  round_high_t newest_high_less_q;
+  park_round_t newest_low_q;
+  round_high_t push_high;
+
+  assign push_high = data_i.round[ROUND_W-1:FRAME_PARK_ROUND_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      newest_round_q <= '0;
+      newest_high_q <= '0;
+      newest_high_less_q <= '0;
+      newest_low_q <= '0;
     end else if (push_i) begin
-      newest_round_q <= data_i.round;
+      newest_high_q <= push_high;
+      newest_high_less_q <= push_high - round_high_t'(1);
+      newest_low_q <= data_i.round[FRAME_PARK_ROUND_W-1:0];
     end
   end
 
-  // Extend the head's round against the newest one
-  park_round_t head_behind;
+  // Extend the head's round against the newest one; low bits above the newest's belong to the
+  // range of high bits before. The round before the head borrows also from a low part of zero
+  park_round_t head_low;
+  logic head_wrapped;
+  logic before_wrapped;
 
-  assign head_behind = newest_round_q[FRAME_PARK_ROUND_W-1:0] - head_entry.round;
+  assign head_low = head_entry.round;
+  assign head_wrapped = (head_low > newest_low_q);
+  assign before_wrapped = head_wrapped || (head_low == '0);
 
   assign data_o = '{
           alloc: head_entry.alloc,
-          round: newest_round_q - round_t'(head_behind),
+          round: {head_wrapped ? newest_high_less_q : newest_high_q, head_low},
           basis: head_entry.basis,
           erased: head_entry.erased,
           parity: head_entry.parity
       };
+
+  assign round_before_o = {
+    before_wrapped ? newest_high_less_q : newest_high_q, head_low - park_round_t'(1)
+  };
 
   // The repeated event carries the basis of the earlier one
   logic unused_replace;

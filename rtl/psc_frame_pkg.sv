@@ -11,9 +11,9 @@ package psc_frame_pkg;
     logic [NUM_GRAPHS-1:0] parity;
   } frame_alloc_t;
 
-  // Parked ALLOC or READOUT event of a tile. The ring keeps the builder within 63 rounds after
-  // the readout round of the tile's oldest unformed patch (see the park bound in the
-  // architecture), with one such event a round at most
+  // Parked ALLOC or READOUT event of a tile. While the tile's oldest unformed patch waits for
+  // windows that hold raw-ring slots from its readout round M or before, the ring keeps the
+  // builder at or before M + 62, and a tile sends one such event a round at most
   localparam int unsigned FRAME_PARK_DEPTH = 64;
 
   typedef struct packed {

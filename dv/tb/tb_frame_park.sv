@@ -16,6 +16,7 @@ module tb_frame_park;
   frame_park_t push_data;
   logic pop;
   frame_park_t head;
+  round_t head_before;
   logic empty;
   logic [CountW-1:0] count;
   logic replace_valid;
@@ -36,6 +37,7 @@ module tb_frame_park;
       .data_i(push_data),
       .pop_i(pop),
       .data_o(head),
+      .round_before_o(head_before),
       .empty_o(empty),
       .count_o(count),
       .replace_valid_i(replace_valid),
@@ -67,6 +69,8 @@ module tb_frame_park;
     expect_equal({when, " count"}, 64'(count), 64'(model.size()));
     if (model.size() != 0) begin
       expect_equal({when, " head"}, 64'(head), 64'(model[0]));
+      expect_equal({when, " round before the head"}, 64'(head_before),
+                   64'(model[0].round - round_t'(1)));
     end
   endtask
 
