@@ -1424,8 +1424,8 @@ merge (an erased split round, an aborted seam window or a lost tile window)
 is held in the merge record for that tile until the merge's patch has
 started there, because it would otherwise fall on the earlier patch, and the
 later patch's ALLOC would clear it. The merge's patch has started on a tile
-once the tile is live and holds no readout event, or one after S. A record
-retires only when no mark waits.
+once the tile has sampled its frame for the merge, or is live and holds no
+readout event or one after S. A record retires only when no mark waits.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits

@@ -191,15 +191,15 @@ Weaknesses found by tests and reasoning
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
    * - Park queues and lost marks not tested
-     - The park queues hold 64 events and the event port no longer waits,
-       but no test parks more than a few events, sends an erased split round
-       while the fault register is busy, or runs a merge of a later patch of a
-       tile while an earlier patch still waits for its readout outcome. The
-       merge unit's kept range of a retired merge and its held lost marks of
-       a later patch are checked only by the bound checker's assertions in
-       the existing merge tests, which never reach them. These changes have
-       not been synthesized: the park queue's 64-entry head select and round
-       extension lie on the path of an applied allocation.
+     - The park queues hold 64 events and the event port no longer waits, but
+       no top-level test parks more than a few events (``frame_park`` fills a
+       queue on its own), sends an erased split round while the fault register
+       is busy, or runs a merge of a later patch of a tile while an earlier
+       patch still waits for its readout outcome. The merge unit's kept range
+       of a retired merge and its held lost marks of a later patch are checked
+       only by the bound checker's assertions in the existing merge tests,
+       which are not known to reach them. ``make synth`` has not been run on
+       these changes, so the figures of the timing line above predate them.
    * - Lost marks of a lagging partner
      - A merge's lost mark (erased split round, aborted seam window, lost
        tile window) waits while a tile's live patch has ended before S. A
