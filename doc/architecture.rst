@@ -1423,9 +1423,17 @@ earlier patch still waits for its readout outcome. A lost mark of such a
 merge (an erased split round, an aborted seam window or a lost tile window)
 is held in the merge record for that tile until the merge's patch has
 started there, because it would otherwise fall on the earlier patch, and the
-later patch's ALLOC would clear it. The merge's patch has started on a tile
-once the tile has sampled its frame for the merge, or is live and holds no
-readout event or one after S. A record retires only when no mark waits.
+later patch's ALLOC would clear it. The merge unit counts each tile's
+accepted MEASUREs whose readout outcome has not been formed. The command
+controller accepts a tile's MERGE only after the MEASURE of every earlier
+patch, and its own MEASURE only after it, so the count when the MERGE is
+checked is the number of earlier patches that still wait. Each side of the
+record takes that count and counts the tile's readout outcomes down. The
+merge's patch has started on the tile once the count is zero and the tile is
+live, and the next readout outcome of the tile is the patch's own. A mark
+that comes after it is dropped for that tile, whose patch has ended, rather
+than put on a later patch. A record retires only once its patch has started
+on both tiles and no mark waits.
 
 The result FIFO holds its 32 slot words in flops. Each slot records whether
 its word is ready, and a FENCE slot records the outcome slots that it waits

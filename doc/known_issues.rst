@@ -200,15 +200,11 @@ Weaknesses found by tests and reasoning
        only by the bound checker's assertions in the existing merge tests,
        which are not known to reach them. ``make synth`` has not been run on
        these changes, so the figures of the timing line above predate them.
-   * - Lost marks of a lagging partner
-     - A merge's lost mark (erased split round, aborted seam window, lost
-       tile window) waits while a tile's live patch has ended before S. A
-       partner whose stream lags so far that the readout event of its earlier
-       patch arrives after the mark takes the mark on that earlier patch,
-       and its later patch then starts trusted. That needs the partner's built
-       rounds to lag the seam owner's by more than L + 1 rounds. A tile window
-       end of a later patch that reaches S samples the earlier patch's frame
-       for the merge outcome, which is untrusted in any case. Found by
+   * - Merge sample from a window end of a later patch
+     - A tile window end of a later patch whose rounds reach S, which arrives
+       while the tile's earlier patch still waits for its readout outcome,
+       samples the earlier patch's frame for the merge outcome. The outcome
+       is marked untrusted for the lost window in any case. Found by
        reasoning, not tested.
    * - Port wait test
      - ``top_wait_others`` passed also on the design before the frame unit's

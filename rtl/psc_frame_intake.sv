@@ -250,8 +250,8 @@ module psc_frame_intake
 
   // Log an erased split round; a repeated split round of an erased one has logged its record
   // already
-  assign split_quiet = merge_intake_split_quiet_i;
-  assign split_fault = event_split && event_q.erased && !split_quiet;
+  assign split_quiet  = merge_intake_split_quiet_i;
+  assign split_fault  = event_split && event_q.erased && !split_quiet;
 
   // Decode the inputs of each tile
   logic [NUM_TILES-1:0] alloc_now;

@@ -20,36 +20,36 @@ module psc_frame_intake_checker
     input raw_event_t                  build_frame_event_i,
 
     // Tile state
-    input logic        [NUM_TILES-1:0] live_q,
-    input logic        [NUM_TILES-1:0] readout_valid_q,
-    input logic        [NUM_TILES-1:0] form,
-    input logic        [NUM_TILES-1:0] commit_valid_q,
-    input logic        [NUM_TILES-1:0] commit_hold,
-    input logic        [NUM_TILES-1:0] commit_apply,
+    input logic [NUM_TILES-1:0] live_q,
+    input logic [NUM_TILES-1:0] readout_valid_q,
+    input logic [NUM_TILES-1:0] form,
+    input logic [NUM_TILES-1:0] commit_valid_q,
+    input logic [NUM_TILES-1:0] commit_hold,
+    input logic [NUM_TILES-1:0] commit_apply,
     input commit_rec_t [NUM_TILES-1:0] commit_q,
-    input logic                        end_valid_q,
-    input logic                        end_hold,
-    input window_end_t                 end_q,
-    input logic        [NUM_TILES-1:0] end_hit,
-    input logic        [NUM_TILES-1:0] end_park,
-    input logic        [NUM_TILES-1:0] end_pending_q,
-    input logic        [NUM_TILES-1:0] final_done_q,
-    input logic        [NUM_TILES-1:0] alloc_hit,
+    input logic end_valid_q,
+    input logic end_hold,
+    input window_end_t end_q,
+    input logic [NUM_TILES-1:0] end_hit,
+    input logic [NUM_TILES-1:0] end_park,
+    input logic [NUM_TILES-1:0] end_pending_q,
+    input logic [NUM_TILES-1:0] final_done_q,
+    input logic [NUM_TILES-1:0] alloc_hit,
     input frame_park_t [NUM_TILES-1:0] park_head,
-    input logic                        park_alloc,
-    input tile_t                       event_tile,
-    input logic        [NUM_TILES-1:0][$clog2(FRAME_PARK_DEPTH+1)-1:0] park_count,
-    input logic        [NUM_TILES-1:0] park_empty,
-    input logic        [NUM_TILES-1:0] park_push,
-    input logic        [NUM_TILES-1:0] park_pop,
-    input logic        [NUM_TILES-1:0] head_alloc,
-    input logic        [NUM_TILES-1:0] head_readout,
-    input logic        [NUM_TILES-1:0] alloc_fault_request,
-    input round_t      [NUM_TILES-1:0] readout_round_q,
-    input round_t                      park_round,
-    input logic                        split_fault,
-    input logic        [NUM_TILES-1:0] split_fault_q,
-    input logic        [NUM_TILES-1:0] outcome_intake_split_fault_grant_i,
+    input logic park_alloc,
+    input tile_t event_tile,
+    input logic [NUM_TILES-1:0][$clog2(FRAME_PARK_DEPTH+1)-1:0] park_count,
+    input logic [NUM_TILES-1:0] park_empty,
+    input logic [NUM_TILES-1:0] park_push,
+    input logic [NUM_TILES-1:0] park_pop,
+    input logic [NUM_TILES-1:0] head_alloc,
+    input logic [NUM_TILES-1:0] head_readout,
+    input logic [NUM_TILES-1:0] alloc_fault_request,
+    input round_t [NUM_TILES-1:0] readout_round_q,
+    input round_t park_round,
+    input logic split_fault,
+    input logic [NUM_TILES-1:0] split_fault_q,
+    input logic [NUM_TILES-1:0] outcome_intake_split_fault_grant_i,
 
     // Repeated events
     input logic                         event_valid_q,
@@ -266,8 +266,9 @@ module psc_frame_intake_checker
 
   // The event port never waits after the sweep
   assert_event_ready :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-    init_done_i && $past(init_done_i) |-> frame_build_event_ready_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) init_done_i && $past(
+      init_done_i
+  ) |-> frame_build_event_ready_o);
 
   // An owner's erased split round is logged before its next one arrives; its splits lie at
   // least two rounds apart

@@ -34,15 +34,12 @@ module psc_frame_merge
     input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_high_i,
     input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_offset_i,
 
-    // Tiles whose ALLOC takes effect, and the allocation round of each live patch
-    input logic   [NUM_TILES-1:0] frame_merge_alloc_i,
-    input round_t [NUM_TILES-1:0] frame_merge_alloc_round_i,
+    // Live tiles and the allocation round of each live patch
     input logic   [NUM_TILES-1:0] frame_merge_live_i,
     input round_t [NUM_TILES-1:0] frame_merge_live_round_i,
 
-    // Readout events held for the live patches
-    input logic   [NUM_TILES-1:0] frame_merge_readout_valid_i,
-    input round_t [NUM_TILES-1:0] frame_merge_readout_round_i,
+    // Tiles whose readout outcome is formed
+    input logic [NUM_TILES-1:0] frame_merge_form_i,
 
     // Aborted tile windows, and the frame terms of their tiles by measured graph
     input logic                    frame_merge_end_valid_i,
@@ -293,25 +290,27 @@ module psc_frame_merge
         (owner_q[s] == seam_q.owner) && (start_q[s] == seam_q.merge_start);
   end
 
-  // Retire one record a cycle, once every lost mark has reached its patch. A picked record
-  // stays active for two more cycles, while its range moves into the kept tail, so that a
-  // window end always finds it in one of the two
+  // Retire one record a cycle, once its patch has started on both tiles and every lost mark has
+  // reached it. A picked record stays active for two more cycles, while its range moves into
+  // the kept tail, so that a window end always finds it in one of the two
   logic [Slots-1:0][1:0] lost_wait_q;
+  logic [Slots-1:0][1:0] side_ahead;
   slot_mask_t retire_ready;
   slot_mask_t retire_pick;
   slot_mask_t retire_pick_q;
   slot_mask_t retire;
 
   for (genvar s = 0; s < Slots; s++) begin : g_retire
-    assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s] && (lost_wait_q[s] == '0);
+    assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s] &&
+        (lost_wait_q[s] == '0) && (side_ahead[s] == '0);
   end
 
   assign retire_pick = lowest_slot(retire_ready & ~retire_pick_q & ~retire);
 
   // Stage the picked record's range
-  logic stage_valid_q;
-  tile_t stage_owner_q;
-  tile_t stage_partner_q;
+  logic   stage_valid_q;
+  tile_t  stage_owner_q;
+  tile_t  stage_partner_q;
   round_t stage_start_q;
   round_t stage_split_q;
 
@@ -341,7 +340,7 @@ module psc_frame_merge
   // Last retired merge of each tile, kept for a tile window of the merge's patch that ends late
   // with a round in S - 1 to E + 1. It is written in the cycle that its record retires, after
   // both tiles have sampled their frames at S, so a split of a later patch never replaces it
-  // while a window of the merge's own patch can still end. An ALLOC after E drops it on that
+  // while a window of the merge's own patch can still end. A patch after E drops it on that
   // tile, and on the partner only the partner's mark
   logic [NUM_TILES-1:0] tail_valid_q;
   logic [NUM_TILES-1:0] tail_partner_valid_q;
@@ -360,50 +359,47 @@ module psc_frame_merge
   assign tail_start   = stage_start_q;
   assign tail_split   = stage_split_q;
 
-  // A tile has moved on from the merge once its live patch started after E
-  logic [NUM_TILES-1:0] tail_moved;
+  // A tile has moved on from a merge once its live patch started after E; the kept tail of a
+  // tile lapses then, and so does its partner's mark once the partner has
+  logic [NUM_TILES-1:0] staged_after;
+  logic [NUM_TILES-1:0] kept_after;
+  logic [NUM_TILES-1:0] partner_after;
   logic [NUM_TILES-1:0] tail_take;
 
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
-    logic tail_named;
-    tile_t other;
-    logic written_valid;
-    logic written_partner_valid;
-    tile_t next_partner;
-    round_t next_split;
-    logic alloc_drop;
-    logic partner_drop;
-
-    assign tail_moved[t] = frame_merge_live_i[t] && round_after(
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_after
+    assign staged_after[t] = frame_merge_live_i[t] && round_after(
         frame_merge_live_round_i[t], tail_split
     );
+    assign kept_after[t] = frame_merge_live_i[t] && round_after(
+        frame_merge_live_round_i[t], tail_split_q[t]
+    );
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
+    logic  tail_named;
+    tile_t other;
 
     // Keep the merge with the later split round
     assign tail_named = tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)));
-    assign tail_take[t] = tail_named &&
-        (!tail_valid_q[t] || round_after(tail_split, tail_split_q[t]));
+    assign tail_take[t] = tail_named && (!tail_valid_q[t] || round_after(
+        tail_split, tail_split_q[t]
+    ));
     assign other = (tail_owner == tile_t'(t)) ? tail_partner : tail_owner;
 
-    assign written_valid = tail_take[t] ? !tail_moved[t] : tail_valid_q[t];
-    assign written_partner_valid = tail_take[t] ? !tail_moved[other] : tail_partner_valid_q[t];
-    assign next_partner = tail_take[t] ? other : tail_partner_q[t];
-    assign next_split = tail_take[t] ? tail_split : tail_split_q[t];
-
-    // Drop the tail of a tile or its partner whose next patch starts after E
-    assign alloc_drop = frame_merge_alloc_i[t] && round_after(
-        frame_merge_alloc_round_i[t], next_split
-    );
-    assign partner_drop = frame_merge_alloc_i[next_partner] && round_after(
-        frame_merge_alloc_round_i[next_partner], next_split
+    assign partner_after[t] = frame_merge_live_i[tail_partner_q[t]] && round_after(
+        frame_merge_live_round_i[tail_partner_q[t]], tail_split_q[t]
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tail_valid_q[t] <= 1'b0;
         tail_partner_valid_q[t] <= 1'b0;
+      end else if (tail_take[t]) begin
+        tail_valid_q[t] <= !staged_after[t];
+        tail_partner_valid_q[t] <= !staged_after[other];
       end else begin
-        tail_valid_q[t] <= written_valid && !alloc_drop;
-        tail_partner_valid_q[t] <= written_partner_valid && !partner_drop;
+        tail_valid_q[t] <= tail_valid_q[t] && !kept_after[t];
+        tail_partner_valid_q[t] <= tail_partner_valid_q[t] && !partner_after[t];
       end
     end
 
@@ -420,6 +416,7 @@ module psc_frame_merge
   slot_mask_t end_lost;
   logic end_tail_lost;
   tile_t end_tail_partner;
+  logic end_tail_partner_mark;
 
   for (genvar s = 0; s < Slots; s++) begin : g_end_lost
     assign end_lost[s] = frame_merge_end_valid_i && active_q[s] &&
@@ -432,6 +429,8 @@ module psc_frame_merge
   end
 
   assign end_tail_partner = tail_partner_q[frame_merge_end_tile_i];
+  assign end_tail_partner_mark = tail_partner_valid_q[frame_merge_end_tile_i] &&
+      !partner_after[frame_merge_end_tile_i];
   assign end_tail_lost = frame_merge_end_valid_i && tail_valid_q[frame_merge_end_tile_i] &&
       !round_after(
       frame_merge_end_first_i, tail_split_q[frame_merge_end_tile_i] + round_t'(1)
@@ -439,20 +438,65 @@ module psc_frame_merge
       tail_start_q[frame_merge_end_tile_i] - round_t'(1), frame_merge_end_round_i
   );
 
-  // A side of a merge is ahead until it has sampled its frame, while its tile's live patch ended
-  // before S or no patch is live: the merge belongs to a later patch of the tile, which has not
-  // started. A sampled side is never ahead, so a mark never waits for a tile that has moved on
-  logic [Slots-1:0][1:0] side_ahead;
+  // Count each tile's accepted MEASUREs whose readout outcome is not formed. Every one that is
+  // outstanding when a MERGE is checked belongs to an earlier patch of that tile
+  localparam int unsigned MeasureW = $clog2(Slots + 1);
+
+  typedef logic [MeasureW-1:0] measure_count_t;
+
+  measure_count_t [NUM_TILES-1:0] measure_count_q;
+  logic check_measure;
+
+  assign check_measure = frame_merge_check_valid_i && frame_merge_check_close_i &&
+      !frame_merge_check_merge_i;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_measure_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        measure_count_q[t] <= '0;
+      end else begin
+        measure_count_q[t] <= measure_count_q[t] +
+            measure_count_t'(check_measure && (check_tile_a == tile_t'(t))) -
+            measure_count_t'(frame_merge_form_i[t]);
+      end
+    end
+  end
+
+  // A side of a merge is ahead while its tile has an earlier patch that waits for its readout
+  // outcome, or until the merge's patch is live: the merge belongs to a later patch of the
+  // tile, which has not started. Once the merge's own patch has formed its readout outcome the
+  // side has moved on, and a late mark of that side is dropped rather than put on a later patch
+  measure_count_t [Slots-1:0][1:0] earlier_q;
+  logic [Slots-1:0][1:0] moved_q;
 
   for (genvar s = 0; s < Slots; s++) begin : g_ahead
     for (genvar k = 0; k < 2; k++) begin : g_side
       tile_t side_tile;
+      tile_t check_side_tile;
 
       assign side_tile = (k == SideOwner) ? owner_q[s] : partner_q[s];
-      assign side_ahead[s][k] = !sampled_q[s][k] && (!frame_merge_live_i[side_tile] ||
-          (frame_merge_readout_valid_i[side_tile] && !round_after(
-          frame_merge_readout_round_i[side_tile], start_q[s]
-      )));
+      assign check_side_tile = (k == SideOwner) ? check_owner : check_partner;
+
+      // Take the tile's outstanding outcomes when the MERGE is checked, and count them down
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          earlier_q[s][k] <= '0;
+          moved_q[s][k]   <= 1'b0;
+        end else if (check_hit[s] && frame_merge_check_merge_i) begin
+          earlier_q[s][k] <= measure_count_q[check_side_tile] -
+              measure_count_t'(frame_merge_form_i[check_side_tile]);
+          moved_q[s][k] <= 1'b0;
+        end else if (frame_merge_form_i[side_tile]) begin
+          if (earlier_q[s][k] != '0) begin
+            earlier_q[s][k] <= earlier_q[s][k] - measure_count_t'(1);
+          end else begin
+            moved_q[s][k] <= 1'b1;
+          end
+        end
+      end
+
+      assign side_ahead[s][k] = (earlier_q[s][k] != '0) ||
+          (!frame_merge_live_i[side_tile] && !moved_q[s][k]);
     end
   end
 
@@ -468,7 +512,8 @@ module psc_frame_merge
         (seam_hit[s] && seam_q.aborted) || end_lost[s];
 
     for (genvar k = 0; k < 2; k++) begin : g_side
-      assign lost_mark[s][k] = (record_lost[s] || lost_wait_q[s][k]) && !side_ahead[s][k];
+      assign lost_mark[s][k] = (record_lost[s] || lost_wait_q[s][k]) && !side_ahead[s][k] &&
+          !moved_q[s][k];
     end
   end
 
@@ -502,7 +547,7 @@ module psc_frame_merge
     end
     if (end_tail_lost) begin
       merge_frame_lost_o[frame_merge_end_tile_i] = 1'b1;
-      if (tail_partner_valid_q[frame_merge_end_tile_i]) begin
+      if (end_tail_partner_mark) begin
         merge_frame_lost_o[end_tail_partner] = 1'b1;
       end
     end

@@ -20,53 +20,54 @@ module psc_frame_merge_checker
     input logic                        event_erased,
     input logic                        merge_frame_split_quiet_o,
     input logic   [     NUM_TILES-1:0] frame_merge_seg_request_i,
-    input logic   [     NUM_TILES-1:0] frame_merge_alloc_i,
+    input logic   [     NUM_TILES-1:0] frame_merge_live_i,
+    input round_t [     NUM_TILES-1:0] frame_merge_live_round_i,
 
     // Record state
-    input logic  [RESULT_SLOTS-1:0]      active_q,
-    input logic  [RESULT_SLOTS-1:0]      formed_q,
-    input logic  [RESULT_SLOTS-1:0]      folded_q,
-    input logic  [RESULT_SLOTS-1:0]      closed_q,
-    input logic  [RESULT_SLOTS-1:0]      split_seen_q,
-    input logic  [RESULT_SLOTS-1:0]      seam_done_q,
-    input logic  [RESULT_SLOTS-1:0][1:0] sampled_q,
-    input logic  [RESULT_SLOTS-1:0]      split_find,
-    input logic  [RESULT_SLOTS-1:0]      close_find,
-    input logic  [RESULT_SLOTS-1:0]      start_hit,
-    input logic  [RESULT_SLOTS-1:0]      split_hit,
-    input logic  [RESULT_SLOTS-1:0]      start_repeat,
-    input logic  [RESULT_SLOTS-1:0]      split_repeat,
-    input logic  [RESULT_SLOTS-1:0]      split_erased_q,
-    input logic                          seam_valid_q,
-    input logic  [RESULT_SLOTS-1:0]      seam_hit,
-    input logic                          seg_grant_valid,
-    input logic  [RESULT_SLOTS-1:0]      seg_match,
-    input logic  [   NUM_TILES-1:0]      seg_grant,
-    input logic  [RESULT_SLOTS-1:0]      fold_mask,
-    input logic  [RESULT_SLOTS-1:0]      aborted_q,
-    input logic                          fold_valid,
-    input tile_t                         fold_owner,
-    input tile_t                         fold_partner,
-    input logic                          fold_value,
-    input logic  [             1:0]      fold_closure,
-    input logic  [RESULT_SLOTS-1:0]      fold_add_owner,
-    input logic  [RESULT_SLOTS-1:0]      fold_add_partner,
-    input logic  [RESULT_SLOTS-1:0]      form,
-    input logic  [RESULT_SLOTS-1:0]      retire,
-    input logic                          tail_write,
-    input tile_t                         tail_owner,
-    input tile_t                         tail_partner,
-    input round_t                        tail_split,
-    input logic   [NUM_TILES-1:0]        tail_take,
-    input logic   [NUM_TILES-1:0]        tail_valid_q,
-    input round_t [NUM_TILES-1:0]        tail_split_q,
-    input logic  [RESULT_SLOTS-1:0]      end_lost,
-    input logic  [RESULT_SLOTS-1:0]      match_mask_q,
-    input tile_t                         match_tile_q,
-    input tile_t [RESULT_SLOTS-1:0]      owner_q,
-    input logic  [RESULT_SLOTS-1:0][1:0] side_ahead,
-    input logic  [RESULT_SLOTS-1:0][1:0] lost_wait_q,
-    input logic                          end_tail_lost
+    input logic   [RESULT_SLOTS-1:0]      active_q,
+    input logic   [RESULT_SLOTS-1:0]      formed_q,
+    input logic   [RESULT_SLOTS-1:0]      folded_q,
+    input logic   [RESULT_SLOTS-1:0]      closed_q,
+    input logic   [RESULT_SLOTS-1:0]      split_seen_q,
+    input logic   [RESULT_SLOTS-1:0]      seam_done_q,
+    input logic   [RESULT_SLOTS-1:0][1:0] sampled_q,
+    input logic   [RESULT_SLOTS-1:0]      split_find,
+    input logic   [RESULT_SLOTS-1:0]      close_find,
+    input logic   [RESULT_SLOTS-1:0]      start_hit,
+    input logic   [RESULT_SLOTS-1:0]      split_hit,
+    input logic   [RESULT_SLOTS-1:0]      start_repeat,
+    input logic   [RESULT_SLOTS-1:0]      split_repeat,
+    input logic   [RESULT_SLOTS-1:0]      split_erased_q,
+    input logic                           seam_valid_q,
+    input logic   [RESULT_SLOTS-1:0]      seam_hit,
+    input logic                           seg_grant_valid,
+    input logic   [RESULT_SLOTS-1:0]      seg_match,
+    input logic   [   NUM_TILES-1:0]      seg_grant,
+    input logic   [RESULT_SLOTS-1:0]      fold_mask,
+    input logic   [RESULT_SLOTS-1:0]      aborted_q,
+    input logic                           fold_valid,
+    input tile_t                          fold_owner,
+    input tile_t                          fold_partner,
+    input logic                           fold_value,
+    input logic   [             1:0]      fold_closure,
+    input logic   [RESULT_SLOTS-1:0]      fold_add_owner,
+    input logic   [RESULT_SLOTS-1:0]      fold_add_partner,
+    input logic   [RESULT_SLOTS-1:0]      form,
+    input logic   [RESULT_SLOTS-1:0]      retire,
+    input logic                           tail_write,
+    input tile_t                          tail_owner,
+    input tile_t                          tail_partner,
+    input round_t                         tail_split,
+    input logic   [   NUM_TILES-1:0]      tail_take,
+    input logic   [   NUM_TILES-1:0]      tail_valid_q,
+    input round_t [   NUM_TILES-1:0]      tail_split_q,
+    input logic   [RESULT_SLOTS-1:0]      end_lost,
+    input logic   [RESULT_SLOTS-1:0]      match_mask_q,
+    input tile_t                          match_tile_q,
+    input tile_t  [RESULT_SLOTS-1:0]      owner_q,
+    input logic   [RESULT_SLOTS-1:0][1:0] side_ahead,
+    input logic   [RESULT_SLOTS-1:0][1:0] lost_wait_q,
+    input logic                           end_tail_lost
 );
 
   // Assertions start two edges after reset
@@ -182,17 +183,20 @@ module psc_frame_merge_checker
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
     assert_tail_later :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      tail_take[t] && tail_valid_q[t] |-> round_after(tail_split, tail_split_q[t]));
+      tail_take[t] && tail_valid_q[t] |-> round_after(
+        tail_split, tail_split_q[t]
+    ));
 
     // A tail of a tile is kept until that tile starts a patch after the merge
     assert_tail_kept :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      tail_valid_q[t] && !frame_merge_alloc_i[t] && !tail_take[t] |=> tail_valid_q[t]);
+      tail_valid_q[t] && !tail_take[t] && !(frame_merge_live_i[t] && round_after(
+        frame_merge_live_round_i[t], tail_split_q[t]
+    )) |=> tail_valid_q[t]);
   end
 
   // A commit record samples a side only within the merge's own patch, so a side that is ahead
-  // is never sampled by one, and a retiring record has no lost mark waiting, because both of
-  // its sides have sampled
+  // is never sampled by one, and a retiring record has no lost mark waiting
   for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_ahead
     assert_sample_not_ahead :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -342,7 +346,8 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .event_erased(frame_merge_event_i.erased),
     .merge_frame_split_quiet_o(merge_frame_split_quiet_o),
     .frame_merge_seg_request_i(frame_merge_seg_request_i),
-    .frame_merge_alloc_i(frame_merge_alloc_i),
+    .frame_merge_live_i(frame_merge_live_i),
+    .frame_merge_live_round_i(frame_merge_live_round_i),
     .active_q(active_q),
     .formed_q(formed_q),
     .folded_q(folded_q),

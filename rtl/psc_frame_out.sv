@@ -231,17 +231,6 @@ module psc_frame_out
     // Take every seam result; the merge unit registers it
     assign frame_sched_seam_ready_o = run;
 
-    // Allocation round of each tile whose ALLOC takes effect, and its held readout
-    round_t [NUM_TILES-1:0] alloc_round;
-    logic [NUM_TILES-1:0] readout_valid;
-    round_t [NUM_TILES-1:0] readout_round;
-
-    for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile_round
-      assign alloc_round[t] = alloc_info[t].round;
-      assign readout_valid[t] = readout[t].valid;
-      assign readout_round[t] = readout[t].round;
-    end
-
     psc_frame_merge u_merge (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -265,12 +254,9 @@ module psc_frame_out
         .frame_merge_seg_term_i(segment_term),
         .frame_merge_seg_high_i(segment_high),
         .frame_merge_seg_offset_i(segment_offset),
-        .frame_merge_alloc_i(alloc_hit),
-        .frame_merge_alloc_round_i(alloc_round),
         .frame_merge_live_i(live),
         .frame_merge_live_round_i(live_round),
-        .frame_merge_readout_valid_i(readout_valid),
-        .frame_merge_readout_round_i(readout_round),
+        .frame_merge_form_i(form),
         .frame_merge_end_valid_i(end_valid),
         .frame_merge_end_tile_i(window_end.tile),
         .frame_merge_end_first_i(window_end.first_round),

@@ -6,19 +6,19 @@ module psc_reg_fifo_core #(
     localparam int unsigned PtrW   = $clog2(DEPTH),
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic                         push_i,
-    input  logic [           DATA_W-1:0] data_i,
-    input  logic                         pop_i,
-    output logic [           DATA_W-1:0] data_o,
-    output logic                         empty_o,
-    output logic [           CountW-1:0] count_o,
-    input  logic [            DEPTH-1:0] replace_i,
-    input  logic [DEPTH-1:0][DATA_W-1:0] replace_data_i,
-    output logic [DEPTH-1:0][DATA_W-1:0] slots_o,
-    output logic [            DEPTH-1:0] held_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          push_i,
+    input  logic [DATA_W-1:0]             data_i,
+    input  logic                          pop_i,
+    output logic [DATA_W-1:0]             data_o,
+    output logic                          empty_o,
+    output logic [CountW-1:0]             count_o,
+    input  logic [ DEPTH-1:0]             replace_i,
+    input  logic [ DEPTH-1:0][DATA_W-1:0] replace_data_i,
+    output logic [ DEPTH-1:0][DATA_W-1:0] slots_o,
+    output logic [ DEPTH-1:0]             held_o
 );
 
   logic [DEPTH-1:0][DATA_W-1:0] slots_q;

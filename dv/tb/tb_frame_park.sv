@@ -78,11 +78,11 @@ module tb_frame_park;
   function automatic frame_park_t next_event();
     frame_park_t word;
     newest_round = newest_round + round_t'($urandom_range(1, 3));
-    word.alloc = 1'($urandom_range(0, 1));
-    word.round = newest_round;
-    word.basis = $urandom_range(0, 1) ? BASIS_X : BASIS_Z;
-    word.erased = ($urandom_range(0, 7) == 0);
-    word.parity = 2'($urandom_range(0, 3));
+    word.alloc   = 1'($urandom_range(0, 1));
+    word.round   = newest_round;
+    word.basis   = $urandom_range(0, 1) ? BASIS_X : BASIS_Z;
+    word.erased  = ($urandom_range(0, 7) == 0);
+    word.parity  = 2'($urandom_range(0, 3));
     return word;
   endfunction
 
@@ -108,7 +108,7 @@ module tb_frame_park;
       // Repeat a held event, or an event that is not held
       replaces++;
       target = $urandom_range(0, model.size() - 1);
-      word = model[target];
+      word   = model[target];
       if ($urandom_range(0, 3) == 0) begin
         word.round = word.round + round_t'(1);
       end
@@ -118,10 +118,9 @@ module tb_frame_park;
       replace_valid = 1'b1;
       replace_data = word;
     end else begin
-      pop = (model.size() != 0) && (behind || (model.size() == FRAME_PARK_DEPTH) ||
-          ($urandom_range(0, 99) < 40));
-      push = !behind && ((model.size() < FRAME_PARK_DEPTH) || pop) &&
-          ($urandom_range(0, 99) < 55);
+      pop = (model.size() != 0) &&
+          (behind || (model.size() == FRAME_PARK_DEPTH) || ($urandom_range(0, 99) < 40));
+      push = !behind && ((model.size() < FRAME_PARK_DEPTH) || pop) && ($urandom_range(0, 99) < 55);
       if (push) begin
         push_data = next_event();
       end
