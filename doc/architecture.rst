@@ -1388,11 +1388,11 @@ overwrites the erased flag and products of the one entry that matches instead
 of parking or applying the event. Each park queue compares the kind and the
 low 8 round bits of all of its held entries at once, 512 compares of 9 bits
 over the eight queues. To avoid releasing an entry in the cycle that it is
-overwritten, a park queue keeps its head in that cycle. The allocation of a live patch keeps its round and erased
-flag in the intake stage, and the frame stage keeps the products that went
-into the offset, so a replacement swaps the old products for the new. An
-allocation replaced with the erased flag asks for the fault register ahead of
-the parked allocations of its tile.
+overwritten, a park queue keeps its head in that cycle. The allocation of a
+live patch keeps its round and erased flag in the intake stage, and the frame
+stage keeps the products that went into the offset, so a replacement swaps the
+old products for the new. An allocation replaced with the erased flag asks for
+the fault register ahead of the parked allocations of its tile.
 
 A merge record keeps the seam product, seam readout parity, closure readouts
 and erased flags that it took from the owner's events at S and E, so a
@@ -1408,15 +1408,15 @@ A tile window that is aborted late can still meet the range S - 1 to E + 1 of
 a merge whose record has retired (chapter "Lattice and decoding rules",
 section Where rules meet). The merge unit therefore keeps, for each tile, the
 rounds and the partner of the tile's last merge whose record has retired.
-Records retire one a cycle, and only after both tiles have sampled their
-frames at S, from a commit record or a window end of the merge's own patch.
-Each tile's windows end in order, so every window of an earlier patch of
-either tile has ended by then, and a merge of a later patch never replaces
-the range that such a window needs. Of two merges of a tile, the one with the
-later E is kept. The range is dropped when the tile starts a patch whose
-allocation round lies after E, and only the partner's mark is dropped when
-the partner does, so a late window never marks a later patch of the partner.
-The checker asserts that a kept range is replaced only by a later merge.
+Records retire one a cycle, and only once the merge's patch has started on
+both tiles (see below), so every earlier patch of either tile has formed its
+readout outcome and every window of it has ended. A merge of a later patch
+therefore never replaces the range that such a window needs. Of two merges of
+a tile, the one with the later E is kept. The range is dropped when the tile
+starts a patch whose allocation round lies after E, and only the partner's
+mark is dropped when the partner does, so a late window never marks a later
+patch of the partner. The checker asserts that a kept range is replaced only
+by a later merge.
 
 A merge can belong to a later patch of a tile than the live one, while the
 earlier patch still waits for its readout outcome. A lost mark of such a

@@ -338,10 +338,10 @@ module psc_frame_merge
   end
 
   // Last retired merge of each tile, kept for a tile window of the merge's patch that ends late
-  // with a round in S - 1 to E + 1. It is written in the cycle that its record retires, after
-  // both tiles have sampled their frames at S, so a split of a later patch never replaces it
-  // while a window of the merge's own patch can still end. A patch after E drops it on that
-  // tile, and on the partner only the partner's mark
+  // with a round in S - 1 to E + 1. It is written in the cycle that its record retires, once the
+  // merge's patch has started on both tiles, so a merge of a later patch never replaces it while
+  // a window of an earlier patch can still end. A patch after E drops it on that tile, and on
+  // the partner only the partner's mark
   logic [NUM_TILES-1:0] tail_valid_q;
   logic [NUM_TILES-1:0] tail_partner_valid_q;
   tile_t [NUM_TILES-1:0] tail_partner_q;
