@@ -65,12 +65,13 @@ module tb_frame_park;
 
   // Compare the queue's outputs with the reference between edges
   task automatic check_outputs(input string when);
+    round_t round_before;
     expect_equal({when, " empty"}, 64'(empty), 64'(model.size() == 0));
     expect_equal({when, " count"}, 64'(count), 64'(model.size()));
     if (model.size() != 0) begin
+      round_before = model[0].round - round_t'(1);
       expect_equal({when, " head"}, 64'(head), 64'(model[0]));
-      expect_equal({when, " round before the head"}, 64'(head_before),
-                   64'(model[0].round - round_t'(1)));
+      expect_equal({when, " round before the head"}, 64'(head_before), 64'(round_before));
     end
   endtask
 
@@ -80,7 +81,7 @@ module tb_frame_park;
     newest_round = newest_round + round_t'($urandom_range(1, 3));
     word.alloc   = 1'($urandom_range(0, 1));
     word.round   = newest_round;
-    word.basis   = $urandom_range(0, 1) ? BASIS_X : BASIS_Z;
+    word.basis   = ($urandom_range(0, 1) != 0) ? BASIS_X : BASIS_Z;
     word.erased  = ($urandom_range(0, 7) == 0);
     word.parity  = 2'($urandom_range(0, 3));
     return word;
@@ -114,7 +115,7 @@ module tb_frame_park;
       end
       word.erased = ($urandom_range(0, 3) == 0);
       word.parity = 2'($urandom_range(0, 3));
-      word.basis = $urandom_range(0, 1) ? BASIS_X : BASIS_Z;
+      word.basis = ($urandom_range(0, 1) != 0) ? BASIS_X : BASIS_Z;
       replace_valid = 1'b1;
       replace_data = word;
     end else begin
