@@ -34,8 +34,12 @@ module psc_frame_merge
     input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_high_i,
     input  logic   [NUM_TILES-1:0][NUM_GRAPHS-1:0] frame_merge_seg_offset_i,
 
-    // Tiles whose ALLOC takes effect
-    input logic [NUM_TILES-1:0] frame_merge_alloc_i,
+    // Live tiles and the allocation round of each live patch
+    input logic   [NUM_TILES-1:0] frame_merge_live_i,
+    input round_t [NUM_TILES-1:0] frame_merge_live_round_i,
+
+    // Tiles whose readout outcome is formed
+    input logic [NUM_TILES-1:0] frame_merge_form_i,
 
     // Aborted tile windows, and the frame terms of their tiles by measured graph
     input logic                    frame_merge_end_valid_i,
@@ -286,9 +290,60 @@ module psc_frame_merge
         (owner_q[s] == seam_q.owner) && (start_q[s] == seam_q.merge_start);
   end
 
-  // Last merge of each tile whose split round has been built, kept after its record retires
-  // for a tile window that ends late with a round in S - 1 to E + 1
+  // Retire one record a cycle, once its patch has started on both tiles and every lost mark has
+  // reached it. A picked record stays active for two more cycles, while its range moves into
+  // the kept tail, so that a window end always finds it in one of the two
+  logic [Slots-1:0][1:0] lost_wait_q;
+  logic [Slots-1:0][1:0] side_ahead;
+  slot_mask_t retire_ready;
+  slot_mask_t retire_pick;
+  slot_mask_t retire_pick_q;
+  slot_mask_t retire;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_retire
+    assign retire_ready[s] = active_q[s] && formed_q[s] && folded_q[s] &&
+        (lost_wait_q[s] == '0) && (side_ahead[s] == '0);
+  end
+
+  assign retire_pick = lowest_slot(retire_ready & ~retire_pick_q & ~retire);
+
+  // Stage the picked record's range
+  logic   stage_valid_q;
+  tile_t  stage_owner_q;
+  tile_t  stage_partner_q;
+  round_t stage_start_q;
+  round_t stage_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_pick_q <= '0;
+      retire <= '0;
+      stage_valid_q <= 1'b0;
+    end else begin
+      retire_pick_q <= retire_pick;
+      retire <= retire_pick_q;
+      stage_valid_q <= (retire_pick_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (retire_pick_q[s]) begin
+        stage_owner_q   <= owner_q[s];
+        stage_partner_q <= partner_q[s];
+        stage_start_q   <= start_q[s];
+        stage_split_q   <= split_round_q[s];
+      end
+    end
+  end
+
+  // Last retired merge of each tile, kept for a tile window of the merge's patch that ends late
+  // with a round in S - 1 to E + 1. It is written in the cycle that its record retires, once the
+  // merge's patch has started on both tiles, so a merge of a later patch never replaces it while
+  // a window of an earlier patch can still end. A patch after E drops it on that tile, and on
+  // the partner only the partner's mark
   logic [NUM_TILES-1:0] tail_valid_q;
+  logic [NUM_TILES-1:0] tail_partner_valid_q;
   tile_t [NUM_TILES-1:0] tail_partner_q;
   round_t [NUM_TILES-1:0] tail_start_q;
   round_t [NUM_TILES-1:0] tail_split_q;
@@ -298,41 +353,59 @@ module psc_frame_merge
   round_t tail_start;
   round_t tail_split;
 
-  always_comb begin
-    tail_write   = 1'b0;
-    tail_owner   = '0;
-    tail_partner = '0;
-    tail_start   = '0;
-    tail_split   = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (split_hit[s]) begin
-        tail_write   = 1'b1;
-        tail_owner   = tail_owner | owner_q[s];
-        tail_partner = tail_partner | partner_q[s];
-        tail_start   = tail_start | start_q[s];
-        tail_split   = tail_split | split_round_q[s];
-      end
-    end
+  assign tail_write   = stage_valid_q;
+  assign tail_owner   = stage_owner_q;
+  assign tail_partner = stage_partner_q;
+  assign tail_start   = stage_start_q;
+  assign tail_split   = stage_split_q;
+
+  // A tile has moved on from a merge once its live patch started after E; the kept tail of a
+  // tile lapses then, and so does its partner's mark once the partner has
+  logic [NUM_TILES-1:0] staged_after;
+  logic [NUM_TILES-1:0] kept_after;
+  logic [NUM_TILES-1:0] partner_after;
+  logic [NUM_TILES-1:0] tail_take;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_after
+    assign staged_after[t] = frame_merge_live_i[t] && round_after(
+        frame_merge_live_round_i[t], tail_split
+    );
+    assign kept_after[t] = frame_merge_live_i[t] && round_after(
+        frame_merge_live_round_i[t], tail_split_q[t]
+    );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_valid_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)))) begin
-          tail_valid_q[t] <= 1'b1;
-        end else if (frame_merge_alloc_i[t] || frame_merge_alloc_i[tail_partner_q[t]]) begin
-          tail_valid_q[t] <= 1'b0;
-        end
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
+    logic  tail_named;
+    tile_t other;
+
+    // Keep the merge with the later split round
+    assign tail_named = tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)));
+    assign tail_take[t] = tail_named && (!tail_valid_q[t] || round_after(
+        tail_split, tail_split_q[t]
+    ));
+    assign other = (tail_owner == tile_t'(t)) ? tail_partner : tail_owner;
+
+    assign partner_after[t] = frame_merge_live_i[tail_partner_q[t]] && round_after(
+        frame_merge_live_round_i[tail_partner_q[t]], tail_split_q[t]
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tail_valid_q[t] <= 1'b0;
+        tail_partner_valid_q[t] <= 1'b0;
+      end else if (tail_take[t]) begin
+        tail_valid_q[t] <= !staged_after[t];
+        tail_partner_valid_q[t] <= !staged_after[other];
+      end else begin
+        tail_valid_q[t] <= tail_valid_q[t] && !kept_after[t];
+        tail_partner_valid_q[t] <= tail_partner_valid_q[t] && !partner_after[t];
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < NUM_TILES; t++) begin
-      if (tail_write && ((tail_owner == tile_t'(t)) || (tail_partner == tile_t'(t)))) begin
-        tail_partner_q[t] <= (tail_owner == tile_t'(t)) ? tail_partner : tail_owner;
+    always_ff @(posedge clk_i) begin
+      if (tail_take[t]) begin
+        tail_partner_q[t] <= other;
         tail_start_q[t]   <= tail_start;
         tail_split_q[t]   <= tail_split;
       end
@@ -343,6 +416,7 @@ module psc_frame_merge
   slot_mask_t end_lost;
   logic end_tail_lost;
   tile_t end_tail_partner;
+  logic end_tail_partner_mark;
 
   for (genvar s = 0; s < Slots; s++) begin : g_end_lost
     assign end_lost[s] = frame_merge_end_valid_i && active_q[s] &&
@@ -355,6 +429,8 @@ module psc_frame_merge
   end
 
   assign end_tail_partner = tail_partner_q[frame_merge_end_tile_i];
+  assign end_tail_partner_mark = tail_partner_valid_q[frame_merge_end_tile_i] &&
+      !partner_after[frame_merge_end_tile_i];
   assign end_tail_lost = frame_merge_end_valid_i && tail_valid_q[frame_merge_end_tile_i] &&
       !round_after(
       frame_merge_end_first_i, tail_split_q[frame_merge_end_tile_i] + round_t'(1)
@@ -362,19 +438,118 @@ module psc_frame_merge
       tail_start_q[frame_merge_end_tile_i] - round_t'(1), frame_merge_end_round_i
   );
 
+  // Count each tile's accepted MEASUREs whose readout outcome is not formed. Every one that is
+  // outstanding when a MERGE is checked belongs to an earlier patch of that tile
+  localparam int unsigned MeasureW = $clog2(Slots + 1);
+
+  typedef logic [MeasureW-1:0] measure_count_t;
+
+  measure_count_t [NUM_TILES-1:0] measure_count_q;
+  logic check_measure;
+
+  assign check_measure = frame_merge_check_valid_i && frame_merge_check_close_i &&
+      !frame_merge_check_merge_i;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_measure_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        measure_count_q[t] <= '0;
+      end else begin
+        measure_count_q[t] <= measure_count_q[t] +
+            measure_count_t'(check_measure && (check_tile_a == tile_t'(t))) -
+            measure_count_t'(frame_merge_form_i[t]);
+      end
+    end
+  end
+
+  // A side of a merge is ahead while its tile has an earlier patch that waits for its readout
+  // outcome, or until the merge's patch is live: the merge belongs to a later patch of the
+  // tile, which has not started. Once the merge's own patch has formed its readout outcome the
+  // side has moved on, and a late mark of that side is dropped rather than put on a later patch
+  measure_count_t [Slots-1:0][1:0] earlier_q;
+  logic [Slots-1:0][1:0] moved_q;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_ahead
+    for (genvar k = 0; k < 2; k++) begin : g_side
+      tile_t side_tile;
+      tile_t check_side_tile;
+
+      assign side_tile = (k == SideOwner) ? owner_q[s] : partner_q[s];
+      assign check_side_tile = (k == SideOwner) ? check_owner : check_partner;
+
+      // Take the tile's outstanding outcomes when the MERGE is checked, and count them down
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          earlier_q[s][k] <= '0;
+          moved_q[s][k]   <= 1'b0;
+        end else if (check_hit[s] && frame_merge_check_merge_i) begin
+          earlier_q[s][k] <= measure_count_q[check_side_tile] -
+              measure_count_t'(frame_merge_form_i[check_side_tile]);
+          moved_q[s][k] <= 1'b0;
+        end else if (frame_merge_form_i[side_tile]) begin
+          if (earlier_q[s][k] != '0) begin
+            earlier_q[s][k] <= earlier_q[s][k] - measure_count_t'(1);
+          end else begin
+            moved_q[s][k] <= 1'b1;
+          end
+        end
+      end
+
+      assign side_ahead[s][k] = (earlier_q[s][k] != '0) ||
+          (!frame_merge_live_i[side_tile] && !moved_q[s][k]);
+    end
+  end
+
   // Mark both tiles when the seam readouts, a seam window or the crossings of a tile window
-  // are lost, as soon as it is known
+  // are lost, as soon as it is known. A side that is ahead keeps the mark until the merge's
+  // patch has started on its tile, so that it never marks an earlier patch, whose start would
+  // then clear the mark of the later one
+  slot_mask_t record_lost;
+  logic [Slots-1:0][1:0] lost_mark;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_lost
+    assign record_lost[s] = ((split_hit[s] || split_change[s]) && frame_merge_event_i.erased) ||
+        (seam_hit[s] && seam_q.aborted) || end_lost[s];
+
+    for (genvar k = 0; k < 2; k++) begin : g_side
+      assign lost_mark[s][k] = (record_lost[s] || lost_wait_q[s][k]) && !side_ahead[s][k] &&
+          !moved_q[s][k];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (check_hit[s] && frame_merge_check_merge_i) begin
+            lost_wait_q[s][k] <= 1'b0;
+          end else if (record_lost[s] && side_ahead[s][k]) begin
+            lost_wait_q[s][k] <= 1'b1;
+          end else if (!side_ahead[s][k]) begin
+            lost_wait_q[s][k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     merge_frame_lost_o = '0;
     for (int s = 0; s < Slots; s++) begin
-      if (((split_hit[s] || split_change[s]) && frame_merge_event_i.erased) ||
-          (seam_hit[s] && seam_q.aborted) || end_lost[s]) begin
-        merge_frame_lost_o = merge_frame_lost_o | tiles_q[s];
+      if (lost_mark[s][SideOwner]) begin
+        merge_frame_lost_o[owner_q[s]] = 1'b1;
+      end
+      if (lost_mark[s][SidePartner]) begin
+        merge_frame_lost_o[partner_q[s]] = 1'b1;
       end
     end
     if (end_tail_lost) begin
       merge_frame_lost_o[frame_merge_end_tile_i] = 1'b1;
-      merge_frame_lost_o[end_tail_partner] = 1'b1;
+      if (end_tail_partner_mark) begin
+        merge_frame_lost_o[end_tail_partner] = 1'b1;
+      end
     end
   end
 
@@ -512,7 +687,6 @@ module psc_frame_merge
   slot_mask_t split_clear;
   slot_mask_t form;
   slot_mask_t form_untrusted;
-  slot_mask_t retire;
 
   for (genvar s = 0; s < Slots; s++) begin : g_form
     assign split_clear[s] = (split_wait_q[s] == '0);
@@ -520,7 +694,6 @@ module psc_frame_merge
         seam_done_q[s] && split_clear[s];
     assign form_untrusted[s] = untrusted_q[s] || aborted_q[s] ||
         frame_merge_untrusted_i[owner_q[s]] || frame_merge_untrusted_i[partner_q[s]];
-    assign retire[s] = active_q[s] && formed_q[s] && folded_q[s];
   end
 
   assign merge_queue_split_clear_o = split_clear;

@@ -20,44 +20,54 @@ module psc_frame_merge_checker
     input logic                        event_erased,
     input logic                        merge_frame_split_quiet_o,
     input logic   [     NUM_TILES-1:0] frame_merge_seg_request_i,
-    input logic   [     NUM_TILES-1:0] frame_merge_alloc_i,
+    input logic   [     NUM_TILES-1:0] frame_merge_live_i,
+    input round_t [     NUM_TILES-1:0] frame_merge_live_round_i,
 
     // Record state
-    input logic  [RESULT_SLOTS-1:0]      active_q,
-    input logic  [RESULT_SLOTS-1:0]      formed_q,
-    input logic  [RESULT_SLOTS-1:0]      folded_q,
-    input logic  [RESULT_SLOTS-1:0]      closed_q,
-    input logic  [RESULT_SLOTS-1:0]      split_seen_q,
-    input logic  [RESULT_SLOTS-1:0]      seam_done_q,
-    input logic  [RESULT_SLOTS-1:0][1:0] sampled_q,
-    input logic  [RESULT_SLOTS-1:0]      split_find,
-    input logic  [RESULT_SLOTS-1:0]      close_find,
-    input logic  [RESULT_SLOTS-1:0]      start_hit,
-    input logic  [RESULT_SLOTS-1:0]      split_hit,
-    input logic  [RESULT_SLOTS-1:0]      start_repeat,
-    input logic  [RESULT_SLOTS-1:0]      split_repeat,
-    input logic  [RESULT_SLOTS-1:0]      split_erased_q,
-    input logic                          seam_valid_q,
-    input logic  [RESULT_SLOTS-1:0]      seam_hit,
-    input logic                          seg_grant_valid,
-    input logic  [RESULT_SLOTS-1:0]      seg_match,
-    input logic  [   NUM_TILES-1:0]      seg_grant,
-    input logic  [RESULT_SLOTS-1:0]      fold_mask,
-    input logic  [RESULT_SLOTS-1:0]      aborted_q,
-    input logic                          fold_valid,
-    input tile_t                         fold_owner,
-    input tile_t                         fold_partner,
-    input logic                          fold_value,
-    input logic  [             1:0]      fold_closure,
-    input logic  [RESULT_SLOTS-1:0]      fold_add_owner,
-    input logic  [RESULT_SLOTS-1:0]      fold_add_partner,
-    input logic  [RESULT_SLOTS-1:0]      form,
-    input logic  [RESULT_SLOTS-1:0]      retire,
-    input logic                          tail_write,
-    input tile_t                         tail_owner,
-    input tile_t                         tail_partner,
-    input logic  [RESULT_SLOTS-1:0]      end_lost,
-    input logic                          end_tail_lost
+    input logic   [RESULT_SLOTS-1:0]      active_q,
+    input logic   [RESULT_SLOTS-1:0]      formed_q,
+    input logic   [RESULT_SLOTS-1:0]      folded_q,
+    input logic   [RESULT_SLOTS-1:0]      closed_q,
+    input logic   [RESULT_SLOTS-1:0]      split_seen_q,
+    input logic   [RESULT_SLOTS-1:0]      seam_done_q,
+    input logic   [RESULT_SLOTS-1:0][1:0] sampled_q,
+    input logic   [RESULT_SLOTS-1:0]      split_find,
+    input logic   [RESULT_SLOTS-1:0]      close_find,
+    input logic   [RESULT_SLOTS-1:0]      start_hit,
+    input logic   [RESULT_SLOTS-1:0]      split_hit,
+    input logic   [RESULT_SLOTS-1:0]      start_repeat,
+    input logic   [RESULT_SLOTS-1:0]      split_repeat,
+    input logic   [RESULT_SLOTS-1:0]      split_erased_q,
+    input logic                           seam_valid_q,
+    input logic   [RESULT_SLOTS-1:0]      seam_hit,
+    input logic                           seg_grant_valid,
+    input logic   [RESULT_SLOTS-1:0]      seg_match,
+    input logic   [   NUM_TILES-1:0]      seg_grant,
+    input logic   [RESULT_SLOTS-1:0]      fold_mask,
+    input logic   [RESULT_SLOTS-1:0]      aborted_q,
+    input logic                           fold_valid,
+    input tile_t                          fold_owner,
+    input tile_t                          fold_partner,
+    input logic                           fold_value,
+    input logic   [             1:0]      fold_closure,
+    input logic   [RESULT_SLOTS-1:0]      fold_add_owner,
+    input logic   [RESULT_SLOTS-1:0]      fold_add_partner,
+    input logic   [RESULT_SLOTS-1:0]      form,
+    input logic   [RESULT_SLOTS-1:0]      retire,
+    input logic                           tail_write,
+    input tile_t                          tail_owner,
+    input tile_t                          tail_partner,
+    input round_t                         tail_split,
+    input logic   [   NUM_TILES-1:0]      tail_take,
+    input logic   [   NUM_TILES-1:0]      tail_valid_q,
+    input round_t [   NUM_TILES-1:0]      tail_split_q,
+    input logic   [RESULT_SLOTS-1:0]      end_lost,
+    input logic   [RESULT_SLOTS-1:0]      match_mask_q,
+    input tile_t                          match_tile_q,
+    input tile_t  [RESULT_SLOTS-1:0]      owner_q,
+    input logic   [RESULT_SLOTS-1:0][1:0] side_ahead,
+    input logic   [RESULT_SLOTS-1:0][1:0] lost_wait_q,
+    input logic                           end_tail_lost
 );
 
   // Assertions start two edges after reset
@@ -160,11 +170,45 @@ module psc_frame_merge_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     fold_valid && ((fold_mask & aborted_q) != '0) |-> !fold_value && (fold_closure == '0));
 
-  // Both tiles of a merge are live at its split round, so no ALLOC takes effect on them then
-  assert_tail_live :
+  // A tail comes from one retiring record of two tiles, and it never replaces the tail of a
+  // later merge, so a tile window of an earlier patch always finds its own merge
+  assert_retire_one :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(retire));
+
+  assert_tail_write :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    tail_write |-> !frame_merge_alloc_i[tail_owner] && !frame_merge_alloc_i[tail_partner] &&
+    tail_write |-> (retire != '0) && ((retire & active_q & formed_q & folded_q) == retire) &&
         (tail_owner != tail_partner));
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tail
+    assert_tail_later :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      tail_take[t] && tail_valid_q[t] |-> round_after(
+        tail_split, tail_split_q[t]
+    ));
+
+    // A tail of a tile is kept until that tile starts a patch after the merge
+    assert_tail_kept :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      tail_valid_q[t] && !tail_take[t] && !(frame_merge_live_i[t] && round_after(
+        frame_merge_live_round_i[t], tail_split_q[t]
+    )) |=> tail_valid_q[t]);
+  end
+
+  // A commit record samples a side only within the merge's own patch, so a side that is ahead
+  // is never sampled by one, and a retiring record has no lost mark waiting
+  for (genvar s = 0; s < RESULT_SLOTS; s++) begin : g_ahead
+    assert_sample_not_ahead :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      match_mask_q[s] |-> !side_ahead[s][(owner_q[s] == match_tile_q) ? 0 : 1]);
+
+    assert_retire_marked :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      retire[s] |-> (lost_wait_q[s] == '0));
+  end
+
+  cover_lost_wait :
+  cover property (@(posedge clk_i) disable iff (checks_off) lost_wait_q != '0);
 
   // Cover a merge outcome, a fold and a record retiring
   cover_form :
@@ -302,7 +346,8 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .event_erased(frame_merge_event_i.erased),
     .merge_frame_split_quiet_o(merge_frame_split_quiet_o),
     .frame_merge_seg_request_i(frame_merge_seg_request_i),
-    .frame_merge_alloc_i(frame_merge_alloc_i),
+    .frame_merge_live_i(frame_merge_live_i),
+    .frame_merge_live_round_i(frame_merge_live_round_i),
     .active_q(active_q),
     .formed_q(formed_q),
     .folded_q(folded_q),
@@ -336,6 +381,15 @@ bind psc_frame_merge psc_frame_merge_checker u_checker (
     .tail_write(tail_write),
     .tail_owner(tail_owner),
     .tail_partner(tail_partner),
+    .tail_split(tail_split),
+    .tail_take(tail_take),
+    .tail_valid_q(tail_valid_q),
+    .tail_split_q(tail_split_q),
     .end_lost(end_lost),
+    .match_mask_q(match_mask_q),
+    .match_tile_q(match_tile_q),
+    .owner_q(owner_q),
+    .side_ahead(side_ahead),
+    .lost_wait_q(lost_wait_q),
     .end_tail_lost(end_tail_lost)
 );
