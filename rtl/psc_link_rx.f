@@ -1,6 +1,7 @@
 // Link receiver
 -F psc_common.f
 psc_crc32.sv
+psc_reg_fifo_core.sv
 psc_reg_fifo.sv
 psc_round_timer.sv
 psc_link_pick.sv
