@@ -239,8 +239,9 @@ Weaknesses found by tests and reasoning
        reasoning, not tested.
    * - Port wait test
      - ``top_wait_others`` passed also on the design before the frame unit's
-       park queues, so it does not show that port wait as a failure. The wait
-       showed there in the first
+       per-tile park queues, whose head-of-line wait it was written for, so it
+       does not show that wait as a failure. The event port no longer waits on
+       a park queue at all. The old wait showed in the first
        merge's reaction time of 3,382 cycles (1,424 for the second), which
        still meets the requirement of 3,840, and no window of the other tiles
        is aborted. With the
