@@ -229,10 +229,15 @@ those of the tile decoders.
 Merges and windows
 ~~~~~~~~~~~~~~~~~~
 
-The merge corner cases are taken from the active layout record of each tile.
-A merge starts when the current round reaches its round S, and a replay is
-outstanding from the request on the replay port until the tile's replayed
-packet arrives or the link erases a round of the tile.
+The merge corner cases are taken from the accepted MERGE and SPLIT commands
+of each tile, not from the active layout record, because the builder applies a
+command only when it builds the command's round, after the current round has
+passed it. A merge starts when the current round reaches its round S, and a
+split happens when it reaches round E. A replay is outstanding from the
+request on the replay port until the replayed packet of that tile-round
+arrives or the link erases the round. A round is erased by the link when its
+ring slot turns Erased. ``four_merges_live`` is taken from the active layout
+records.
 
 .. list-table::
    :header-rows: 1
@@ -243,16 +248,16 @@ packet arrives or the link erases a round of the tile.
      - test that hits it
    * - ``merge_replay_outstanding``
      - a merge starts while a replay of a member tile is outstanding
-     - not hit by ``top_merge_replay``
+     - ``top_merge_replay``
    * - ``merge_erased_first_round``
      - round S of a merged tile erased by the link
-     - not hit by ``top_merge_erased_first``
+     - ``top_merge_erased_first``
    * - ``split_at_distance``
      - a split at round E = S + d of the tile's distance
-     - not hit by ``top_split_at_d``
+     - ``top_split_at_d``, ``top_merge_replay``
    * - ``merge_back_to_back_neighbours``
      - a tile merged with a second neighbour at most one round after its split from the first
-     - not hit by ``top_merge_east_edge``
+     - ``top_merge_east_edge``, ``top_merge_back_to_back``
    * - ``four_merges_live``
      - all eight tiles in merges past their round S at once
      - ``top_review_r7``

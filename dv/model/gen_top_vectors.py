@@ -631,9 +631,11 @@ MERGE_SCENARIOS = {
     "merge_edges_d3": lambda seed: merge_edges_scenario("merge_edges_d3", seed, 3, True),
     "merge_edges_d5": lambda seed: merge_edges_scenario("merge_edges_d5", seed, 5, True),
     "merge_edges_d13": lambda seed: merge_edges_scenario("merge_edges_d13", seed, 13),
+    # Round S - 2 is requested when the current round reaches S, so its replay is outstanding
+    # as the merge starts
     "merge_replay": lambda seed: merge_pair_scenario(
         "merge_replay", seed, extra=lambda s, start, end: s.corrupted.extend(
-            [(0, start - 1), (1, start)])),
+            [(0, start - 2), (0, start - 1), (1, start)])),
     "merge_erased_first": lambda seed: merge_pair_scenario(
         "merge_erased_first", seed, extra=lambda s, start, end: s.dropped.append((0, start))),
     "split_at_d": lambda seed: merge_pair_scenario(

@@ -30,8 +30,7 @@ module psc_top_cover
 
     // Link and builder events
     input logic   [NUM_COUNTERS-1:0] link_events,
-    input logic   [   NUM_TILES-1:0] link_abort,
-    input round_t [   NUM_TILES-1:0] link_abort_round,
+    input logic   [NUM_TILES-1:0][RING_SLOTS-1:0] slot_erased,
     input logic                      build_round_erased,
 
     // Fault log inputs
@@ -170,74 +169,125 @@ module psc_top_cover
     end
   end
 
-  // Replays outstanding per tile
-  logic [NUM_TILES-1:0] replay_pending_q;
-  logic [NUM_TILES-1:0] replay_pending_d;
-  logic [NUM_TILES-1:0] replay_pending_en;
+  // Replays outstanding per tile and ring slot, until the replayed packet or the erasure
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] slot_erased_q;
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] erase_rise;
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] replay_pending_q;
+  logic [NUM_TILES-1:0][RING_SLOTS-1:0] replay_pending_d;
 
-  always_comb begin
-    replay_pending_d = replay_pending_q & ~link_abort;
-    if (syn_first_take && syn_header.replay && int'(syn_header.tile) < NUM_TILES) begin
-      replay_pending_d[syn_header.tile[TILE_W-1:0]] = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_erased_q <= '0;
+    end else begin
+      slot_erased_q <= slot_erased;
     end
-    if (replay_tvalid_o && replay_tready_i && int'(replay_word.tile) < NUM_TILES) begin
-      replay_pending_d[replay_word.tile[TILE_W-1:0]] = 1'b1;
-    end
-    replay_pending_en = replay_pending_d ^ replay_pending_q;
   end
 
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_pending
+  assign erase_rise = slot_erased & ~slot_erased_q;
+
+  always_comb begin
+    replay_pending_d = replay_pending_q & ~erase_rise;
+    if (syn_first_take && syn_header.replay && int'(syn_header.tile) < NUM_TILES) begin
+      replay_pending_d[syn_header.tile[TILE_W-1:0]][syn_header.round[SLOT_W-1:0]] = 1'b0;
+    end
+    if (replay_tvalid_o && replay_tready_i && int'(replay_word.tile) < NUM_TILES) begin
+      replay_pending_d[replay_word.tile[TILE_W-1:0]][replay_word.round[SLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_pending_q <= '0;
+    end else begin
+      replay_pending_q <= replay_pending_d;
+    end
+  end
+
+  // Merges of the accepted commands, the newest and the one before it per tile
+  // Take the corner cases from the commands, because the active layout record changes only when
+  // the builder reaches a round, which is after the current round has passed it.
+  typedef struct packed {
+    logic   valid;
+    tile_t  partner;
+    round_t start_round;
+    round_t split_round;
+    logic   split_sent;
+  } merge_note_t;
+
+  localparam int unsigned Notes = 2;
+
+  merge_note_t [NUM_TILES-1:0][Notes-1:0] note_q;
+  merge_note_t [NUM_TILES-1:0][Notes-1:0] note_d;
+  logic [NUM_TILES-1:0] note_en;
+
+  always_comb begin
+    note_d = note_q;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      logic named;
+      named = cmd_accepted &&
+          (int'(checked_cmd.tile_a) == t || int'(checked_cmd.tile_b) == t);
+
+      // Mark the merge that a SPLIT closes
+      if (named && checked_cmd.opcode == OP_SPLIT) begin
+        for (int k = 0; k < Notes; k++) begin
+          if (note_q[t][k].valid && note_q[t][k].split_round == checked_cmd.round) begin
+            note_d[t][k].split_sent = 1'b1;
+          end
+        end
+      end
+
+      // Push a MERGE in front of the older note
+      if (named && checked_cmd.opcode == OP_MERGE) begin
+        note_d[t][1] = note_q[t][0];
+        note_d[t][0].valid = 1'b1;
+        note_d[t][0].partner = (int'(checked_cmd.tile_a) == t) ?
+            tile_t'(checked_cmd.tile_b) : tile_t'(checked_cmd.tile_a);
+        note_d[t][0].start_round = checked_cmd.round;
+        note_d[t][0].split_round = checked_cmd.round + round_t'(checked_cmd.length);
+        note_d[t][0].split_sent = 1'b0;
+      end
+      note_en[t] = named;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_note
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
-        replay_pending_q[t] <= 1'b0;
-      end else if (replay_pending_en[t]) begin
-        replay_pending_q[t] <= replay_pending_d[t];
+        note_q[t] <= '0;
+      end else if (note_en[t]) begin
+        note_q[t] <= note_d[t];
       end
     end
   end
 
   // Merge corner cases per tile
   logic [NUM_TILES-1:0] merge_live;
-  logic [NUM_TILES-1:0] merge_start_now;
+  logic [NUM_TILES-1:0][Notes-1:0] merge_start_now;
   logic [NUM_TILES-1:0] merge_replay_hit;
   logic [NUM_TILES-1:0] merge_erased_first_hit;
   logic [NUM_TILES-1:0] split_at_d_hit;
-  logic [NUM_TILES-1:0] split_seen_q;
-  tile_t [NUM_TILES-1:0] split_partner_q;
-  round_t [NUM_TILES-1:0] split_round_q;
-  logic [NUM_TILES-1:0] split_note;
   logic [NUM_TILES-1:0] back_to_back_hit;
 
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
       merge_live[t] = active_rec[t].merge_valid && !active_rec[t].split_valid &&
           link_round >= active_rec[t].merge_start;
-      merge_start_now[t] = active_rec[t].merge_valid && link_round == active_rec[t].merge_start;
-      merge_replay_hit[t] = merge_start_now[t] && replay_pending_q[t];
-      merge_erased_first_hit[t] = active_rec[t].merge_valid && link_abort[t] &&
-          link_abort_round[t] == active_rec[t].merge_start;
-      split_at_d_hit[t] = active_rec[t].merge_valid && active_rec[t].split_valid &&
-          link_round == active_rec[t].merge_end &&
-          active_rec[t].merge_end - active_rec[t].merge_start == round_t'(active_rec[t].distance);
-      split_note[t] = active_rec[t].merge_valid && active_rec[t].split_valid;
-      back_to_back_hit[t] = merge_start_now[t] && !active_rec[t].split_valid &&
-          split_seen_q[t] && active_rec[t].partner != split_partner_q[t] &&
-          active_rec[t].merge_start <= split_round_q[t] + round_t'(1);
-    end
-  end
-
-  // Note each tile's last split merge
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_split
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
-        split_seen_q[t] <= 1'b0;
-        split_partner_q[t] <= '0;
-        split_round_q[t] <= '0;
-      end else if (split_note[t]) begin
-        split_seen_q[t] <= 1'b1;
-        split_partner_q[t] <= active_rec[t].partner;
-        split_round_q[t] <= active_rec[t].merge_end;
+      merge_erased_first_hit[t] = 1'b0;
+      split_at_d_hit[t] = 1'b0;
+      for (int k = 0; k < Notes; k++) begin
+        merge_start_now[t][k] = note_q[t][k].valid && link_round == note_q[t][k].start_round;
+        merge_erased_first_hit[t] |= note_q[t][k].valid &&
+            erase_rise[t][note_q[t][k].start_round[SLOT_W-1:0]] &&
+            link_round - note_q[t][k].start_round < round_t'(RING_SLOTS);
+        split_at_d_hit[t] |= note_q[t][k].valid && note_q[t][k].split_sent &&
+            link_round == note_q[t][k].split_round &&
+            note_q[t][k].split_round - note_q[t][k].start_round ==
+            round_t'(active_rec[t].distance);
       end
+      merge_replay_hit[t] = |merge_start_now[t] && |replay_pending_q[t];
+      back_to_back_hit[t] = merge_start_now[t][0] && note_q[t][1].valid &&
+          note_q[t][1].split_sent && note_q[t][0].partner != note_q[t][1].partner &&
+          note_q[t][0].start_round <= note_q[t][1].split_round + round_t'(1);
     end
   end
 
@@ -428,8 +478,7 @@ bind psc_top psc_top_cover u_top_cover (
     .checked_cmd                 (checked_cmd),
     .active_rec                  (active_rec),
     .link_events                 (link_events),
-    .link_abort                  (link_abort),
-    .link_abort_round            (link_abort_round),
+    .slot_erased                 (slot_erased),
     .build_round_erased          (build_round_erased),
     .fault_valid                 (fault_valid),
     .fault_ready                 (fault_ready),
