@@ -144,7 +144,7 @@ Packets and erased rounds
      - ``top_missing_erased_a``, ``top_replay_erased_a``
    * - ``packet_replay_queue_full``
      - a replay request dropped because the replay queue is full
-     - not hit: only the link unit test ``link_random`` fills the queue
+     - ``top_replay_full_a``
    * - ``round_erased_raw_log``
      - a tile-round erased by the builder for an uncorrectable raw log word
      - ``top_raw_double_a``
@@ -218,7 +218,7 @@ those of the tile decoders.
      - ``top_upset_queue_a``, ``top_upset_seam``
    * - ``ram_engine_queue_uncorrectable``
      - an uncorrectable read of an engine queue
-     - not hit: no test plants a double-bit upset there
+     - ``top_queue_double_a``
    * - ``ram_peel_queue_corrected``
      - a corrected read of a peeling queue
      - ``top_upset_peel_a``, ``top_upset_seam``

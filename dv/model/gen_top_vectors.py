@@ -1305,6 +1305,49 @@ SCENARIOS["seam_rebuild"] = RECOVERY_SCENARIOS["seam_rebuild"]
 DEFAULT_SEEDS["seam_rebuild"] = 210
 
 
+# Replay queue and engine queue faults
+
+CNT_REPLAY_REQUEST = 5
+CNT_REPLAY_DROP = 6
+REPLAY_QUEUE_DEPTH = 16
+
+
+def replay_full(scenario):
+    """Rounds 30 to 33 of tiles 0 to 2 dropped while the bench holds the replay port from
+    the start to round 40 (+replay_block_until_round=40). Each round is requested at r + 2 and
+    r + 4, so 24 requests meet a queue of 16 that nothing drains: 16 are queued and 8 dropped,
+    and every round is erased at r + 6. Tile 3 keeps the round timer anchored."""
+    rounds = range(30, 34)
+    for tile in range(3):
+        scenario.dropped.extend((tile, round_number) for round_number in rounds)
+    requests = 2 * 3 * len(rounds)
+    scenario.counters[CNT_REPLAY_REQUEST] = REPLAY_QUEUE_DEPTH
+    scenario.counters[CNT_REPLAY_DROP] = requests - REPLAY_QUEUE_DEPTH
+
+
+def queue_double(scenario):
+    """A double-bit upset in the Z-graph work list of tile 2: the first word that the engine
+    writes from round 30 on, placed again after each write until a read has seen it. The
+    window stops, restarts and is decoded again, and the fault log names the tile."""
+    scenario.expect_hold = True
+    scenario.upsets.append((f"queue:4:0:6:{30 * ROUND_CYCLES}:first",
+                            "Z-graph work list of tile 2: the first word that the engine "
+                            "writes from round 30 on, placed again after each write until a "
+                            "read has seen it"))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+    scenario.faults.append((FAULT_ENGINE_UNCORRECTABLE, 2, "any"))
+
+
+QUEUE_SCENARIOS = {
+    "replay_full_a": lambda seed: recovery_static_scenario(
+        "replay_full_a", "A", seed, extra=replay_full),
+    "queue_double_a": lambda seed: recovery_static_scenario(
+        "queue_double_a", "A", seed, extra=queue_double),
+}
+SCENARIOS.update(QUEUE_SCENARIOS)
+DEFAULT_SEEDS.update({"replay_full_a": 220, "queue_double_a": 221})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

@@ -48,6 +48,7 @@ module psc_top_frontend
   longint start_cycle;
   int unsigned next_pkt;
   int unsigned corrupt_permille;
+  int unsigned replay_block_until_round;
 
   // Outgoing transmissions, ordered by release cycle
   transmission_t outgoing[$];
@@ -102,6 +103,9 @@ module psc_top_frontend
     sc = scenario;
     start_cycle = start_at;
     corrupt_permille = permille;
+    if (!$value$plusargs("replay_block_until_round=%d", replay_block_until_round)) begin
+      replay_block_until_round = 0;
+    end
     next_pkt = 0;
     foreach (sc.pkts[i]) begin
       in_scenario[tile_round_key(sc.pkts[i].tile, sc.pkts[i].round)] = 1'b1;
@@ -250,8 +254,15 @@ module psc_top_frontend
     active = 1'b0;
     beat = 0;
     idle_until = 0;
+    replay_block_until_round = 0;
     flush();
   end
+
+  // Hold the replay port until a round, so that the requests fill the replay queue
+  function automatic bit replay_blocked(longint now);
+    return replay_block_until_round != 0 &&
+        (!running || now < start_cycle + longint'(replay_block_until_round) * RoundCycles);
+  endfunction
 
   // Replay requests
   always @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +272,7 @@ module psc_top_frontend
       if (replay_tvalid_i && replay_tready_o) begin
         request(cycle_i, replay_tdata_i);
       end
-      replay_tready_o <= $urandom_range(999) < ReplayReadyPermille;
+      replay_tready_o <= !replay_blocked(cycle_i) && $urandom_range(999) < ReplayReadyPermille;
     end
   end
 

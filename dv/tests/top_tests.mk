@@ -18,10 +18,11 @@ TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long al
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild
+TOP_QUEUE_SCENARIOS := replay_full_a queue_double_a
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
-  $(TOP_BLOCKER_SCENARIOS) recovery_a recovery_b
+  $(TOP_BLOCKER_SCENARIOS) $(TOP_QUEUE_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -283,6 +284,14 @@ TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuil
   top_rebuild_before top_seam_rebuild
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
+# Replay queue full: twelve tile-rounds dropped while the replay port is held to round 40, so 8 of
+# their 24 requests are dropped. Engine queue: a double-bit upset in tile 2's Z-graph work list
+# stops the window, which restarts and logs FAULT_ENGINE_UNCORRECTABLE
+$(eval $(call top_test,top_replay_full_a,1,$(call top_vec,replay_full_a),+replay_block_until_round=40,1))
+$(eval $(call top_test,top_queue_double_a,1,$(call top_vec,queue_double_a),,1))
+TOP_QUEUE_TESTS := top_replay_full_a top_queue_double_a
+$(foreach t,$(TOP_QUEUE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -316,7 +325,7 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_park_end top_aborts \
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
-  $(TOP_BLOCKER_TESTS)
+  $(TOP_BLOCKER_TESTS) $(TOP_QUEUE_TESTS)
 
 # Tests that fail because the testbench is not finished; they stay out of the test gate. The
 # testbench compares the seam commit records of one owner in the model's order, but two seam
