@@ -1348,6 +1348,50 @@ SCENARIOS.update(QUEUE_SCENARIOS)
 DEFAULT_SEEDS.update({"replay_full_a": 220, "queue_double_a": 221})
 
 
+# Window restarts on every builder lane
+
+RESTART_PAIRS = ((0, 1), (2, 3), (4, 5), (6, 7))
+
+
+def restart_all_scenario(name, variant, seed):
+    """Eight tiles at d = 3 and 5, each with a double-bit upset in one detector row header,
+    placed after the builder writes it, so that every lane rebuilds the rows of one window.
+    In variant A the pairs merge one after the other, and the upsets fall on a merged round
+    and on the split round, the owner's in one pair and the partner's in the next; in
+    variant B the upsets fall on static rounds 24 to 38."""
+    scenario = Scenario(name, variant, seed)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    for index, pair in enumerate(RESTART_PAIRS):
+        distance = 3 if index % 2 == 0 else 5
+        for tile in pair:
+            scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], 58 + tile % 4, 0.003,
+                           measure_send=58 + tile % 4 - SEND_LEAD)
+        start = 24 + 3 * index
+        if variant == "A":
+            scenario.merge(pair[0], pair[1], start, distance)
+            merged, split = start + 1, start + distance
+            rounds = (merged, split) if index % 2 == 0 else (split, merged)
+        else:
+            rounds = (start, start + 2)
+        for tile, round_number in zip(pair, rounds):
+            upset_detector_header(scenario, tile, round_number, UPSET_BITS_3_17)
+            scenario.faults.append((FAULT_RING_UNCORRECTABLE, tile, "any"))
+    scenario.counters[CNT_WINDOW_RESTART] = NUM_TILES
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 5, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+RESTART_ALL_SCENARIOS = {
+    "restart_all_a": lambda seed: restart_all_scenario("restart_all_a", "A", seed),
+    "restart_all_b": lambda seed: restart_all_scenario("restart_all_b", "B", seed),
+}
+SCENARIOS.update(RESTART_ALL_SCENARIOS)
+DEFAULT_SEEDS.update({"restart_all_a": 222, "restart_all_b": 223})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

@@ -18,7 +18,7 @@ TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long al
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild
-TOP_QUEUE_SCENARIOS := replay_full_a queue_double_a
+TOP_QUEUE_SCENARIOS := replay_full_a queue_double_a restart_all_a restart_all_b
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -289,8 +289,14 @@ $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 # stops the window, which restarts and logs FAULT_ENGINE_UNCORRECTABLE
 $(eval $(call top_test,top_replay_full_a,1,$(call top_vec,replay_full_a),+replay_block_until_round=40,1))
 $(eval $(call top_test,top_queue_double_a,1,$(call top_vec,queue_double_a),,1))
-TOP_QUEUE_TESTS := top_replay_full_a top_queue_double_a
-$(foreach t,$(TOP_QUEUE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
+# Every builder lane rebuilds one window: a double-bit upset in one detector row header of each
+# of the eight tiles, on merged and split rounds in variant A and on static rounds in B
+$(eval $(call top_test,top_restart_all_a,1,$(call top_vec,restart_all_a),,1))
+$(eval $(call top_test,top_restart_all_b,0,$(call top_vec,restart_all_b),,1))
+TOP_QUEUE_TESTS := top_replay_full_a top_queue_double_a top_restart_all_a top_restart_all_b
+$(foreach t,$(filter-out %_b,$(TOP_QUEUE_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
+top_restart_all_b_VL_BUILD := top_static_b
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
