@@ -103,18 +103,27 @@ Weaknesses found by tests and reasoning
        simulation only.
    * - Coverage
      - Over the 138 Verilator runs of the CI gate (``make coverage``), the RTL
-       has 97.1 % of its lines and 77.7 % of its branches covered. Below 90 %
-       of branches are the builder (64.8 %), the shared wrappers and the top
+       had 97.1 % of its lines and 77.7 % of its branches covered. Below 90 %
+       of branches were the builder (64.8 %), the shared wrappers and the top
        level (79.2 %), the scheduler (81.7 %), the command controller
        (83.1 %), the decoders (83.2 %), the frame unit (85.9 %) and the
-       peeling unit (87.4 %). No test was added for coverage yet. Six of the
-       61 cover points of the test plan were not hit. The merge corner cases
-       ``merge_replay_outstanding``, ``merge_erased_first_round``, ``split_at_distance`` and
-       ``merge_back_to_back_neighbours`` were not hit by the tests written for
-       them, which pass, so the cover points or the tests must be checked
-       against the timing of the active layout records. No top-level test
-       fills the replay queue or plants a double-bit upset in an engine
-       queue.
+       peeling unit (87.4 %). These figures are from before the tests
+       ``top_replay_full_a``, ``top_queue_double_a``, ``top_restart_all_a``
+       and ``top_restart_all_b`` and the corrected merge cover points, and
+       ``make coverage`` has not been run in full since. The six cover points
+       that were missed are hit in the runs of the tests that the test plan
+       names for them.
+
+       Branches are counted per instance. Each builder lane, scheduler tile
+       and decoder counts once in each variant and in each testbench top, so
+       a rebuild branch that one tile takes is one of 32 lane instances. In
+       the merged data of that run, the design copies under the register
+       testbench ``tb_top_regs``, which runs no recovery, hold about 45 % of
+       all branch points and had 69 % of them covered, against 82 % under
+       ``tb_top``. Branches that a
+       parameter value fixes (variant A or B) also count as missed in the
+       variant that cannot take them, and so do the bodies of the constant
+       functions that the command checker evaluates at elaboration.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
