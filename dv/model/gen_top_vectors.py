@@ -1392,6 +1392,27 @@ SCENARIOS.update(RESTART_ALL_SCENARIOS)
 DEFAULT_SEEDS.update({"restart_all_a": 222, "restart_all_b": 223})
 
 
+def static_eight_scenario(name, variant, seed):
+    """Eight static patches at d = 3, 5 and 7 for about 60 rounds, one erased round on each of
+    tiles 4 to 7, FRAME and FENCE throughout, and the fault log checked at the end."""
+    scenario = Scenario(name, variant, seed)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    for tile in range(NUM_TILES):
+        distance = (3, 5, 7)[tile % 3]
+        scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], 56 + tile % 4, 0.004,
+                       measure_send=56 + tile % 4 - SEND_LEAD)
+    scenario.dropped.extend((tile, 26 + 3 * (tile - 4)) for tile in range(4, NUM_TILES))
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 5, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+SCENARIOS["eight_static_b"] = lambda seed: static_eight_scenario("eight_static_b", "B", seed)
+DEFAULT_SEEDS["eight_static_b"] = 224
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

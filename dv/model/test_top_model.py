@@ -667,7 +667,8 @@ class GeneratorTest(unittest.TestCase):
                 "alloc_erased_merge", "live_change_drop", "live_change_corrupt",
                 "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
                 "rebuild_before", "seam_rebuild", "seam_tie_d3", "park_end",
-                "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b") + tuple(
+                "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
+                "eight_static_b") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
