@@ -108,9 +108,10 @@ Weaknesses found by tests and reasoning
        level (79.2 %), the scheduler (81.7 %), the command controller
        (83.1 %), the decoders (83.2 %), the frame unit (85.9 %) and the
        peeling unit (87.4 %). These figures are from before the tests
-       ``top_replay_full_a``, ``top_queue_double_a``, ``top_restart_all_a``
-       and ``top_restart_all_b`` and the corrected merge cover points, and
-       ``make coverage`` has not been run in full since. The six cover points
+       ``top_replay_full_a``, ``top_queue_double_a``, ``top_restart_all_a``,
+       ``top_restart_all_b``, ``top_regs_merges_a`` and ``top_regs_eight_b``
+       and the corrected merge cover points, and ``make coverage`` has not
+       been run in full since. The six cover points
        that were missed are hit in the runs of the tests that the test plan
        names for them.
 

@@ -21,6 +21,12 @@ Every Verilator test build counts lines, branches and cover points, so you
 need no separate build for coverage. The runs of one unit test give the
 coverage of that unit, and the top-level runs give the rest.
 
+A line counts as covered when any instance of its module runs it. A branch
+counts once for every instance of its module under every testbench top and
+parameter value, so a branch of a builder lane is fully covered only when it
+is taken on all eight tiles, in both variants, and under both ``tb_top`` and
+``tb_top_regs``.
+
 Cover points
 ------------
 
