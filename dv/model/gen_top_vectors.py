@@ -1413,6 +1413,58 @@ SCENARIOS["eight_static_b"] = lambda seed: static_eight_scenario("eight_static_b
 DEFAULT_SEEDS["eight_static_b"] = 224
 
 
+def window_plan(scenario, run_rounds):
+    """Window plan of every tile from the reference model, before any rebuild is added."""
+    model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
+                     seed=scenario.seed)
+    return {tile: model.windows(tile) for tile in range(NUM_TILES)}
+
+
+def rebuild_lanes_scenario(name, variant, seed):
+    """The eight static patches of eight_static_b without erased rounds. The second window of
+    every tile restarts for a double-bit upset in the detector row header of its last layer,
+    and its rebuild meets a second double-bit upset placed half a round before that layer is
+    built: the raw header of the window's second round on even tiles (erased from the rebuild
+    on), and payload word 2 of the round before the window on odd tiles (erased and logged,
+    and the window's first round becomes the reference)."""
+    scenario = Scenario(name, variant, seed)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    for tile in range(NUM_TILES):
+        distance = (3, 5, 7)[tile % 3]
+        scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], 56 + tile % 4, 0.004,
+                       measure_send=56 + tile % 4 - SEND_LEAD)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    plan = window_plan(scenario, run_rounds)
+    for tile in range(NUM_TILES):
+        start, layers = plan[tile][1][0], plan[tile][1][1]
+        last = start + layers - 1
+        upset_detector_header(scenario, tile, last, UPSET_BITS_3_17)
+        cycle = (last - 1) * ROUND_CYCLES + ROUND_CYCLES // 2
+        if tile % 2 == 0:
+            upset_now(scenario, tile, bank_address(RAW_RING, start + 1, 0), 0x6, cycle,
+                      f"raw header of tile {tile} round {start + 1}, after the builder has "
+                      f"built the round")
+            scenario.rebuilds.append(Rebuild(tile, start, REBUILD_HEADER, start + 1))
+        else:
+            upset_now(scenario, tile, bank_address(RAW_RING, start - 1, 2), 0x6, cycle,
+                      f"raw payload word 2 of tile {tile} round {start - 1}, after the "
+                      f"builder has built the round")
+            scenario.rebuilds.append(Rebuild(tile, start, REBUILD_BEFORE, start - 1))
+    scenario.counters[CNT_WINDOW_RESTART] = NUM_TILES
+    scenario.frames_and_fences(15, run_rounds - 6, 5, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+REBUILD_LANES_SCENARIOS = {
+    "rebuild_lanes_a": lambda seed: rebuild_lanes_scenario("rebuild_lanes_a", "A", seed),
+    "rebuild_lanes_b": lambda seed: rebuild_lanes_scenario("rebuild_lanes_b", "B", seed),
+}
+SCENARIOS.update(REBUILD_LANES_SCENARIOS)
+DEFAULT_SEEDS.update({"rebuild_lanes_a": 225, "rebuild_lanes_b": 226})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

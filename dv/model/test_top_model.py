@@ -668,7 +668,7 @@ class GeneratorTest(unittest.TestCase):
                 "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
                 "rebuild_before", "seam_rebuild", "seam_tie_d3", "park_end",
                 "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
-                "eight_static_b") + tuple(
+                "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

@@ -18,7 +18,8 @@ TOP_ALLOC_ERASED_SCENARIOS := alloc_erased_a alloc_erased_b alloc_erased_long al
 TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild
-TOP_QUEUE_SCENARIOS := replay_full_a queue_double_a restart_all_a restart_all_b eight_static_b
+TOP_QUEUE_SCENARIOS := replay_full_a queue_double_a restart_all_a restart_all_b eight_static_b \
+  rebuild_lanes_a rebuild_lanes_b
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -294,9 +295,15 @@ $(eval $(call top_test,top_queue_double_a,1,$(call top_vec,queue_double_a),,1))
 # of the eight tiles, on merged and split rounds in variant A and on static rounds in B
 $(eval $(call top_test,top_restart_all_a,1,$(call top_vec,restart_all_a),,1))
 $(eval $(call top_test,top_restart_all_b,0,$(call top_vec,restart_all_b),,1))
-TOP_QUEUE_TESTS := top_replay_full_a top_queue_double_a top_restart_all_a top_restart_all_b
+
+# Rebuild limits on every lane: the second window of each tile restarts, and its rebuild meets a
+# lost raw header in the window (even tiles) or a lost payload word of the round before it (odd)
+$(eval $(call top_test,top_rebuild_lanes_a,1,$(call top_vec,rebuild_lanes_a),,1))
+$(eval $(call top_test,top_rebuild_lanes_b,0,$(call top_vec,rebuild_lanes_b),,1))
+TOP_QUEUE_TESTS := top_replay_full_a top_queue_double_a top_restart_all_a top_restart_all_b \
+  top_rebuild_lanes_a top_rebuild_lanes_b
 $(foreach t,$(filter-out %_b,$(TOP_QUEUE_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
-top_restart_all_b_VL_BUILD := top_static_b
+$(foreach t,$(filter %_b,$(TOP_QUEUE_TESTS)),$(eval $(t)_VL_BUILD := top_static_b))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
