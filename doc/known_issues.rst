@@ -109,11 +109,11 @@ Weaknesses found by tests and reasoning
        (83.1 %), the decoders (83.2 %), the frame unit (85.9 %) and the
        peeling unit (87.4 %). These figures are from before the tests
        ``top_replay_full_a``, ``top_queue_double_a``, ``top_restart_all_a``,
-       ``top_restart_all_b``, ``top_regs_merges_a`` and ``top_regs_eight_b``
-       and the corrected merge cover points, and ``make coverage`` has not
-       been run in full since. The six cover points
-       that were missed are hit in the runs of the tests that the test plan
-       names for them.
+       ``top_restart_all_b``, ``top_rebuild_lanes_a``, ``top_rebuild_lanes_b``,
+       ``top_regs_merges_a`` and ``top_regs_eight_b`` and the corrected merge
+       cover points, and ``make coverage`` has not been run in full since.
+       The six cover points that were missed are hit in the runs of the
+       tests that the test plan names for them.
 
        Branches are counted per instance. Each builder lane, scheduler tile
        and decoder counts once in each variant and in each testbench top, so
@@ -121,10 +121,11 @@ Weaknesses found by tests and reasoning
        the merged data of that run, the design copies under the register
        testbench ``tb_top_regs``, which runs no recovery, hold about 45 % of
        all branch points and had 69 % of them covered, against 82 % under
-       ``tb_top``. Branches that a
-       parameter value fixes (variant A or B) also count as missed in the
-       variant that cannot take them, and so do the bodies of the constant
-       functions that the command checker evaluates at elaboration.
+       ``tb_top``. That testbench has no upset injector, so its copies of
+       the rebuild paths stay uncovered. Branches that a parameter value
+       fixes (variant A or B) also count as missed in the variant that
+       cannot take them, and so do the bodies of the constant functions that
+       the command checker evaluates at elaboration.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
