@@ -119,13 +119,13 @@ Weaknesses found by tests and reasoning
        and decoder counts once in each variant and in each testbench top, so
        a rebuild branch that one tile takes is one of 32 lane instances. In
        the merged data of that run, the design copies under the register
-       testbench ``tb_top_regs``, which runs no recovery, hold about 45 % of
-       all branch points and had 69 % of them covered, against 82 % under
+       testbench ``tb_top_regs`` hold about 45 % of all branch points and had 69 % of them covered, against 82 % under
        ``tb_top``. That testbench has no upset injector, so its copies of
        the rebuild paths stay uncovered. Branches that a parameter value
        fixes (variant A or B) also count as missed in the variant that
-       cannot take them, and so do the bodies of the constant functions that
-       the command checker evaluates at elaboration.
+       cannot take them. The cover properties of the frame unit's bound
+       checkers reach the trace as 36 branches and count in that unit, and
+       27 of them were not hit in that run.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
