@@ -45,18 +45,24 @@ $(eval $(call regs_test,top_regs_readout_b,0,faults,$(call top_vec,readout_erase
 # window abort and no untrusted tile, with every result and commit record against the model
 $(eval $(call regs_test,top_regs_merges_a,1,faults,$(call top_vec,review_r7),1))
 
+# A parked window end, whose tile's first six rounds are never sent and whose window is aborted,
+# and tiles allocated again in the round after their readout: the fault log and UNTRUSTED hold
+# exactly what the scenario gives
+$(eval $(call regs_test,top_regs_park_a,1,faults,$(call top_vec,park_end),1))
+$(eval $(call regs_test,top_regs_realloc_a,1,faults,$(call top_vec,realloc),1))
+
 # Variant B with all eight tiles at d = 3 to 7 and one erased round on each of tiles 4 to 7: no
 # fault record, no window abort and no untrusted tile
 $(eval $(call regs_test,top_regs_eight_b,0,faults,$(call top_vec,eight_static_b),1))
 
 # Tests of one variant run one Verilator build
-$(foreach t,top_regs_port_a top_regs_timer_a top_regs_traffic_a top_regs_faults_a top_regs_readout_a top_regs_merges_a,$(eval $(t)_VL_BUILD := top_regs_port_a))
+$(foreach t,top_regs_port_a top_regs_timer_a top_regs_traffic_a top_regs_faults_a top_regs_readout_a top_regs_merges_a top_regs_park_a top_regs_realloc_a,$(eval $(t)_VL_BUILD := top_regs_port_a))
 $(foreach t,top_regs_port_b top_regs_timer_b top_regs_traffic_b top_regs_faults_b top_regs_readout_b top_regs_eight_b,$(eval $(t)_VL_BUILD := top_regs_port_b))
 $(foreach t,top_regs_port_a top_regs_port_b,$(BUILD)/test/verilator/$(t)/sim): $(CSR_REGS_PKG)
 
 REGS_TESTS := top_regs_port_a top_regs_port_b top_regs_timer_a top_regs_timer_b \
   top_regs_traffic_a top_regs_traffic_b top_regs_faults_a top_regs_faults_b top_regs_readout_a \
-  top_regs_readout_b top_regs_merges_a top_regs_eight_b
+  top_regs_readout_b top_regs_merges_a top_regs_eight_b top_regs_park_a top_regs_realloc_a
 
 .PHONY: test-regs
 test-regs: $(foreach t,$(REGS_TESTS),test-$(t))
