@@ -110,8 +110,9 @@ Weaknesses found by tests and reasoning
        peeling unit (87.4 %). These figures are from before the tests
        ``top_replay_full_a``, ``top_queue_double_a``, ``top_restart_all_a``,
        ``top_restart_all_b``, ``top_rebuild_lanes_a``, ``top_rebuild_lanes_b``,
-       ``top_regs_merges_a`` and ``top_regs_eight_b`` and the corrected merge
-       cover points, and ``make coverage`` has not been run in full since.
+       ``top_regs_merges_a``, ``top_regs_eight_b``, ``top_regs_park_a`` and
+       ``top_regs_realloc_a`` and the corrected merge cover points, and
+       ``make coverage`` has not been run in full since.
        The six cover points that were missed are hit in the runs of the
        tests that the test plan names for them.
 
