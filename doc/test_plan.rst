@@ -21,6 +21,12 @@ Every Verilator test build counts lines, branches and cover points, so you
 need no separate build for coverage. The runs of one unit test give the
 coverage of that unit, and the top-level runs give the rest.
 
+A line counts as covered when any instance of its module runs it. A branch
+counts once for every instance of its module under every testbench top and
+parameter value, so a branch of a builder lane is fully covered only when it
+is taken on all eight tiles, in both variants, and under both ``tb_top`` and
+``tb_top_regs``.
+
 Cover points
 ------------
 
@@ -144,7 +150,7 @@ Packets and erased rounds
      - ``top_missing_erased_a``, ``top_replay_erased_a``
    * - ``packet_replay_queue_full``
      - a replay request dropped because the replay queue is full
-     - not hit: only the link unit test ``link_random`` fills the queue
+     - ``top_replay_full_a``
    * - ``round_erased_raw_log``
      - a tile-round erased by the builder for an uncorrectable raw log word
      - ``top_raw_double_a``
@@ -218,7 +224,7 @@ those of the tile decoders.
      - ``top_upset_queue_a``, ``top_upset_seam``
    * - ``ram_engine_queue_uncorrectable``
      - an uncorrectable read of an engine queue
-     - not hit: no test plants a double-bit upset there
+     - ``top_queue_double_a``
    * - ``ram_peel_queue_corrected``
      - a corrected read of a peeling queue
      - ``top_upset_peel_a``, ``top_upset_seam``
@@ -229,10 +235,15 @@ those of the tile decoders.
 Merges and windows
 ~~~~~~~~~~~~~~~~~~
 
-The merge corner cases are taken from the active layout record of each tile.
-A merge starts when the current round reaches its round S, and a replay is
-outstanding from the request on the replay port until the tile's replayed
-packet arrives or the link erases a round of the tile.
+The merge corner cases are taken from the accepted MERGE and SPLIT commands
+of each tile, not from the active layout record, because the builder applies a
+command only when it builds the command's round, after the current round has
+passed it. A merge starts when the current round reaches its round S, and a
+split happens when it reaches round E. A replay is outstanding from the
+request on the replay port until the replayed packet of that tile-round
+arrives or the link erases the round. A round is erased by the link when its
+ring slot turns Erased. ``four_merges_live`` is taken from the active layout
+records.
 
 .. list-table::
    :header-rows: 1
@@ -243,16 +254,16 @@ packet arrives or the link erases a round of the tile.
      - test that hits it
    * - ``merge_replay_outstanding``
      - a merge starts while a replay of a member tile is outstanding
-     - not hit by ``top_merge_replay``
+     - ``top_merge_replay``
    * - ``merge_erased_first_round``
      - round S of a merged tile erased by the link
-     - not hit by ``top_merge_erased_first``
+     - ``top_merge_erased_first``
    * - ``split_at_distance``
      - a split at round E = S + d of the tile's distance
-     - not hit by ``top_split_at_d``
+     - ``top_split_at_d``, ``top_merge_replay``
    * - ``merge_back_to_back_neighbours``
      - a tile merged with a second neighbour at most one round after its split from the first
-     - not hit by ``top_merge_east_edge``
+     - ``top_merge_east_edge``, ``top_merge_back_to_back``
    * - ``four_merges_live``
      - all eight tiles in merges past their round S at once
      - ``top_review_r7``

@@ -633,9 +633,11 @@ MERGE_SCENARIOS = {
     "merge_edges_d3": lambda seed: merge_edges_scenario("merge_edges_d3", seed, 3, True),
     "merge_edges_d5": lambda seed: merge_edges_scenario("merge_edges_d5", seed, 5, True),
     "merge_edges_d13": lambda seed: merge_edges_scenario("merge_edges_d13", seed, 13),
+    # Round S - 2 is requested when the current round reaches S, so its replay is outstanding
+    # as the merge starts
     "merge_replay": lambda seed: merge_pair_scenario(
         "merge_replay", seed, extra=lambda s, start, end: s.corrupted.extend(
-            [(0, start - 1), (1, start)])),
+            [(0, start - 2), (0, start - 1), (1, start)])),
     "merge_erased_first": lambda seed: merge_pair_scenario(
         "merge_erased_first", seed, extra=lambda s, start, end: s.dropped.append((0, start))),
     "split_at_d": lambda seed: merge_pair_scenario(
@@ -1467,6 +1469,164 @@ def rebuild_alloc_erased(scenario):
 SCENARIOS["rebuild_alloc_erased"] = lambda seed: recovery_static_scenario(
     "rebuild_alloc_erased", "A", seed, extra=rebuild_alloc_erased)
 DEFAULT_SEEDS["rebuild_alloc_erased"] = 212
+# Replay queue and engine queue faults
+
+CNT_REPLAY_REQUEST = 5
+CNT_REPLAY_DROP = 6
+REPLAY_QUEUE_DEPTH = 16
+
+
+def replay_full(scenario):
+    """Rounds 30 to 33 of tiles 0 to 2 dropped while the bench holds the replay port from
+    the start to round 40 (+replay_block_until_round=40). Each round is requested at r + 2 and
+    r + 4, so 24 requests meet a queue of 16 that nothing drains: 16 are queued and 8 dropped,
+    and every round is erased at r + 6. Tile 3 keeps the round timer anchored."""
+    rounds = range(30, 34)
+    for tile in range(3):
+        scenario.dropped.extend((tile, round_number) for round_number in rounds)
+    requests = 2 * 3 * len(rounds)
+    scenario.counters[CNT_REPLAY_REQUEST] = REPLAY_QUEUE_DEPTH
+    scenario.counters[CNT_REPLAY_DROP] = requests - REPLAY_QUEUE_DEPTH
+
+
+def queue_double(scenario):
+    """A double-bit upset in the Z-graph work list of tile 2: the first word that the engine
+    writes from round 30 on, placed again after each write until a read has seen it. The
+    window stops, restarts and is decoded again, and the fault log names the tile."""
+    scenario.expect_hold = True
+    scenario.upsets.append((f"queue:4:0:6:{30 * ROUND_CYCLES}:first",
+                            "Z-graph work list of tile 2: the first word that the engine "
+                            "writes from round 30 on, placed again after each write until a "
+                            "read has seen it"))
+    scenario.counters[CNT_WINDOW_RESTART] = 1
+    scenario.faults.append((FAULT_ENGINE_UNCORRECTABLE, 2, "any"))
+
+
+QUEUE_SCENARIOS = {
+    "replay_full_a": lambda seed: recovery_static_scenario(
+        "replay_full_a", "A", seed, extra=replay_full),
+    "queue_double_a": lambda seed: recovery_static_scenario(
+        "queue_double_a", "A", seed, extra=queue_double),
+}
+SCENARIOS.update(QUEUE_SCENARIOS)
+DEFAULT_SEEDS.update({"replay_full_a": 220, "queue_double_a": 221})
+
+
+# Window restarts on every builder lane
+
+RESTART_PAIRS = ((0, 1), (2, 3), (4, 5), (6, 7))
+
+
+def restart_all_scenario(name, variant, seed):
+    """Eight tiles at d = 3 and 5, each with a double-bit upset in one detector row header,
+    placed after the builder writes it, so that every lane rebuilds the rows of one window.
+    In variant A the pairs merge one after the other, and the upsets fall on a merged round
+    and on the split round, the owner's in one pair and the partner's in the next; in
+    variant B the upsets fall on static rounds 24 to 38."""
+    scenario = Scenario(name, variant, seed)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    for index, pair in enumerate(RESTART_PAIRS):
+        distance = 3 if index % 2 == 0 else 5
+        for tile in pair:
+            scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], 58 + tile % 4, 0.003,
+                           measure_send=58 + tile % 4 - SEND_LEAD)
+        start = 24 + 3 * index
+        if variant == "A":
+            scenario.merge(pair[0], pair[1], start, distance)
+            merged, split = start + 1, start + distance
+            rounds = (merged, split) if index % 2 == 0 else (split, merged)
+        else:
+            rounds = (start, start + 2)
+        for tile, round_number in zip(pair, rounds):
+            upset_detector_header(scenario, tile, round_number, UPSET_BITS_3_17)
+            scenario.faults.append((FAULT_RING_UNCORRECTABLE, tile, "any"))
+    scenario.counters[CNT_WINDOW_RESTART] = NUM_TILES
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 5, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+RESTART_ALL_SCENARIOS = {
+    "restart_all_a": lambda seed: restart_all_scenario("restart_all_a", "A", seed),
+    "restart_all_b": lambda seed: restart_all_scenario("restart_all_b", "B", seed),
+}
+SCENARIOS.update(RESTART_ALL_SCENARIOS)
+DEFAULT_SEEDS.update({"restart_all_a": 222, "restart_all_b": 223})
+
+
+def static_eight_scenario(name, variant, seed):
+    """Eight static patches at d = 3, 5 and 7 for about 60 rounds, one erased round on each of
+    tiles 4 to 7, FRAME and FENCE throughout, and the fault log checked at the end."""
+    scenario = Scenario(name, variant, seed)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    for tile in range(NUM_TILES):
+        distance = (3, 5, 7)[tile % 3]
+        scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], 56 + tile % 4, 0.004,
+                       measure_send=56 + tile % 4 - SEND_LEAD)
+    scenario.dropped.extend((tile, 26 + 3 * (tile - 4)) for tile in range(4, NUM_TILES))
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(15, run_rounds - 6, 5, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+SCENARIOS["eight_static_b"] = lambda seed: static_eight_scenario("eight_static_b", "B", seed)
+DEFAULT_SEEDS["eight_static_b"] = 224
+
+
+def window_plan(scenario, run_rounds):
+    """Window plan of every tile from the reference model, before any rebuild is added."""
+    model = TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
+                     seed=scenario.seed)
+    return {tile: model.windows(tile) for tile in range(NUM_TILES)}
+
+
+def rebuild_lanes_scenario(name, variant, seed):
+    """The eight static patches of eight_static_b without erased rounds. The second window of
+    every tile restarts for a double-bit upset in the detector row header of its last layer,
+    and its rebuild meets a second double-bit upset placed half a round before that layer is
+    built: the raw header of the window's second round on even tiles (erased from the rebuild
+    on), and payload word 2 of the round before the window on odd tiles (erased and logged,
+    and the window's first round becomes the reference)."""
+    scenario = Scenario(name, variant, seed)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    for tile in range(NUM_TILES):
+        distance = (3, 5, 7)[tile % 3]
+        scenario.patch(tile, 10 + tile % 4, distance, "ZX"[tile % 2], 56 + tile % 4, 0.004,
+                       measure_send=56 + tile % 4 - SEND_LEAD)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    plan = window_plan(scenario, run_rounds)
+    for tile in range(NUM_TILES):
+        start, layers = plan[tile][1][0], plan[tile][1][1]
+        last = start + layers - 1
+        upset_detector_header(scenario, tile, last, UPSET_BITS_3_17)
+        cycle = (last - 1) * ROUND_CYCLES + ROUND_CYCLES // 2
+        if tile % 2 == 0:
+            upset_now(scenario, tile, bank_address(RAW_RING, start + 1, 0), 0x6, cycle,
+                      f"raw header of tile {tile} round {start + 1}, after the builder has "
+                      f"built the round")
+            scenario.rebuilds.append(Rebuild(tile, start, REBUILD_HEADER, start + 1))
+        else:
+            upset_now(scenario, tile, bank_address(RAW_RING, start - 1, 2), 0x6, cycle,
+                      f"raw payload word 2 of tile {tile} round {start - 1}, after the "
+                      f"builder has built the round")
+            scenario.rebuilds.append(Rebuild(tile, start, REBUILD_BEFORE, start - 1))
+    scenario.counters[CNT_WINDOW_RESTART] = NUM_TILES
+    scenario.frames_and_fences(15, run_rounds - 6, 5, list(range(NUM_TILES)),
+                               list(range(NUM_TILES)))
+    return scenario, run_rounds
+
+
+REBUILD_LANES_SCENARIOS = {
+    "rebuild_lanes_a": lambda seed: rebuild_lanes_scenario("rebuild_lanes_a", "A", seed),
+    "rebuild_lanes_b": lambda seed: rebuild_lanes_scenario("rebuild_lanes_b", "B", seed),
+}
+SCENARIOS.update(REBUILD_LANES_SCENARIOS)
+DEFAULT_SEEDS.update({"rebuild_lanes_a": 225, "rebuild_lanes_b": 226})
 
 
 # Checks and output

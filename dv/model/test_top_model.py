@@ -676,9 +676,9 @@ class GeneratorTest(unittest.TestCase):
                 "wait_others", "late_unstarted", "seam_soft", "rebuild_header",
                 "rebuild_before", "seam_rebuild", "rebuild_readout", "rebuild_pair",
                 "rebuild_pair_readout", "seam_pair", "seam_pair_owner", "rebuild_alloc_pair",
-                "rebuild_alloc_erased",
-                "seam_tie_d3",
-                "park_end") + tuple(
+                "rebuild_alloc_erased", "seam_tie_d3", "park_end",
+                "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
+                "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
