@@ -21,11 +21,16 @@ Every Verilator test build counts lines, branches and cover points, so you
 need no separate build for coverage. The runs of one unit test give the
 coverage of that unit, and the top-level runs give the rest.
 
-A line counts as covered when any instance of its module runs it. A branch
-counts once for every instance of its module under every testbench top and
-parameter value, so a branch of a builder lane is fully covered only when it
-is taken on all eight tiles, in both variants, and under both ``tb_top`` and
-``tb_top_regs``.
+A line counts as covered when any instance of its module runs it, and so does
+a branch. The branches are Verilator's branch points, the arms of every ``if``
+and ``case`` statement. The report takes them from the merged coverage data,
+not from the lcov trace, because the trace lists the statement-block points as
+branches too, once for each line of the block and each instance. The report
+also prints the branches counted once for every instance of their module under
+every testbench top and parameter value, where a branch of a builder lane counts
+as covered only when it is taken on all eight tiles, in both variants, and
+under both ``tb_top`` and ``tb_top_regs``. That figure is printed for
+information and is not the target's measure.
 
 Cover points
 ------------

@@ -34,10 +34,9 @@ def unit_of(path):
     return None
 
 
-def read_info(path):
-    """Line and branch counts of each RTL file of an lcov trace."""
+def read_lines(path):
+    """Line counts of each RTL file of an lcov trace, each source line once over the instances."""
     lines = defaultdict(dict)
-    branches = defaultdict(dict)
     source = None
     for text in Path(path).read_text().splitlines():
         if text.startswith("SF:"):
@@ -46,13 +45,41 @@ def read_info(path):
             number, hits = text[3:].split(",")[:2]
             key = int(number)
             lines[source][key] = max(lines[source].get(key, 0), int(hits))
-        elif text.startswith("BRDA:"):
-            number, block, kind, hits = text[5:].split(",")
-            key = (int(number), block, kind, len(branches[source]))
-            branches[source][key] = 0 if hits == "-" else int(hits)
         elif text == "end_of_record":
             source = None
-    return lines, branches
+    return lines
+
+
+def read_branches(path):
+    """Branch points of each RTL file of the merged data, each source point once.
+
+    Verilator's branch points are the arms of if and case statements, each named by file, line,
+    column and arm, and repeated for every instance (eight lanes, two variants, two testbench
+    tops). A source point counts as taken when any instance took it, as a source line does. The
+    lcov trace is not used here, because it lists the statement-block points as branches too,
+    once per line of the block and per instance. The count per instance is returned as well."""
+    branches = defaultdict(dict)
+    per_instance = [0, 0]
+    for text in Path(path).read_text(errors="replace").splitlines():
+        match = POINT.match(text)
+        if not match:
+            continue
+        fields = dict(re.findall(r"\x01(\w+)\x02([^\x01]*)", "\x01" + match.group(1)))
+        if fields.get("t") != "branch":
+            continue
+        source = fields.get("f", "")
+        key = (fields.get("l"), fields.get("n"), fields.get("o"), fields.get("S"))
+        hits = int(match.group(2))
+        branches[source][key] = max(branches[source].get(key, 0), hits)
+        if is_design(source):
+            per_instance[0] += 1 if hits > 0 else 0
+            per_instance[1] += 1
+    return branches, per_instance
+
+
+def is_design(source):
+    """Files of the design RTL; bound checkers are testbench code."""
+    return "/rtl/" in "/" + source and not source.endswith("_checker.sv")
 
 
 def read_user_points(path):
@@ -73,7 +100,7 @@ def read_user_points(path):
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point report of the RTL.")
     parser.add_argument("--info", required=True, help="lcov trace of the merged runs")
-    parser.add_argument("--data", required=True, help="merged coverage data, for the cover points")
+    parser.add_argument("--data", required=True, help="merged coverage data, for the branches and the cover points")
     parser.add_argument("--plan", required=True, help="cover points of the test plan, one name a line")
     parser.add_argument("--min", type=float, default=90.0, help="least percentage of lines and of branches")
     parser.add_argument("--known-short", action="store_true",
@@ -81,11 +108,12 @@ def main():
                              "without failing; missing or unreadable data still fails")
     args = parser.parse_args()
 
-    lines, branches = read_info(args.info)
+    lines = read_lines(args.info)
+    branches, per_instance = read_branches(args.data)
     per_unit = defaultdict(lambda: [0, 0, 0, 0])
     files = 0
     for source in sorted(set(lines) | set(branches)):
-        if "/rtl/" not in "/" + source:
+        if not is_design(source):
             continue
         unit = unit_of(source)
         if unit is None:
@@ -113,6 +141,8 @@ def main():
     line_pct = 100.0 * total[0] / max(total[1], 1)
     branch_pct = 100.0 * total[2] / max(total[3], 1)
     print(f"{'total':<12} {total[0]:6}/{total[1]:<6} {line_pct:5.1f}% {total[2]:6}/{total[3]:<6} {branch_pct:5.1f}%")
+    print(f"branches counted once per instance: {per_instance[0]}/{per_instance[1]} "
+          f"{100.0 * per_instance[0] / max(per_instance[1], 1):.1f}%")
 
     # Check the cover points of the test plan
     points = read_user_points(args.data)
