@@ -158,6 +158,18 @@ module psc_seam_sched
     end
   end
 
+  // Mark the owner and partner of each start in a tile mask, so that dispatch decodes no tile
+  // number
+  logic [NUM_TILES-1:0][NUM_TILES-1:0] start_tiles;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      start_tiles[t] = '0;
+      start_tiles[t][start_merge_q[t].owner] = 1'b1;
+      start_tiles[t][start_merge_q[t].partner] = 1'b1;
+    end
+  end
+
   // Pick the lowest waiting owner and the lowest free entry
   always_comb begin
     start_tile = '0;
@@ -189,6 +201,7 @@ module psc_seam_sched
   logic [ENTRIES-1:0] clear_q;
   logic [ENTRIES-1:0] sent_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
+  logic [ENTRIES-1:0][NUM_TILES-1:0] tiles_q;
 
   // Window of each entry, stage 1
   round_t [ENTRIES-1:0] last_q;
@@ -319,6 +332,7 @@ module psc_seam_sched
       if (alloc[i]) begin
         merge_q[i] <= start_merge_q[start_tile];
         first_q[i] <= start_merge_q[start_tile].merge_start;
+        tiles_q[i] <= start_tiles[start_tile];
       end else if (advance[i]) begin
         first_q[i] <= first_q[i] + round_t'(merge_q[i].distance);
       end
@@ -459,7 +473,7 @@ module psc_seam_sched
     // a window whose rows could not be rebuilt, and one whose rebuild would now start too late
     assign abort_due[i] = settled[i] && ((decided_q[i] && (hard[i] || ring_q[i])) ||
         rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
-    assign tile_busy[i] = arb_seam_busy_i[merge_q[i].owner] || arb_seam_busy_i[merge_q[i].partner];
+    assign tile_busy[i] = (arb_seam_busy_i & tiles_q[i]) != '0;
     assign end_here[i] = abort_due[i] && !sent_q[i];
   end
 
@@ -475,7 +489,9 @@ module psc_seam_sched
   entry_t [NUM_SEAM_ENGINES-1:0] flight_entry_q;
   seam_job_t [NUM_SEAM_ENGINES-1:0] job_q;
   logic [NUM_SEAM_ENGINES-1:0] pick_valid;
+  logic [NUM_SEAM_ENGINES-1:0][ENTRIES-1:0] pick_grant;
   entry_t [NUM_SEAM_ENGINES-1:0] pick_entry;
+  seam_job_t [ENTRIES-1:0] entry_job;
   logic [NUM_SEAM_ENGINES-1:0] engine_free;
   logic [NUM_SEAM_ENGINES-1:0] engine_end;
   logic [ENTRIES-1:0] waiting;
@@ -497,38 +513,68 @@ module psc_seam_sched
   end
 
   // Pick the oldest waiting window that the engine may take: the engine is held for its merge,
-  // or the engine is not held and the merge's carry waits in no other engine
+  // or the engine is not held and the merge's carry waits in no other engine. The grants stay
+  // one-hot, so that neither the second engine nor the job fields wait for an encoded entry number.
   always_comb begin
     logic [ENTRIES-1:0] taken;
     taken = '0;
-    dispatch = '0;
-    dispatch_engine = '0;
     for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
       logic [ENTRIES-1:0] allowed;
       engine_free[e] = !busy_q[e] && dec_ready_q[e];
       for (int i = 0; i < ENTRIES; i++) begin
         allowed[i] = waiting[i] && !taken[i] && (holds[i][e] || (!lock_q[e] && !needs_engine[i]));
       end
-      pick_valid[e] = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        pick_grant[e][i] = engine_free[e] && allowed[i] && ((older_q[i] & allowed) == '0);
+      end
+      taken = taken | pick_grant[e];
+    end
+  end
+
+  // Encode the grants
+  always_comb begin
+    dispatch = '0;
+    dispatch_engine = '0;
+    for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
+      pick_valid[e] = pick_grant[e] != '0;
       pick_entry[e] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (allowed[i] && ((older_q[i] & allowed) == '0)) begin
-          pick_valid[e] = engine_free[e];
-          pick_entry[e] = entry_t'(i);
+        if (pick_grant[e][i]) begin
+          pick_entry[e] = pick_entry[e] | entry_t'(i);
+          dispatch[i] = 1'b1;
+          dispatch_engine[i] = dispatch_engine[i] | engine_t'(e);
         end
       end
-      if (pick_valid[e]) begin
-        taken[pick_entry[e]] = 1'b1;
-        dispatch[pick_entry[e]] = 1'b1;
-        dispatch_engine[pick_entry[e]] = engine_t'(e);
-      end
+    end
+  end
+
+  // Form each entry's job from its registered state
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_job[i] = '{
+          window: '{
+              tile: merge_q[i].owner,
+              first_round: first_q[i],
+              num_layers: layers_q[i],
+              commit_layers: commit_q[i],
+              distance: merge_q[i].distance,
+              final_window: final_q[i],
+              clear_carry: clear_q[i]
+          },
+          partner: merge_q[i].partner,
+          vertical: merge_q[i].vertical,
+          merge_slot: merge_q[i].merge_slot,
+          merge_start: merge_q[i].merge_start
+      };
     end
   end
 
   for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
     entry_t pick;
     entry_t flight;
-    logic   job_taken;
+    logic job_taken;
+    logic pick_final;
+    seam_job_t job_next;
 
     assign pick = pick_entry[e];
     assign flight = flight_entry_q[e];
@@ -558,23 +604,19 @@ module psc_seam_sched
       end
     end
 
+    // Select the granted entry's job and its final flag
+    always_comb begin
+      job_next   = '0;
+      pick_final = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        job_next   = job_next | ({$bits(seam_job_t) {pick_grant[e][i]}} & entry_job[i]);
+        pick_final = pick_final | (pick_grant[e][i] && final_q[i]);
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (pick_valid[e]) begin
-        job_q[e] <= '{
-            window: '{
-                tile: merge_q[pick].owner,
-                first_round: first_q[pick],
-                num_layers: layers_q[pick],
-                commit_layers: commit_q[pick],
-                distance: merge_q[pick].distance,
-                final_window: final_q[pick],
-                clear_carry: clear_q[pick]
-            },
-            partner: merge_q[pick].partner,
-            vertical: merge_q[pick].vertical,
-            merge_slot: merge_q[pick].merge_slot,
-            merge_start: merge_q[pick].merge_start
-        };
+        job_q[e] <= job_next;
       end
     end
 
@@ -590,7 +632,7 @@ module psc_seam_sched
       if (!rst_ni) begin
         lock_q[e] <= 1'b0;
         lock_entry_q[e] <= '0;
-      end else if (pick_valid[e] && !final_q[pick]) begin
+      end else if (pick_valid[e] && !pick_final) begin
         lock_q[e] <= 1'b1;
         lock_entry_q[e] <= pick;
       end else if (lock_q[e] && (retire[held] || held_moved)) begin

@@ -32,6 +32,12 @@ module psc_seam_sched_checker
     input logic [NUM_SEAM_ENGINES-1:0] busy_q,
     input logic [NUM_SEAM_ENGINES-1:0] offer_q,
     input logic [NUM_SEAM_ENGINES-1:0][$clog2(ENTRIES)-1:0] flight_entry_q,
+    input logic [NUM_SEAM_ENGINES-1:0][ENTRIES-1:0] pick_grant,
+    input logic [ENTRIES-1:0] valid_q,
+    input logic [ENTRIES-1:0][ENTRIES-1:0] older_q,
+    input logic [ENTRIES-1:0][NUM_TILES-1:0] tiles_q,
+    input tile_t [ENTRIES-1:0] entry_owner,
+    input tile_t [ENTRIES-1:0] entry_partner,
     input logic result_push_q,
     input logic fault_push_q,
     input logic [$clog2(RESULT_DEPTH+1)-1:0] result_count,
@@ -93,6 +99,40 @@ module psc_seam_sched_checker
     a_commit_in_flight :
     assume property (@(posedge clk_i) disable iff (checks_off)
       seam_sched_commit_valid_i[e] |-> busy_q[e] && !offer_q[e] && !seam_sched_done_valid_i[e]);
+  end
+
+  // Each engine is granted at most one entry, and no entry goes to two engines
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_grant
+    a_grant_onehot :
+    assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(pick_grant[e]));
+
+    for (genvar f = e + 1; f < NUM_SEAM_ENGINES; f++) begin : g_other
+      a_grants_apart :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        (pick_grant[e] & pick_grant[f]) == '0);
+    end
+  end
+
+  // Of two valid entries one is older, so the oldest waiting entry is unique
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_order
+    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_pair
+      a_older_order :
+      assert property (@(posedge clk_i) disable iff (checks_off)
+        valid_q[i] && valid_q[j] |-> older_q[i][j] || older_q[j][i]);
+    end
+
+    // The tile mask of an entry marks its owner and partner
+    logic [NUM_TILES-1:0] tiles_expected;
+
+    always_comb begin
+      tiles_expected = '0;
+      tiles_expected[entry_owner[i]] = 1'b1;
+      tiles_expected[entry_partner[i]] = 1'b1;
+    end
+
+    a_entry_tiles :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      valid_q[i] |-> tiles_q[i] == tiles_expected);
   end
 
   // The two engines never run the same merge at once
@@ -204,6 +244,12 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .busy_q                   (busy_q),
     .offer_q                  (offer_q),
     .flight_entry_q           (flight_entry_q),
+    .pick_grant               (pick_grant),
+    .valid_q                  (valid_q),
+    .older_q                  (older_q),
+    .tiles_q                  (tiles_q),
+    .entry_owner              (entry_owner),
+    .entry_partner            (entry_partner),
     .result_push_q            (result_push_q),
     .fault_push_q             (fault_push_q),
     .result_count             (result_count),
