@@ -70,10 +70,6 @@ module psc_seam_sched
   localparam int unsigned EntryW = $clog2(ENTRIES);
   localparam int unsigned EngineW = $clog2(NUM_SEAM_ENGINES);
   localparam int unsigned SettleCycles = 2;
-  localparam int unsigned ResultW = $bits(seam_result_t);
-  localparam int unsigned FaultW = $bits(fault_record_t);
-  localparam int unsigned ResultCountW = $clog2(RESULT_DEPTH + 1);
-  localparam int unsigned FaultCountW = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned Sources = NUM_SEAM_ENGINES + ENTRIES;
   localparam int unsigned GridCols = 4;
   localparam int unsigned RebuildMargin = 4;
@@ -241,7 +237,6 @@ module psc_seam_sched
   logic [ENTRIES-1:0] dispatch;
   logic [ENTRIES-1:0] window_ok;
   logic [ENTRIES-1:0] window_ended;
-  engine_t [ENTRIES-1:0] dispatch_engine;
   logic [ENTRIES-1:0] cover_open;
   logic [ENTRIES-1:0] cover_answer;
 
@@ -481,72 +476,19 @@ module psc_seam_sched
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  logic [NUM_SEAM_ENGINES-1:0] busy_q;
-  logic [NUM_SEAM_ENGINES-1:0] offer_q;
-  logic [NUM_SEAM_ENGINES-1:0] dec_ready_q;
-  logic [NUM_SEAM_ENGINES-1:0] lock_q;
-  entry_t [NUM_SEAM_ENGINES-1:0] lock_entry_q;
-  entry_t [NUM_SEAM_ENGINES-1:0] flight_entry_q;
-  seam_job_t [NUM_SEAM_ENGINES-1:0] job_q;
-  logic [NUM_SEAM_ENGINES-1:0] pick_valid;
-  logic [NUM_SEAM_ENGINES-1:0][ENTRIES-1:0] pick_grant;
-  entry_t [NUM_SEAM_ENGINES-1:0] pick_entry;
-  seam_job_t [ENTRIES-1:0] entry_job;
-  logic [NUM_SEAM_ENGINES-1:0] engine_free;
+  entry_t [NUM_SEAM_ENGINES-1:0] flight_entry;
   logic [NUM_SEAM_ENGINES-1:0] engine_end;
   logic [ENTRIES-1:0] waiting;
+  logic [ENTRIES-1:0] flight_abort;
+  seam_job_t [ENTRIES-1:0] entry_job;
+  logic [NUM_SEAM_ENGINES-1:0] engine_outcome_cut;
+  logic [NUM_SEAM_ENGINES-1:0] engine_byproduct;
+  logic [NUM_SEAM_ENGINES-1:0][1:0] engine_closure;
 
+  // Flag the windows that wait for an engine, and those to abort once in flight
   assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due & ~rebuild_busy &
       ~tile_busy;
-
-  // Find the merges whose carry waits in a held engine
-  logic [ENTRIES-1:0][NUM_SEAM_ENGINES-1:0] holds;
-  logic [ENTRIES-1:0] needs_engine;
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
-        holds[i][e] = lock_q[e] && (lock_entry_q[e] == entry_t'(i));
-      end
-      needs_engine[i] = (|holds[i]) && !clear_q[i];
-    end
-  end
-
-  // Pick the oldest waiting window that the engine may take: the engine is held for its merge,
-  // or the engine is not held and the merge's carry waits in no other engine. The grants stay
-  // one-hot, so that neither the second engine nor the job fields wait for an encoded entry number.
-  always_comb begin
-    logic [ENTRIES-1:0] taken;
-    taken = '0;
-    for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
-      logic [ENTRIES-1:0] allowed;
-      engine_free[e] = !busy_q[e] && dec_ready_q[e];
-      for (int i = 0; i < ENTRIES; i++) begin
-        allowed[i] = waiting[i] && !taken[i] && (holds[i][e] || (!lock_q[e] && !needs_engine[i]));
-      end
-      for (int i = 0; i < ENTRIES; i++) begin
-        pick_grant[e][i] = engine_free[e] && allowed[i] && ((older_q[i] & allowed) == '0);
-      end
-      taken = taken | pick_grant[e];
-    end
-  end
-
-  // Encode the grants
-  always_comb begin
-    dispatch = '0;
-    dispatch_engine = '0;
-    for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
-      pick_valid[e] = pick_grant[e] != '0;
-      pick_entry[e] = '0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (pick_grant[e][i]) begin
-          pick_entry[e] = pick_entry[e] | entry_t'(i);
-          dispatch[i] = 1'b1;
-          dispatch_engine[i] = dispatch_engine[i] | engine_t'(e);
-        end
-      end
-    end
-  end
+  assign flight_abort = settled & decided_q & (hard | ring_q);
 
   // Form each entry's job from its registered state
   always_comb begin
@@ -569,113 +511,32 @@ module psc_seam_sched
     end
   end
 
-  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
-    entry_t pick;
-    entry_t flight;
-    logic job_taken;
-    logic pick_final;
-    seam_job_t job_next;
-
-    assign pick = pick_entry[e];
-    assign flight = flight_entry_q[e];
-    assign job_taken = sched_seam_job_valid_o[e] && seam_sched_job_ready_i[e];
-
-    // Offer a job only to a decoder that was ready in the cycle before; hold it until taken
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        dec_ready_q[e] <= 1'b0;
-        busy_q[e] <= 1'b0;
-        offer_q[e] <= 1'b0;
-        flight_entry_q[e] <= '0;
-      end else begin
-        dec_ready_q[e] <= seam_sched_job_ready_i[e];
-        if (pick_valid[e]) begin
-          busy_q[e] <= 1'b1;
-          offer_q[e] <= 1'b1;
-          flight_entry_q[e] <= pick;
-        end else begin
-          if (job_taken) begin
-            offer_q[e] <= 1'b0;
-          end
-          if (engine_end[e]) begin
-            busy_q[e] <= 1'b0;
-          end
-        end
-      end
-    end
-
-    // Select the granted entry's job and its final flag
-    always_comb begin
-      job_next   = '0;
-      pick_final = 1'b0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        job_next   = job_next | ({$bits(seam_job_t) {pick_grant[e][i]}} & entry_job[i]);
-        pick_final = pick_final | (pick_grant[e][i] && final_q[i]);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (pick_valid[e]) begin
-        job_q[e] <= job_next;
-      end
-    end
-
-    // Hold the engine for a merge whose carry continues into its next window, until the merge
-    // retires or moves to the other engine with a cleared carry
-    entry_t held;
-    logic   held_moved;
-
-    assign held = lock_entry_q[e];
-    assign held_moved = dispatch[held] && (dispatch_engine[held] != engine_t'(e));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lock_q[e] <= 1'b0;
-        lock_entry_q[e] <= '0;
-      end else if (pick_valid[e] && !pick_final) begin
-        lock_q[e] <= 1'b1;
-        lock_entry_q[e] <= pick;
-      end else if (lock_q[e] && (retire[held] || held_moved)) begin
-        lock_q[e] <= 1'b0;
-      end
-    end
-
-    assign sched_seam_job_valid_o[e] = offer_q[e];
-    assign sched_seam_job_o[e] = job_q[e];
-    assign sched_seam_abort_o[e] = busy_q[e] && !offer_q[e] && settled[flight] &&
-        decided_q[flight] && (hard[flight] || ring_q[flight]);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Commit records
-  // ---------------------------------------------------------------------------
-
-  // Keep the outcome cut, byproduct and closure flip parities of the window in flight until its
-  // done; a seam record carries the closure flip parities in its high cut fields
-  logic [NUM_SEAM_ENGINES-1:0] outcome_cut_q;
-  logic [NUM_SEAM_ENGINES-1:0] byproduct_q;
-  logic [NUM_SEAM_ENGINES-1:0][1:0] closure_q;
-
-  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_commit
-    graph_e measured;
-
-    assign measured = job_q[e].vertical ? GRAPH_X : GRAPH_Z;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        outcome_cut_q[e] <= 1'b0;
-        byproduct_q[e]   <= 1'b0;
-        closure_q[e]     <= '0;
-      end else if (seam_sched_commit_valid_i[e]) begin
-        outcome_cut_q[e] <= seam_sched_commit_i[e].offset_parity[measured];
-        byproduct_q[e]   <= seam_sched_commit_i[e].cut_parity[!measured];
-        closure_q[e][0]  <= seam_sched_commit_i[e].cut_high[!measured];
-        closure_q[e][1]  <= seam_sched_commit_i[e].cut_high_late[!measured];
-      end
-    end
-
-    assign sched_seam_commit_ready_o[e] = 1'b1;
-  end
+  psc_seam_sched_dispatch #(
+      .ENTRIES(ENTRIES)
+  ) u_dispatch (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .seam_dispatch_waiting_i    (waiting),
+      .seam_dispatch_older_i      (older_q),
+      .seam_dispatch_clear_i      (clear_q),
+      .seam_dispatch_final_i      (final_q),
+      .seam_dispatch_job_i        (entry_job),
+      .seam_dispatch_retire_i     (retire),
+      .seam_dispatch_abort_i      (flight_abort),
+      .seam_dispatch_end_i        (engine_end),
+      .sched_seam_job_valid_o     (sched_seam_job_valid_o),
+      .seam_sched_job_ready_i     (seam_sched_job_ready_i),
+      .sched_seam_job_o           (sched_seam_job_o),
+      .sched_seam_abort_o         (sched_seam_abort_o),
+      .seam_sched_commit_valid_i  (seam_sched_commit_valid_i),
+      .sched_seam_commit_ready_o  (sched_seam_commit_ready_o),
+      .seam_sched_commit_i        (seam_sched_commit_i),
+      .dispatch_seam_taken_o      (dispatch),
+      .dispatch_seam_flight_o     (flight_entry),
+      .dispatch_seam_outcome_cut_o(engine_outcome_cut),
+      .dispatch_seam_byproduct_o  (engine_byproduct),
+      .dispatch_seam_closure_o    (engine_closure)
+  );
 
   // ---------------------------------------------------------------------------
   // Window ends
@@ -687,10 +548,6 @@ module psc_seam_sched
   logic end_valid;
   logic [$clog2(Sources)-1:0] end_source;
   logic record_room;
-  logic [ResultCountW-1:0] result_count;
-  logic [FaultCountW-1:0] fault_count;
-  logic result_push_q;
-  logic fault_push_q;
 
   assign end_request = {end_here, seam_sched_done_valid_i};
 
@@ -705,9 +562,6 @@ module psc_seam_sched
     end
   end
 
-  assign record_room = (result_count + ResultCountW'(result_push_q) < ResultCountW'(RESULT_DEPTH))
-      && (fault_count + FaultCountW'(fault_push_q) < FaultCountW'(FAULT_DEPTH));
-
   // Outcome of the granted end
   logic end_from_engine;
   engine_t end_engine;
@@ -720,7 +574,7 @@ module psc_seam_sched
 
   assign end_from_engine = (end_source < ($clog2(Sources))'(NUM_SEAM_ENGINES));
   assign end_engine = engine_t'(end_source);
-  assign end_entry = end_from_engine ? flight_entry_q[end_engine] : entry_t'(end_source - ($clog2(
+  assign end_entry = end_from_engine ? flight_entry[end_engine] : entry_t'(end_source - ($clog2(
       Sources
   ))'(NUM_SEAM_ENGINES));
   assign end_status = end_from_engine ? seam_sched_done_i[end_engine].status : DEC_ABORTED;
@@ -794,92 +648,41 @@ module psc_seam_sched
       .rebuild_seam_failed_o      (rebuild_failed_q)
   );
 
-  // Record stage
-  seam_result_t result_q;
-  fault_record_t fault_q;
-  logic done_q;
-  logic abort_q;
-  logic restart_q;
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_push_q <= 1'b0;
-      fault_push_q <= 1'b0;
-      done_q <= 1'b0;
-      abort_q <= 1'b0;
-      restart_q <= 1'b0;
-    end else begin
-      result_push_q <= end_valid && !end_restart;
-      fault_push_q <= end_valid && !end_ok;
-      done_q <= end_ok;
-      abort_q <= end_valid && !end_ok && !end_restart;
-      restart_q <= end_restart;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (end_valid) begin
-      result_q <= '{
-          owner: merge_q[end_entry].owner,
-          partner: merge_q[end_entry].partner,
-          vertical: merge_q[end_entry].vertical,
-          merge_start: merge_q[end_entry].merge_start,
-          final_window: final_q[end_entry],
-          aborted: !end_ok,
-          outcome_cut: end_ok && outcome_cut_q[end_engine],
-          byproduct: end_ok && byproduct_q[end_engine],
-          closure: end_ok ? closure_q[end_engine] : '0
-      };
-      fault_q.tile <= TILE_FIELD_W'((end_rebuild && !end_row_error.owner) ?
-          merge_q[end_entry].partner : merge_q[end_entry].owner);
-      if (end_rebuild) begin
-        fault_q.kind <= FAULT_RING_UNCORRECTABLE;
-      end else begin
-        fault_q.kind <= end_restart ? FAULT_ENGINE_UNCORRECTABLE : FAULT_SEAM_ABORT;
-      end
-      fault_q.round <= end_restart ? first_q[end_entry] : merge_q[end_entry].merge_start;
-    end
-  end
-
-  logic [ResultW-1:0] result_word;
-  logic [FaultW-1:0] fault_word;
-  logic result_empty;
-  logic fault_empty;
-
-  psc_reg_fifo #(
-      .DATA_W(ResultW),
-      .DEPTH (RESULT_DEPTH)
-  ) u_result_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (result_push_q),
-      .data_i (result_q),
-      .pop_i  (sched_frame_seam_valid_o && frame_sched_seam_ready_i),
-      .data_o (result_word),
-      .empty_o(result_empty),
-      .count_o(result_count)
+  psc_seam_sched_record #(
+      .RESULT_DEPTH(RESULT_DEPTH),
+      .FAULT_DEPTH (FAULT_DEPTH)
+  ) u_record (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .seam_record_valid_i      (end_valid),
+      .seam_record_ok_i         (end_ok),
+      .seam_record_restart_i    (end_restart),
+      .seam_record_rebuild_i    (end_rebuild),
+      .seam_record_owner_error_i(end_row_error.owner),
+      .seam_record_owner_i      (merge_q[end_entry].owner),
+      .seam_record_partner_i    (merge_q[end_entry].partner),
+      .seam_record_vertical_i   (merge_q[end_entry].vertical),
+      .seam_record_merge_start_i(merge_q[end_entry].merge_start),
+      .seam_record_first_round_i(first_q[end_entry]),
+      .seam_record_final_i      (final_q[end_entry]),
+      .seam_record_outcome_cut_i(engine_outcome_cut[end_engine]),
+      .seam_record_byproduct_i  (engine_byproduct[end_engine]),
+      .seam_record_closure_i    (engine_closure[end_engine]),
+      .record_seam_room_o       (record_room),
+      .sched_frame_seam_valid_o (sched_frame_seam_valid_o),
+      .frame_sched_seam_ready_i (frame_sched_seam_ready_i),
+      .sched_frame_seam_o       (sched_frame_seam_o),
+      .seam_health_fault_valid_o(seam_health_fault_valid_o),
+      .health_seam_fault_ready_i(health_seam_fault_ready_i),
+      .seam_health_fault_o      (seam_health_fault_o),
+      .record_seam_done_o       (seam_sched_done_o),
+      .record_seam_abort_o      (seam_sched_abort_o),
+      .record_seam_restart_o    (seam_sched_restart_o)
   );
-
-  psc_reg_fifo #(
-      .DATA_W(FaultW),
-      .DEPTH (FAULT_DEPTH)
-  ) u_fault_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (fault_push_q),
-      .data_i (fault_q),
-      .pop_i  (seam_health_fault_valid_o && health_seam_fault_ready_i),
-      .data_o (fault_word),
-      .empty_o(fault_empty),
-      .count_o(fault_count)
-  );
-
-  assign sched_frame_seam_valid_o = !result_empty;
-  assign sched_frame_seam_o = seam_result_t'(result_word);
-  assign seam_health_fault_valid_o = !fault_empty;
-  assign seam_health_fault_o = fault_record_t'(fault_word);
 
   // ---------------------------------------------------------------------------
   // Events and late windows
@@ -903,14 +706,10 @@ module psc_seam_sched
     end
   end
 
-  assign seam_sched_done_o = done_q;
-  assign seam_sched_abort_o = abort_q;
-  assign seam_sched_restart_o = restart_q;
   assign seam_sched_late_events_o = late_events_q;
   assign seam_sched_late_o = valid_q & late & ~hard & ~abort_due;
 
   logic unused_signals;
-  assign unused_signals = ^{seam_sched_done_i, seam_sched_commit_i, seam_sched_row_error_i,
-      late_next, hard_next};
+  assign unused_signals = ^{seam_sched_done_i, seam_sched_row_error_i, late_next, hard_next};
 
 endmodule

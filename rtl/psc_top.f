@@ -64,6 +64,8 @@ psc_sched_rebuild_arb.sv
 psc_sched_tile.sv
 psc_sched_events.sv
 psc_seam_rebuild.sv
+psc_seam_sched_dispatch.sv
+psc_seam_sched_record.sv
 psc_seam_sched.sv
 psc_win_sched.sv
 psc_result_queue.sv

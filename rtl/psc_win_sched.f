@@ -9,6 +9,8 @@ psc_reg_fifo_core.sv
 psc_reg_fifo.sv
 psc_sched_events.sv
 psc_seam_rebuild.sv
+psc_seam_sched_dispatch.sv
+psc_seam_sched_record.sv
 psc_seam_sched.sv
 psc_win_sched.sv
 psc_win_sched_checker.sv
