@@ -41,6 +41,11 @@ module psc_seam_store
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned TilePtrW = $clog2(NUM_TILES);
 
+  // Words of the store as rows and columns, for the decoded claim write
+  localparam int unsigned ColumnW = AddrW / 2;
+  localparam int unsigned Columns = 2 ** ColumnW;
+  localparam int unsigned Rows = SEAM_STORE_WORDS / Columns;
+
   typedef enum logic [1:0] {
     KIND_READ  = 2'd0,
     KIND_CROSS = 2'd1,
@@ -73,6 +78,20 @@ module psc_seam_store
   logic [AddrW-1:0] claim_word;
   logic claim_side;
   logic claim_clear;
+  logic claim_forward;
+  logic [1:0] claim_built;
+  logic claim_write_q;
+  logic claim_write_clear_q;
+  logic [AddrW-1:0] claim_write_word_q;
+  logic claim_write_generation_q;
+  logic claim_write_side_q;
+  logic [Rows-1:0] claim_row;
+  logic [Columns-1:0] claim_column;
+  logic [Columns-1:0] claim_write_column_q;
+  logic [Rows-1:0] claim_write_clear_row_q;
+  logic [Rows-1:0][1:0] claim_write_side_row_q;
+  logic [SEAM_STORE_WORDS-1:0] word_clear;
+  logic [SEAM_STORE_WORDS-1:0][1:0] word_set;
 
   // Grants
   logic sweep_grant_s0;
@@ -180,13 +199,70 @@ module psc_seam_store
   assign claim_any = (claim_pending_q != '0);
   assign claim_take = claim_any ? (NUM_TILES'(1) << claim_select) : '0;
 
-  // A second build of the same side, or a build of another generation, starts a new round: the
-  // word is empty until its first crossing. The two tiles' builds of one round claim it once.
+  // Forward the claim of the cycle before, which is written one cycle late to keep the word
+  // decode off the decision path
   assign claim_word = claim_addr_q[claim_select];
   assign claim_side = claim_owner_q[claim_select];
-  assign claim_clear = claim_any && ((word_generation_q[claim_word]
-      != claim_generation_q[claim_select]) || word_built_q[claim_word][claim_side]);
+  assign claim_forward = claim_write_q && (claim_write_word_q == claim_word);
 
+  always_comb begin
+    claim_built = word_built_q[claim_word];
+    if (claim_forward) begin
+      if (claim_write_clear_q) begin
+        claim_built = '0;
+      end
+      claim_built[claim_write_side_q] = 1'b1;
+    end
+  end
+
+  // A second build of the same side, or a build of another generation, starts a new round: the
+  // word is empty until its first crossing. The two tiles' builds of one round claim it once.
+  // A forwarded claim has left the word at its own generation.
+  assign claim_clear = claim_any && (claim_built[claim_side] || (claim_forward
+      ? (claim_write_generation_q != claim_generation_q[claim_select])
+      : (word_generation_q[claim_word] != claim_generation_q[claim_select])));
+
+  // Register the claim for its write, decoded by rows and columns to keep each fan-out small
+  assign claim_row = Rows'(1) << claim_word[AddrW-1:ColumnW];
+  assign claim_column = Columns'(1) << claim_word[ColumnW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_write_q <= 1'b0;
+      claim_write_clear_q <= 1'b0;
+      claim_write_word_q <= '0;
+      claim_write_generation_q <= 1'b0;
+      claim_write_side_q <= 1'b0;
+      claim_write_column_q <= '0;
+      claim_write_clear_row_q <= '0;
+      claim_write_side_row_q <= '0;
+    end else begin
+      claim_write_q <= claim_any;
+      claim_write_clear_row_q <= claim_clear ? claim_row : '0;
+      for (int r = 0; r < Rows; r++) begin
+        claim_write_side_row_q[r] <= (claim_any && claim_row[r]) ? 2'(1 << claim_side) : '0;
+      end
+      if (claim_any) begin
+        claim_write_clear_q <= claim_clear;
+        claim_write_word_q <= claim_word;
+        claim_write_generation_q <= claim_generation_q[claim_select];
+        claim_write_side_q <= claim_side;
+        claim_write_column_q <= claim_column;
+      end
+    end
+  end
+
+  // Find the word of the claim write
+  for (genvar w = 0; w < SEAM_STORE_WORDS; w++) begin : g_claim_write
+    localparam int unsigned Row = w >> ColumnW;
+    localparam int unsigned Column = w & (Columns - 1);
+
+    assign word_clear[w] = claim_write_clear_row_q[Row] && claim_write_column_q[Column];
+    assign word_set[w]   = claim_write_column_q[Column] ? claim_write_side_row_q[Row] : 2'b00;
+  end
+
+  // Write each claim one cycle late. No access looks a word up in that cycle, because reads and
+  // crossings are not granted while a claim waits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q <= '0;
@@ -198,12 +274,14 @@ module psc_seam_store
       if (access_s1_q.valid && (access_s1_q.kind == KIND_CROSS)) begin
         word_valid_q[access_s1_q.addr] <= 1'b1;
       end
-      if (claim_clear) begin
-        word_valid_q[claim_word] <= 1'b0;
-        word_generation_q[claim_word] <= claim_generation_q[claim_select];
-        word_built_q[claim_word] <= 2'(1 << claim_side);
-      end else if (claim_any) begin
-        word_built_q[claim_word][claim_side] <= 1'b1;
+      for (int w = 0; w < SEAM_STORE_WORDS; w++) begin
+        if (word_clear[w]) begin
+          word_valid_q[w] <= 1'b0;
+          word_generation_q[w] <= claim_write_generation_q;
+          word_built_q[w] <= word_set[w];
+        end else if (word_set[w] != 2'b00) begin
+          word_built_q[w] <= word_built_q[w] | word_set[w];
+        end
       end
     end
   end
@@ -336,9 +414,9 @@ module psc_seam_store
     };
     write_data_s0 = '0;
     if (read_grant_s0 != '0) begin
-      access_s0.kind = KIND_READ;
+      access_s0.kind   = KIND_READ;
       access_s0.engine = read_engine_s0;
-      access_s0.addr = seam_store_req_addr_i[read_engine_s0];
+      access_s0.addr   = seam_store_req_addr_i[read_engine_s0];
     end else if (write_back_grant_s0) begin
       access_s0.addr = queue_addr_q[queue_head_q];
       write_data_s0  = queue_data_q[queue_head_q];

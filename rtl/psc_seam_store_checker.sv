@@ -46,6 +46,13 @@ module psc_seam_store_checker
     input logic claim_any,
     input logic claim_clear,
     input logic [AddrW-1:0] claim_word,
+    input logic claim_write_q,
+    input logic claim_write_clear_q,
+    input logic [AddrW-1:0] claim_write_word_q,
+    input logic claim_write_side_q,
+    input logic [SEAM_STORE_WORDS-1:0] word_clear,
+    input logic [SEAM_STORE_WORDS-1:0][1:0] word_set,
+    input logic lookup_s1,
     input logic scrub_write_valid_q,
     input logic [AddrW-1:0] scrub_write_addr_q,
     input logic [AddrW-1:0] write_back_addr
@@ -148,6 +155,27 @@ module psc_seam_store_checker
       claim_word, pending_valid, pending_addr
   ));
 
+  // A claim is written one cycle late, in a cycle in which no access looks a word up
+  a_claim_write_alone :
+  assert property (@(posedge clk_i) disable iff (checks_off) claim_write_q |-> !lookup_s1);
+
+  // The decoded claim write names exactly the registered word and side
+  logic [SEAM_STORE_WORDS-1:0] expected_clear;
+  logic [SEAM_STORE_WORDS-1:0][1:0] expected_set;
+
+  always_comb begin
+    expected_clear = '0;
+    expected_set   = '0;
+    if (claim_write_q) begin
+      expected_clear[claim_write_word_q] = claim_write_clear_q;
+      expected_set[claim_write_word_q]   = 2'(1 << claim_write_side_q);
+    end
+  end
+
+  a_claim_write_decoded :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (word_clear == expected_clear) && (word_set == expected_set));
+
   // Every crossing reaches the write-back queue unless its word is uncorrectable
   a_crossing_queued :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -207,6 +235,13 @@ bind psc_seam_store psc_seam_store_checker #(
     .claim_any(claim_any),
     .claim_clear(claim_clear),
     .claim_word(claim_word),
+    .claim_write_q(claim_write_q),
+    .claim_write_clear_q(claim_write_clear_q),
+    .claim_write_word_q(claim_write_word_q),
+    .claim_write_side_q(claim_write_side_q),
+    .word_clear(word_clear),
+    .word_set(word_set),
+    .lookup_s1(access_s1_q.valid && (access_s1_q.kind inside {KIND_READ, KIND_CROSS})),
     .scrub_write_valid_q(scrub_write_valid_q),
     .scrub_write_addr_q(scrub_write_addr_q),
     .write_back_addr(queue_addr_q[queue_head_q])
