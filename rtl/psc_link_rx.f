@@ -13,3 +13,4 @@ psc_link_frame.sv
 psc_link_check.sv
 psc_link_rx.sv
 psc_link_rx_checker.sv
+psc_round_timer_checker.sv

@@ -21,7 +21,6 @@ module psc_round_timer
 );
 
   localparam int unsigned PeriodW = 16;
-  localparam logic [PeriodW-1:0] MinPeriod = PeriodW'(2);
   localparam int unsigned FreeW = 2;
   localparam logic [FreeW-1:0] CoastTicks = FreeW'(2);
   localparam int unsigned WaitW = PKT_ROUND_W;
@@ -29,6 +28,8 @@ module psc_round_timer
   logic running_q;
   logic [PeriodW-1:0] phase_q;
   logic [PeriodW-1:0] phase_d;
+  logic [PeriodW:0] phase_elapsed_q;
+  logic [PeriodW:0] phase_elapsed_d;
   round_t round_q;
   round_t round_d;
   logic anchored_q;
@@ -37,9 +38,10 @@ module psc_round_timer
   logic [FreeW-1:0] free_d;
   logic [WaitW-1:0] wait_q;
   logic [WaitW-1:0] wait_d;
+  round_t round_incremented_q;
+  logic [WaitW-1:0] wait_decremented_q;
   logic tick_q;
 
-  logic [PeriodW-1:0] period_last;
   logic period_end;
   round_t anchor_distance;
   logic anchor_newer;
@@ -62,10 +64,11 @@ module psc_round_timer
     end
   end
 
-  // Treat a period below two as two
-  assign period_last = (csr_timer_period_i < MinPeriod) ? (MinPeriod - PeriodW'(1)) :
-      (csr_timer_period_i - PeriodW'(1));
-  assign period_end = running_q && (phase_q >= period_last);
+  // End the period once the cycles elapsed reach the register value in force, and never in its
+  // first cycle, which treats a period below two as two. The count of elapsed cycles is kept in
+  // its own register so that the register value feeds a compare and nothing else.
+  assign period_end = running_q && (phase_q != '0)
+      && (phase_elapsed_q >= {1'b0, csr_timer_period_i});
 
   // Compare r + 1 with the current round, modulo 2^24
   assign anchor_distance = link_timer_anchor_round_i - round_q;
@@ -90,35 +93,42 @@ module psc_round_timer
   always_comb begin
     round_d = round_q;
     phase_d = phase_q;
+    phase_elapsed_d = phase_elapsed_q;
     anchored_d = anchored_q;
     free_d = free_q;
     wait_d = wait_q;
     if (anchor_jump) begin
       round_d = link_timer_anchor_round_i;
       phase_d = '0;
+      phase_elapsed_d = (PeriodW + 1)'(1);
       anchored_d = 1'b1;
       free_d = '0;
       wait_d = '0;
     end else if (anchor_restart) begin
       phase_d = '0;
+      phase_elapsed_d = (PeriodW + 1)'(1);
       anchored_d = 1'b1;
       free_d = '0;
       wait_d = '0;
     end else if (anchor_hold) begin
       phase_d = '0;
-      wait_d  = anchor_lead;
+      phase_elapsed_d = (PeriodW + 1)'(1);
+      wait_d = anchor_lead;
     end else if (period_end && waiting) begin
       phase_d = '0;
-      wait_d  = wait_q - WaitW'(1);
+      phase_elapsed_d = (PeriodW + 1)'(1);
+      wait_d = wait_decremented_q;
     end else if (period_end) begin
-      round_d = round_q + ROUND_W'(1);
+      round_d = round_incremented_q;
       phase_d = '0;
+      phase_elapsed_d = (PeriodW + 1)'(1);
       anchored_d = 1'b0;
       if (!coasting) begin
         free_d = free_q + FreeW'(1);
       end
     end else if (running_q) begin
       phase_d = phase_q + PeriodW'(1);
+      phase_elapsed_d = phase_elapsed_q + (PeriodW + 1)'(1);
     end
   end
 
@@ -126,17 +136,26 @@ module psc_round_timer
     if (!rst_ni) begin
       round_q <= '0;
       phase_q <= '0;
+      phase_elapsed_q <= (PeriodW + 1)'(1);
       anchored_q <= 1'b0;
       free_q <= '0;
       wait_q <= '0;
       tick_q <= 1'b0;
+      round_incremented_q <= ROUND_W'(1);
+      wait_decremented_q <= '1;
     end else begin
       round_q <= round_d;
       phase_q <= phase_d;
+      phase_elapsed_q <= phase_elapsed_d;
       anchored_q <= anchored_d;
       free_q <= free_d;
       wait_q <= wait_d;
       tick_q <= anchor_jump || (period_end && !anchor_restart && !anchor_hold && !waiting);
+      // Keep the next round and the next wait in registers, so that a period end only selects
+      // them. They lag by one cycle, which is never seen: every change of the round or the wait
+      // restarts the phase, and a period end needs a phase above zero.
+      round_incremented_q <= round_q + ROUND_W'(1);
+      wait_decremented_q <= wait_q - WaitW'(1);
     end
   end
 

@@ -76,6 +76,7 @@ psc_frame_out.sv
 psc_event_merge.sv
 psc_top.sv
 psc_link_rx_checker.sv
+psc_round_timer_checker.sv
 psc_cmd_ctrl_checker.sv
 psc_win_store_checker.sv
 psc_seam_store_checker.sv
