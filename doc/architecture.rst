@@ -816,7 +816,10 @@ replace them, because both the tile rings and the seam store are indexed by
 round[5:0]. A seam window that has not finished before then is aborted with
 ``FAULT_SEAM_ABORT`` and both tiles' frames are marked untrusted. The first
 build of a merged round by either tile claims its seam store word, which then
-reads as zero until the first crossing writes it. An assertion checks that no write reaches the seam rows of a
+reads as zero until the first crossing writes it. The store decides a claim in
+one cycle and writes the word's state in the next. Reads and crossings wait
+while a claim is pending, so none of them meets the word in between. An
+assertion checks that no write reaches the seam rows of a
 merge whose seam windows have been retired.
 
 Tile windows treat an edge into the seam region as a boundary edge. A

@@ -200,8 +200,29 @@ Weaknesses found by tests and reasoning
        pointer to the side-write port register. That path, the row reader's
        path from its pending reads to the facing flags and the path from the
        peel requests into the side-write entries were shortened since.
-       ``make synth-unit`` now gives the tile decoder alone +99 ps. The whole
-       top has not been synthesized again.
+       ``make synth-unit`` now gives the tile decoder alone +99 ps. A later
+       synthesis of the whole top put the seam store at -32 ps (A), on the path
+       from the pending claims to the word flags, the link receiver at -46 ps
+       (A), on the path from ``ROUND_PERIOD`` through the round timer's period
+       compare to its wait counter, and the frame unit at -68 ps (A), before
+       the frame unit's last change. The seam store now writes a claim's word
+       state in the cycle after the claim is decided, decoded by rows and
+       columns. Synthesized alone by ``make synth-unit``, it went from +12 ps
+       (claim path, logic depth 28) to +207 ps, which is a path from its ports,
+       and no path of the claims is among its 20 worst ends (+276 ps and up).
+       The round timer now compares a count of elapsed cycles with the register
+       value itself and takes the next round and the next wait from registers.
+       Alone (``make synth-unit``) it went from -28 ps (register path, depth
+       32) to +52 ps, now on the anchor inputs with their port budget of
+       400 ps, and no path from the register is among its 20 worst ends (+65 ps
+       and up). ``make synth-unit`` gives the frame unit alone, as merged,
+       +134 ps on the path from a kept merge's partner to the untrusted flags.
+       That margin is less than 150 ps, so it does not cover the variation of a
+       unit's slack between near-identical netlists (up to 100 ps). Two
+       attempts on it (the partner kept one-hot, and the tail compares made per
+       tile ahead of the tile select) gave +87 ps and +94 ps, on the paths from
+       the window end to the same flags, and were not kept. The whole top has
+       not been synthesized again.
    * - Detector words without check bits
      - The 128 detector words of 32 bits per graph now sit in a 256 x 32
        macro without SECDED, as they sat in flip-flops without it before. An
