@@ -11,7 +11,7 @@ ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELL_LIBS := asap7sc7p5t_SEQ_RVT_SS_nldm_220123 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
   asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_OA_RVT_SS_nldm_211120 \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120
-ASAP7_MACRO_LIBS := fakeram7_2048x39 fakeram7_256x32
+ASAP7_MACRO_LIBS := fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64
 
 # Cell libraries first, because the first sets the time unit (ps); the macros' is in ns
 SYNTH_LIBS = $(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),$(SYNTH_BUILD)/lib/$(l).lib)

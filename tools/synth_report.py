@@ -13,7 +13,7 @@ import re
 import sys
 from pathlib import Path
 
-MACRO_CELLS = ("fakeram7_2048x39", "fakeram7_256x32")
+MACRO_CELLS = ("fakeram7_2048x39", "fakeram7_256x32", "fakeram7_128x64")
 
 # Units in the order of the summary; each has a report unit_NAME.rpt
 UNITS = [
