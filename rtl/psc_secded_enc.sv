@@ -1,17 +1,22 @@
-// SECDED (39,32) encoder
+// SECDED encoder
 
 module psc_secded_enc
   import psc_secded_pkg::*;
-(
-    input  logic [DATA_W-1:0] data_i,
-    output logic [CODE_W-1:0] code_o
+#(
+    parameter  int unsigned DATA_WIDTH = DATA_W,
+    localparam int unsigned HammingW   = hamming_width(DATA_WIDTH),
+    localparam int unsigned CodeW      = DATA_WIDTH + HammingW + 1
+) (
+    input  logic [DATA_WIDTH-1:0] data_i,
+    output logic [     CodeW-1:0] code_o
 );
 
-  logic [HAMMING_W-1:0] hamming;
+  logic [HammingW-1:0] hamming;
 
   // Compute Hamming checks
-  for (genvar k = 0; k < HAMMING_W; k++) begin : g_check
-    localparam logic [DATA_W-1:0] Mask = check_mask(k);
+  for (genvar k = 0; k < HammingW; k++) begin : g_check
+    localparam logic [DATA_W-1:0] FullMask = check_mask(k);
+    localparam logic [DATA_WIDTH-1:0] Mask = FullMask[DATA_WIDTH-1:0];
     assign hamming[k] = ^(data_i & Mask);
   end
 
