@@ -13,18 +13,23 @@ module psc_ram_sp #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // Macro shapes: 2048 x 39 in banks, and 256 x 32 for one array of up to 256 words of up to 32
-  // bits
+  // Macro shapes: 2048 x 39 in banks, 256 x 32 for one array of up to 256 words of up to 32 bits,
+  // and 128 x 64 for one array of up to 128 wider words
 `ifdef PSC_ASAP7_MACROS
   localparam int unsigned BankDepth = 2048;
   localparam int unsigned BankWidth = 39;
   localparam int unsigned SmallDepth = 256;
   localparam int unsigned SmallWidth = 32;
+  localparam int unsigned WideDepth = 128;
+  localparam int unsigned WideWidth = 64;
   localparam bit UseBanks = (WIDTH == BankWidth) && (DEPTH % BankDepth == 0);
   localparam bit UseSmall = (WIDTH <= SmallWidth) && (DEPTH <= SmallDepth);
+  localparam bit UseWide = !UseBanks && (WIDTH > SmallWidth) && (WIDTH <= WideWidth)
+      && (DEPTH <= WideDepth);
 `else
   localparam bit UseBanks = 1'b0;
   localparam bit UseSmall = 1'b0;
+  localparam bit UseWide = 1'b0;
 `endif
 
   // Read data is defined in the cycle after a read; the model branch also holds it later.
@@ -103,6 +108,38 @@ module psc_ram_sp #(
     if (WIDTH < SmallWidth) begin : g_unused
       logic unused_rdata;
       assign unused_rdata = ^macro_rdata[SmallWidth-1:WIDTH];
+    end
+`endif
+  end else if (UseWide) begin : g_wide
+`ifdef PSC_ASAP7_MACROS
+    localparam int unsigned WideAddrW = $clog2(WideDepth);
+
+    // A smaller array leaves the upper words and bits of the macro unused
+    logic [WideAddrW-1:0] macro_addr;
+    logic [WideWidth-1:0] macro_wdata;
+    logic [WideWidth-1:0] macro_rdata;
+
+    always_comb begin
+      macro_addr = '0;
+      macro_addr[AddrW-1:0] = addr_i;
+      macro_wdata = '0;
+      macro_wdata[WIDTH-1:0] = wdata_i;
+    end
+
+    fakeram7_128x64 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(macro_addr),
+        .wd_in  (macro_wdata),
+        .rd_out (macro_rdata)
+    );
+
+    assign rdata_o = macro_rdata[WIDTH-1:0];
+
+    if (WIDTH < WideWidth) begin : g_unused
+      logic unused_rdata;
+      assign unused_rdata = ^macro_rdata[WideWidth-1:WIDTH];
     end
 `endif
   end else begin : g_model

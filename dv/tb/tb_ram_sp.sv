@@ -4,15 +4,16 @@ module tb_ram_sp;
 
   localparam realtime ClockPeriod = 2ns;
   localparam int unsigned Width = 39;
-  localparam int unsigned Shapes = 5;
+  localparam int unsigned Shapes = 6;
   localparam int unsigned MaxDepth = 8192;
   localparam int unsigned MaxAddrW = $clog2(MaxDepth);
   localparam int unsigned ErrorPrintLimit = 20;
 
-  // One, two and four 2048 x 39 macros, and part of a 256 x 32 macro in words, or in words and bits
-  localparam int unsigned ShapeDepth[Shapes] = '{2048, 4096, 8192, 128, 158};
-  localparam int unsigned ShapeWidth[Shapes] = '{39, 39, 39, 32, 26};
-  localparam int unsigned ShapeMacroDepth[Shapes] = '{2048, 2048, 2048, 128, 158};
+  // One, two and four 2048 x 39 macros, part of a 256 x 32 macro in words, or in words and bits,
+  // and part of a 128 x 64 macro in bits
+  localparam int unsigned ShapeDepth[Shapes] = '{2048, 4096, 8192, 128, 158, 128};
+  localparam int unsigned ShapeWidth[Shapes] = '{39, 39, 39, 32, 30, 39};
+  localparam int unsigned ShapeMacroDepth[Shapes] = '{2048, 2048, 2048, 128, 158, 128};
 
   logic clk;
 
@@ -29,15 +30,17 @@ module tb_ram_sp;
   int unsigned operations;
   int unsigned seed;
 
-  // The macro branch holds a word of the shape's width; one bit more keeps the twin on the model
-  // branch. Bits above the shape's width read as zero.
+  // The macro branch holds a word of the shape's width. The twin is one bit wider, or wider than
+  // every macro for a word of more than 32 bits, which keeps it on the model branch. Bits above the
+  // shape's width read as zero.
   for (genvar s = 0; s < Shapes; s++) begin : g_shape
     localparam int unsigned Depth = ShapeDepth[s];
     localparam int unsigned AddrW = $clog2(Depth);
     localparam int unsigned WordW = ShapeWidth[s];
+    localparam int unsigned TwinW = (WordW > 32) ? 65 : WordW + 1;
 
     logic [WordW-1:0] macro_word;
-    logic [  WordW:0] model_word;
+    logic [TwinW-1:0] model_word;
 
     psc_ram_sp #(
         .DEPTH(Depth),
@@ -53,13 +56,13 @@ module tb_ram_sp;
 
     psc_ram_sp #(
         .DEPTH(Depth),
-        .WIDTH(WordW + 1)
+        .WIDTH(TwinW)
     ) u_model (
         .clk_i  (clk),
         .req_i  (req[s]),
         .we_i   (we[s]),
         .addr_i (addr[s][AddrW-1:0]),
-        .wdata_i({1'b0, wdata[s][WordW-1:0]}),
+        .wdata_i(TwinW'(wdata[s][WordW-1:0])),
         .rdata_o(model_word)
     );
 
@@ -67,7 +70,7 @@ module tb_ram_sp;
     assign model_rdata[s] = Width'(model_word[WordW-1:0]);
 
     logic unused_model;
-    assign unused_model = ^{model_word[WordW], wdata[s]};
+    assign unused_model = ^{model_word[TwinW-1:WordW], wdata[s]};
   end
 
   initial begin

@@ -3,4 +3,5 @@
 ../../rtl/psc_ram_sp.sv
 ../tb/fakeram7_2048x39.sv
 ../tb/fakeram7_256x32.sv
+../tb/fakeram7_128x64.sv
 ../tb/psc_ram_sp_macro_top.sv
