@@ -32,7 +32,11 @@ module psc_uf_clear
     output node_addr_t write_addr_o,
     output logic       done_o,
     output logic       overflow_o,
-    output logic       scrub_busy_o
+    output logic       scrub_busy_o,
+
+    // Touched-list words read with a correction or found uncorrectable
+    output logic ecc_corrected_o,
+    output logic ecc_uncorrectable_o
 );
 
   localparam int unsigned LayerWordW = ROW_W + HCOL_W;
@@ -52,18 +56,25 @@ module psc_uf_clear
   logic [LAYER_W-1:0] touch_layer;
   logic [NODE_ADDR_W:0] index_q;
   logic read_q;
+  logic write_q;
   logic sweep_q;
   logic sweep_mode;
   logic list_write;
   logic list_read;
-  logic [TOUCHED_ENTRY_W-1:0] list_entry_new;
   logic [TOUCHED_ENTRY_W-1:0] list_low_q;
   logic list_word_read;
   logic [TOUCHED_WORD_ADDR_W-1:0] list_word_addr;
-  logic [2*TOUCHED_ENTRY_W-1:0] list_wdata;
-  logic [2*TOUCHED_ENTRY_W-1:0] list_rdata;
+  logic [TOUCHED_DATA_W-1:0] list_wdata;
+  logic [TOUCHED_CODE_W-1:0] list_wcode;
+  logic [TOUCHED_CODE_W-1:0] list_rcode;
+  logic [TOUCHED_DATA_W-1:0] list_rdata;
+  logic list_corrected;
+  logic list_uncorrectable;
+  logic list_word_arrives;
   logic list_read_high_q;
-  logic [TOUCHED_ENTRY_W-1:0] list_high_q;
+  logic list_write_high_q;
+  logic [TOUCHED_DATA_W-1:0] list_pair_q;
+  logic list_pair_bad_q;
   logic [TOUCHED_ENTRY_W-1:0] list_entry;
   logic list_bad;
   logic sweep_next;
@@ -162,53 +173,79 @@ module psc_uf_clear
     end
   end
 
-  // Two entries share a RAM word. Every append writes the word of its entry, an odd entry with
-  // the even one before it from a register, so the RAM holds the whole list at any time. The
-  // clear pass reads a word for each even entry and keeps the odd one for the next cycle.
-  assign list_entry_new = {^touch_addr_i, touch_addr_i};
-  assign list_wdata = count_q[0] ? {list_entry_new, list_low_q}
-      : {TOUCHED_ENTRY_W'(0), list_entry_new};
+  // Two entries share a RAM word under one SECDED code. Every append writes the word of its
+  // entry, an odd entry with the even one before it from a register, so the RAM holds the whole
+  // list at any time. The clear pass reads a word for each even entry.
+  assign list_wdata = count_q[0] ? {touch_addr_i, list_low_q}
+      : {TOUCHED_ENTRY_W'(0), touch_addr_i};
   assign list_word_read = list_read && !index_q[0];
   assign list_word_addr = list_write ? TOUCHED_WORD_ADDR_W'(count_q[TOUCHED_ADDR_W:1])
       : TOUCHED_WORD_ADDR_W'(index_q[NODE_ADDR_W:1]);
 
   always_ff @(posedge clk_i) begin
     if (list_write && !count_q[0]) begin
-      list_low_q <= list_entry_new;
+      list_low_q <= touch_addr_i;
     end
   end
 
+  psc_secded_enc #(
+      .DATA_WIDTH(TOUCHED_DATA_W)
+  ) u_encode (
+      .data_i(list_wdata),
+      .code_o(list_wcode)
+  );
+
   psc_ram_sp #(
       .DEPTH(TOUCHED_WORDS),
-      .WIDTH(2 * TOUCHED_ENTRY_W)
+      .WIDTH(TOUCHED_CODE_W)
   ) u_touched (
       .clk_i  (clk_i),
       .req_i  (list_write || list_word_read),
       .we_i   (list_write),
       .addr_i (list_word_addr),
-      .wdata_i(list_wdata),
-      .rdata_o(list_rdata)
+      .wdata_i(list_wcode),
+      .rdata_o(list_rcode)
   );
 
-  // Keep the odd entry of a word read, for the cycle after its even one
+  psc_secded_dec #(
+      .DATA_WIDTH(TOUCHED_DATA_W)
+  ) u_decode (
+      .code_i         (list_rcode),
+      .data_o         (list_rdata),
+      .corrected_o    (list_corrected),
+      .uncorrectable_o(list_uncorrectable)
+  );
+
+  // Register the decoded pair, so that the decoder stays off the node-table address. The even
+  // entry is written in the cycle after its word arrives, the odd one in the cycle after that.
+  assign list_word_arrives = read_q && !list_read_high_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_read_high_q <= 1'b0;
+      list_read_high_q  <= 1'b0;
+      list_write_high_q <= 1'b0;
     end else begin
-      list_read_high_q <= list_read && index_q[0];
+      list_read_high_q  <= list_read && index_q[0];
+      list_write_high_q <= list_read_high_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q && !list_read_high_q) begin
-      list_high_q <= list_rdata[2*TOUCHED_ENTRY_W-1-:TOUCHED_ENTRY_W];
+    if (list_word_arrives) begin
+      list_pair_q <= list_rdata;
+      list_pair_bad_q <= list_uncorrectable;
     end
   end
 
-  assign list_entry = list_read_high_q ? list_high_q : list_rdata[TOUCHED_ENTRY_W-1:0];
+  assign list_entry = list_write_high_q ? list_pair_q[TOUCHED_DATA_W-1-:TOUCHED_ENTRY_W]
+      : list_pair_q[TOUCHED_ENTRY_W-1:0];
 
-  // An entry with a parity error could name any word, so the pass falls back to the sweep
-  assign list_bad = (phase_i == PH_CLEAR) && !sweep_q && read_q && (^list_entry);
+  // An uncorrectable pair could name any word, so the pass falls back to the sweep
+  assign list_bad = (phase_i == PH_CLEAR) && !sweep_q && write_q && list_pair_bad_q;
+
+  // Report every word that the pass reads
+  assign ecc_corrected_o = list_word_arrives && list_corrected && !list_uncorrectable;
+  assign ecc_uncorrectable_o = list_word_arrives && list_uncorrectable;
 
   // Sweep the whole table when the list overflowed, and after a stop also when an upset word went
   // unnoted. A corrected word beyond the notes at the end of a decode is still written back.
@@ -219,7 +256,7 @@ module psc_uf_clear
   // pass, so the last upset note is in place before the pass reaches the notes.
   assign sweep_mode = (phase_i == PH_SWEEP) || ((phase_i == PH_CLEAR) && sweep_q);
   assign list_read  = (phase_i == PH_CLEAR) && !sweep_q && (index_q < (NODE_ADDR_W + 1)'(count_q));
-  assign list_done = (phase_i == PH_CLEAR) && !sweep_q && !list_read && !read_q;
+  assign list_done = (phase_i == PH_CLEAR) && !sweep_q && !list_read && !read_q && !write_q;
   assign layer_write = list_done && (layers_left_q != '0);
   assign layers_done = list_done && (layers_left_q == '0);
   assign upset_write = layers_done && (upset_index_q != upset_count_q);
@@ -245,8 +282,8 @@ module psc_uf_clear
       write_valid_o = 1'b1;
       write_addr_o  = upset_q[upset_index_q[UpsetCountW-2:0]];
     end else if (phase_i == PH_CLEAR) begin
-      write_valid_o = read_q && !list_bad;
-      write_addr_o  = list_entry[NODE_ADDR_W-1:0];
+      write_valid_o = write_q && !list_bad;
+      write_addr_o  = list_entry;
     end else if (phase_i == PH_IDLE) begin
       write_valid_o = scrub_fix;
       write_addr_o  = scrub_addr_q;
@@ -278,17 +315,21 @@ module psc_uf_clear
     if (!rst_ni) begin
       index_q <= '0;
       read_q  <= 1'b0;
+      write_q <= 1'b0;
       sweep_q <= 1'b0;
     end else if (clear_start_i || restart_start_i) begin
       index_q <= '0;
       read_q  <= 1'b0;
+      write_q <= 1'b0;
       sweep_q <= sweep_next;
     end else if (list_bad) begin
       index_q <= '0;
       read_q  <= 1'b0;
+      write_q <= 1'b0;
       sweep_q <= 1'b1;
     end else begin
-      read_q <= list_read;
+      read_q  <= list_read;
+      write_q <= read_q;
       if (sweep_mode ? write_valid_o : list_read) begin
         index_q <= index_q + 1'b1;
       end

@@ -18,7 +18,11 @@ module psc_uf_defects
     output logic       stream_valid_o,
     input  logic       stream_ready_i,
     output node_addr_t stream_node_o,
-    output logic       stream_end_o
+    output logic       stream_end_o,
+
+    // Reads that needed a correction or found an uncorrectable word
+    output logic ecc_corrected_o,
+    output logic ecc_uncorrectable_o
 );
 
   typedef enum logic [2:0] {
@@ -46,7 +50,11 @@ module psc_uf_defects
   logic [DET_INDEX_W-1:0] next_index_d;
   logic [DET_INDEX_W-1:0] next_index_q;
   logic [$clog2(WORD_W)-1:0] next_bit;
+  logic [DET_CODE_W-1:0] write_code;
+  logic [DET_CODE_W-1:0] read_code;
   logic [WORD_W-1:0] read_data;
+  logic read_corrected;
+  logic read_uncorrectable;
   logic read_select;
   logic beat_taken;
 
@@ -95,16 +103,29 @@ module psc_uf_defects
 
   assign read_select = (state_q == STREAM_SELECT) && (remaining_q != '0);
 
+  // Store each word with its check bits
+  psc_secded_enc u_encode (
+      .data_i(write_data_i),
+      .code_o(write_code)
+  );
+
   psc_ram_sp #(
       .DEPTH(DET_ENTRIES),
-      .WIDTH(WORD_W)
+      .WIDTH(DET_CODE_W)
   ) u_words (
       .clk_i  (clk_i),
       .req_i  (write_valid_i || read_select),
       .we_i   (write_valid_i),
       .addr_i (write_valid_i ? write_index_i : next_index_q),
-      .wdata_i(write_data_i),
-      .rdata_o(read_data)
+      .wdata_i(write_code),
+      .rdata_o(read_code)
+  );
+
+  psc_secded_dec u_decode (
+      .code_i         (read_code),
+      .data_o         (read_data),
+      .corrected_o    (read_corrected),
+      .uncorrectable_o(read_uncorrectable)
   );
 
   assign beat_taken = stream_valid_o && stream_ready_i;
@@ -142,9 +163,10 @@ module psc_uf_defects
             state_q <= STREAM_LOAD;
           end
         end
+        // Skip an uncorrectable word: the decode stops on it, and its bits could be zero
         STREAM_LOAD: begin
           word_q  <= read_data;
-          state_q <= STREAM_EMIT;
+          state_q <= read_uncorrectable ? STREAM_SELECT : STREAM_EMIT;
         end
         STREAM_EMIT: begin
           if (beat_taken) begin
@@ -168,5 +190,10 @@ module psc_uf_defects
   assign stream_valid_o = (state_q == STREAM_EMIT) || (state_q == STREAM_END);
   assign stream_end_o   = (state_q == STREAM_END);
   assign stream_node_o  = {index_q[DET_INDEX_W-1:2], index_q[1:0], next_bit[4:3], next_bit[2:0]};
+
+  // Report every read, also one that a stop or a clear makes moot. A corrected word is not
+  // written back, because the next window writes it again.
+  assign ecc_corrected_o = (state_q == STREAM_LOAD) && read_corrected && !read_uncorrectable;
+  assign ecc_uncorrectable_o = (state_q == STREAM_LOAD) && read_uncorrectable;
 
 endmodule

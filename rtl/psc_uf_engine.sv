@@ -88,8 +88,8 @@ module psc_uf_engine
   logic [NUM_GRAPHS-1:0] graph_peel_ok;
   logic [NUM_GRAPHS-1:0] graph_error;
   logic [NUM_GRAPHS-1:0] graph_stopped;
-  logic [NUM_GRAPHS-1:0][2:0] graph_corrected;
-  logic [NUM_GRAPHS-1:0][2:0] graph_uncorrectable;
+  logic [NUM_GRAPHS-1:0][GRAPH_ECC_SOURCES-1:0] graph_corrected;
+  logic [NUM_GRAPHS-1:0][GRAPH_ECC_SOURCES-1:0] graph_uncorrectable;
 
   logic job_start;
   logic stop;
@@ -212,9 +212,13 @@ module psc_uf_engine
       ecc_corrected[ECC_SOURCE_TABLE+g] = graph_corrected[g][0];
       ecc_corrected[ECC_SOURCE_LIST+g] = graph_corrected[g][1];
       ecc_corrected[ECC_SOURCE_PARKED+g] = graph_corrected[g][2];
+      ecc_corrected[ECC_SOURCE_DEFECTS+g] = graph_corrected[g][3];
+      ecc_corrected[ECC_SOURCE_TOUCHED+g] = graph_corrected[g][4];
       ecc_uncorrectable[ECC_SOURCE_TABLE+g] = graph_uncorrectable[g][0];
       ecc_uncorrectable[ECC_SOURCE_LIST+g] = graph_uncorrectable[g][1];
       ecc_uncorrectable[ECC_SOURCE_PARKED+g] = graph_uncorrectable[g][2];
+      ecc_uncorrectable[ECC_SOURCE_DEFECTS+g] = graph_uncorrectable[g][3];
+      ecc_uncorrectable[ECC_SOURCE_TOUCHED+g] = graph_uncorrectable[g][4];
     end
   end
 

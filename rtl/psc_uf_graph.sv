@@ -50,9 +50,10 @@ module psc_uf_graph
     input  logic       peel_done_i,
     input  logic       peel_uncorrectable_i,
 
-    // ECC events of the node table, the list queue and the parked queue
-    output logic [2:0] ecc_corrected_o,
-    output logic [2:0] ecc_uncorrectable_o,
+    // ECC events of the node table, the list queue, the parked queue, the detector words and the
+    // touched list
+    output logic [GRAPH_ECC_SOURCES-1:0] ecc_corrected_o,
+    output logic [GRAPH_ECC_SOURCES-1:0] ecc_uncorrectable_o,
 
     // Node table RAM
     output logic       table_req_o,
@@ -149,6 +150,8 @@ module psc_uf_graph
   logic stream_start;
   logic stream_valid;
   logic stream_ready;
+  logic defects_corrected;
+  logic defects_uncorrectable;
   node_addr_t stream_node;
   logic stream_end;
 
@@ -262,7 +265,9 @@ module psc_uf_graph
       .stream_valid_o(stream_valid),
       .stream_ready_i(stream_ready),
       .stream_node_o (stream_node),
-      .stream_end_o  (stream_end)
+      .stream_end_o  (stream_end),
+      .ecc_corrected_o    (defects_corrected),
+      .ecc_uncorrectable_o(defects_uncorrectable)
   );
 
   // Roots found by union finds
@@ -469,6 +474,8 @@ module psc_uf_graph
   logic touched_overflow;
   logic scrub_busy;
   logic table_upset;
+  logic touched_corrected;
+  logic touched_uncorrectable;
 
   assign table_upset = table_corrected || table_uncorrectable;
 
@@ -489,7 +496,9 @@ module psc_uf_graph
       .write_addr_o   (clear_addr),
       .done_o         (clear_done),
       .overflow_o     (touched_overflow),
-      .scrub_busy_o   (scrub_busy)
+      .scrub_busy_o   (scrub_busy),
+      .ecc_corrected_o    (touched_corrected),
+      .ecc_uncorrectable_o(touched_uncorrectable)
   );
 
   // Direct table access: peel, clear, sweep and scrub
@@ -521,9 +530,9 @@ module psc_uf_graph
   logic error_now;
   logic error_q;
   assign error_now = growth_phase && (pipe_uncorrectable || queue_uncorrectable
-      || parked_uncorrectable)
+      || parked_uncorrectable || defects_uncorrectable)
       || ((phase_q == PH_PEEL) && ((direct_rsp_valid && direct_rsp_uncorrectable)
-      || (peel_done_i && peel_uncorrectable_i)));
+      || (peel_done_i && peel_uncorrectable_i) || defects_uncorrectable));
 
   // Phase sequencing. A growth step is two passes over the list: pass A reads the parity of every
   // listed node's cluster, pass B grows the odd ones and joins on the fly. Classifying first keeps
@@ -677,8 +686,16 @@ module psc_uf_graph
   assign stopped_o = (phase_q == PH_STOPPED);
 
   // ECC events, in the order of the engine's sources
-  assign ecc_corrected_o = {parked_corrected, queue_corrected, table_corrected};
-  assign ecc_uncorrectable_o = {parked_uncorrectable, queue_uncorrectable, table_uncorrectable};
+  assign ecc_corrected_o = {
+    touched_corrected, defects_corrected, parked_corrected, queue_corrected, table_corrected
+  };
+  assign ecc_uncorrectable_o = {
+    touched_uncorrectable,
+    defects_uncorrectable,
+    parked_uncorrectable,
+    queue_uncorrectable,
+    table_uncorrectable
+  };
 
   // Job fields that only the reader and the peel unit use, and the tag of parked entries
   logic unused_job;

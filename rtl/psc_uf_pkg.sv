@@ -27,8 +27,11 @@ package psc_uf_pkg;
   // A table of fewer than 630 nodes lists half of them
   localparam int unsigned TOUCHED_DEPTH = (NODE_COUNT / 2 > 315) ? 315 : NODE_COUNT / 2;
   localparam int unsigned TOUCHED_ADDR_W = $clog2(TOUCHED_DEPTH);
-  // Two entries of an address and its parity bit to a RAM word
-  localparam int unsigned TOUCHED_ENTRY_W = NODE_ADDR_W + 1;
+  // Two addresses to a RAM word, under one SECDED code
+  localparam int unsigned TOUCHED_ENTRY_W = NODE_ADDR_W;
+  localparam int unsigned TOUCHED_DATA_W = 2 * TOUCHED_ENTRY_W;
+  localparam int unsigned TOUCHED_CODE_W = TOUCHED_DATA_W
+      + psc_secded_pkg::hamming_width(TOUCHED_DATA_W) + 1;
   localparam int unsigned TOUCHED_WORDS = (TOUCHED_DEPTH + 1) / 2;
   localparam int unsigned TOUCHED_WORD_ADDR_W = (TOUCHED_WORDS > 1) ? $clog2(TOUCHED_WORDS) : 1;
   localparam int unsigned FUSED_DEPTH = 8;
@@ -37,6 +40,7 @@ package psc_uf_pkg;
   // Detector words kept per graph: four per layer
   localparam int unsigned DET_INDEX_W = LAYER_W + 2;
   localparam int unsigned DET_ENTRIES = MAX_LAYERS * DET_WORDS;
+  localparam int unsigned DET_CODE_W = psc_secded_pkg::CODE_W;
 
   // Find hops and outstanding row reads
   localparam int unsigned HOPS_W = 4;
@@ -51,13 +55,16 @@ package psc_uf_pkg;
   localparam int unsigned TABLE_SCRUB_W = $clog2(TABLE_SCRUB_INTERVAL);
 
   // ECC event sources of a tile decoder, one bit per graph each: node table, list queue, parked
-  // queue and peeling unit
+  // queue, detector words, touched list and peeling unit
   localparam int unsigned ECC_SOURCE_TABLE = 0;
   localparam int unsigned ECC_SOURCE_LIST = NUM_GRAPHS;
   localparam int unsigned ECC_SOURCE_PARKED = 2 * NUM_GRAPHS;
-  localparam int unsigned ECC_SOURCE_PEEL = 3 * NUM_GRAPHS;
-  localparam int unsigned ENGINE_ECC_SOURCES = 3 * NUM_GRAPHS;
-  localparam int unsigned DEC_ECC_SOURCES = 4 * NUM_GRAPHS;
+  localparam int unsigned ECC_SOURCE_DEFECTS = 3 * NUM_GRAPHS;
+  localparam int unsigned ECC_SOURCE_TOUCHED = 4 * NUM_GRAPHS;
+  localparam int unsigned ECC_SOURCE_PEEL = 5 * NUM_GRAPHS;
+  localparam int unsigned GRAPH_ECC_SOURCES = 5;
+  localparam int unsigned ENGINE_ECC_SOURCES = GRAPH_ECC_SOURCES * NUM_GRAPHS;
+  localparam int unsigned DEC_ECC_SOURCES = 6 * NUM_GRAPHS;
 
   // Phases of the control of one graph
   typedef enum logic [3:0] {
