@@ -61,6 +61,27 @@ bind psc_tile_decoder psc_uf_engine_checker u_checker (
       u_engine.g_graph[1].u_graph.u_clear.u_touched.addr_i,
       u_engine.g_graph[0].u_graph.u_clear.u_touched.addr_i
     }),
+    .touched_we({
+      u_engine.g_graph[1].u_graph.u_clear.u_touched.we_i,
+      u_engine.g_graph[0].u_graph.u_clear.u_touched.we_i
+    }),
+    .det_req({
+      u_engine.g_graph[1].u_graph.u_defects.u_words.req_i,
+      u_engine.g_graph[0].u_graph.u_defects.u_words.req_i
+    }),
+    .det_we({
+      u_engine.g_graph[1].u_graph.u_defects.u_words.we_i,
+      u_engine.g_graph[0].u_graph.u_defects.u_words.we_i
+    }),
+    .det_addr({
+      u_engine.g_graph[1].u_graph.u_defects.u_words.addr_i,
+      u_engine.g_graph[0].u_graph.u_defects.u_words.addr_i
+    }),
+    .det_uncorrectable({
+      u_engine.g_graph[1].u_graph.defects_uncorrectable,
+      u_engine.g_graph[0].u_graph.defects_uncorrectable
+    }),
+    .engine_stop(u_engine.stop),
     .result_valid({
       u_engine.g_graph[1].u_graph.result_valid, u_engine.g_graph[0].u_graph.result_valid
     }),

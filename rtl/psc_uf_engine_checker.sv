@@ -56,6 +56,12 @@ module psc_uf_engine_checker
     input logic       [NUM_GRAPHS-1:0]                          touched_overflow,
     input logic       [NUM_GRAPHS-1:0]                          touched_req,
     input logic       [NUM_GRAPHS-1:0][TOUCHED_WORD_ADDR_W-1:0] touched_addr,
+    input logic       [NUM_GRAPHS-1:0]                          touched_we,
+    input logic       [NUM_GRAPHS-1:0]                          det_req,
+    input logic       [NUM_GRAPHS-1:0]                          det_we,
+    input logic       [NUM_GRAPHS-1:0][        DET_INDEX_W-1:0] det_addr,
+    input logic       [NUM_GRAPHS-1:0]                          det_uncorrectable,
+    input logic                                                 engine_stop,
     input logic       [NUM_GRAPHS-1:0]                          result_valid,
     input uf_op_t     [NUM_GRAPHS-1:0]                          result_op,
     input logic       [NUM_GRAPHS-1:0]                          issue_valid,
@@ -472,6 +478,53 @@ module psc_uf_engine_checker
     assert property (@(posedge clk_i) disable iff (!checks_on)
       union_op_valid[g] |-> (union_op[g].kind inside {UOP_FIND_UNION, UOP_LINK_CHILD,
         UOP_LINK_PARENT, UOP_ATTACH}));
+
+    // An uncorrectable detector word in growth or peeling stops the decode in the next cycle,
+    // unless a stop is already under way
+    assert_det_uncorrectable_stops :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      det_uncorrectable[g] && !engine_stop && (phase[g] inside {PH_DEFECTS, PH_SCAN, PH_SETTLE,
+        PH_PASS_A, PH_PASS_B, PH_PEEL}) |=> status_valid && (status == DEC_TABLE_UNCORRECTABLE));
+
+    // Every detector word and touched-list word that a decode reads was written in that decode,
+    // which is why neither RAM has a scrubber
+    bit det_fresh[DET_ENTRIES];
+    bit touched_fresh[TOUCHED_WORDS];
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int a = 0; a < DET_ENTRIES; a++) begin
+          det_fresh[a] <= 1'b0;
+        end
+        for (int a = 0; a < TOUCHED_WORDS; a++) begin
+          touched_fresh[a] <= 1'b0;
+        end
+      end else if ((phase_q == PH_IDLE) && (phase[g] == PH_WAIT_ROWS)) begin
+        for (int a = 0; a < DET_ENTRIES; a++) begin
+          det_fresh[a] <= 1'b0;
+        end
+        for (int a = 0; a < TOUCHED_WORDS; a++) begin
+          touched_fresh[a] <= 1'b0;
+        end
+      end else begin
+        if (det_req[g] && det_we[g]) begin
+          det_fresh[det_addr[g]] <= 1'b1;
+        end
+        if (touched_req[g] && touched_we[g]) begin
+          touched_fresh[touched_addr[g]] <= 1'b1;
+        end
+        if (checks_on && det_req[g] && !det_we[g]) begin
+          assert (det_fresh[det_addr[g]])
+          else $error("graph %0d: detector word %0d read before this decode wrote it", g, det_addr[g]);
+        end
+        if (checks_on && touched_req[g] && !touched_we[g]) begin
+          assert (touched_fresh[touched_addr[g]])
+          else
+            $error("graph %0d: touched-list word %0d read before this decode wrote it", g,
+                   touched_addr[g]);
+        end
+      end
+    end
   end
 
 endmodule
