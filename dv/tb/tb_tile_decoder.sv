@@ -24,7 +24,10 @@ module tb_tile_decoder;
     PLAN_QUEUE_DOUBLE,
     PLAN_TABLE_CLEAN,
     PLAN_ABORT_UPSET,
-    PLAN_TOUCHED
+    PLAN_TOUCHED,
+    PLAN_TOUCHED_DOUBLE,
+    PLAN_DET_SINGLE,
+    PLAN_DET_DOUBLE
   } plan_e;
 
   logic clk;
@@ -73,6 +76,9 @@ module tb_tile_decoder;
   int unsigned abort_mid_windows;
   int unsigned abort_upset_windows;
   int unsigned inject_touched_windows;
+  int unsigned inject_touched_double_windows;
+  int unsigned inject_det_single_windows;
+  int unsigned inject_det_double_windows;
   int unsigned scrub_upset_words;
   bit perf_mode;
   bit scan_every;
@@ -176,9 +182,29 @@ module tb_tile_decoder;
   int unsigned abort_upset_taken;
   bit attempt_upset_words[NUM_GRAPHS][node_addr_t];
 
-  // Touched-list entries and idle node table words upset
+  // Touched-list words and idle node table words upset. A touched-list upset is judged when the
+  // clear pass after it ends.
   logic [NUM_GRAPHS-1:0] touched_armed;
+  bit touched_double;
   int unsigned touched_landed;
+  int unsigned touched_double_landed;
+  int unsigned touched_judged;
+  int unsigned touched_expect[NUM_GRAPHS];
+  bit touched_overflowed[NUM_GRAPHS];
+  int unsigned touched_corrected_base[NUM_GRAPHS];
+  int unsigned touched_uncorrectable_base[NUM_GRAPHS];
+
+  // Detector words upset, and reads of upset detector and touched-list words seen at the RAM ports
+  logic [NUM_GRAPHS-1:0] det_armed;
+  bit det_double;
+  bit det_done;
+  int unsigned det_single_landed;
+  int unsigned det_double_landed;
+  int unsigned det_read_corrected[NUM_GRAPHS];
+  int unsigned det_read_uncorrectable[NUM_GRAPHS];
+  int unsigned touched_read_corrected[NUM_GRAPHS];
+  int unsigned touched_read_uncorrectable[NUM_GRAPHS];
+  int unsigned unwritten_reads;
   int unsigned scrub_single_ok;
   int unsigned scrub_double_ok;
 
@@ -299,17 +325,50 @@ module tb_tile_decoder;
     return code[CODE_W-2:WORD_W] == hamming && code[CODE_W-1] == ^code[CODE_W-2:0];
   endfunction
 
+  // Bits upset in a SECDED code word of data_width data bits, for one or two flips: 0 for a clean
+  // word, 1 for odd overall parity, 2 for even parity with a nonzero syndrome
+  function automatic int unsigned upset_bits(input logic [63:0] code, input int unsigned data_width);
+    int unsigned hamming_width;
+    int unsigned code_width;
+    logic [63:0] data_mask;
+    bit syndrome_zero;
+    hamming_width = psc_secded_pkg::hamming_width(data_width);
+    code_width = data_width + hamming_width + 1;
+    data_mask = (64'd1 << data_width) - 1;
+    syndrome_zero = 1'b1;
+    for (int unsigned k = 0; k < hamming_width; k++) begin
+      if ((^(code & 64'(psc_secded_pkg::check_mask(k)) & data_mask)) != code[data_width+k]) begin
+        syndrome_zero = 1'b0;
+      end
+    end
+    if (^(code & ((64'd1 << code_width) - 1))) begin
+      return 1;
+    end
+    return syndrome_zero ? 0 : 2;
+  endfunction
+
   // Upset node table words and watch each table port, after the taps' flips of the same edge. A
   // word with one flipped bit has odd overall parity, one with two flipped bits even parity.
   for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_ecc_watch
     longint unsigned repair_due[node_addr_t];
+    bit touched_in_clear;
+    bit touched_swept;
+    int unsigned touched_settle;
 
     always @(negedge clk) begin
       logic [CODE_W-1:0] stored;
+      logic [DET_CODE_W-1:0] det_stored;
+      logic [TOUCHED_CODE_W-1:0] touched_stored;
       node_word_t stored_word;
       node_addr_t address;
       int unsigned touched_entry;
       int unsigned touched_bit;
+      int unsigned touched_second;
+      int unsigned det_words[$];
+      int unsigned det_index;
+      int unsigned det_bit;
+      int unsigned det_second;
+      int unsigned kind;
       #(ClockPeriod / 8);
       if (rst_ni) begin
         // Flip one bit of each listed word before the engine reads it
@@ -335,17 +394,115 @@ module tb_tile_decoder;
           end
         end
 
-        // Flip one bit of one touched-list entry once peeling has started, when the list is complete
+        // Flip one or two bits of the word of one touched-list entry once peeling has started, when
+        // the list is complete. The clear pass corrects one flip and sweeps the table for two, or
+        // sweeps without reading the list when it overflowed.
         if (touched_armed[g] && dut.u_engine.g_graph[g].u_graph.phase_q == PH_PEEL &&
             dut.u_engine.g_graph[g].u_graph.u_clear.count_q != '0) begin
           touched_entry = $urandom_range(int'(dut.u_engine.g_graph[g].u_graph.u_clear.count_q) - 1);
-          touched_bit = $urandom_range(NODE_ADDR_W);
+          touched_bit = $urandom_range(TOUCHED_CODE_W - 1);
+          touched_second = (touched_bit + 1 + $urandom_range(TOUCHED_CODE_W - 2)) % TOUCHED_CODE_W;
           dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.g_model.flip_bit(
-              TOUCHED_WORD_ADDR_W'(touched_entry / 2), 5'((touched_entry % 2) * TOUCHED_ENTRY_W + touched_bit));
+              TOUCHED_WORD_ADDR_W'(touched_entry / 2), 5'(touched_bit));
+          if (touched_double) begin
+            dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.g_model.flip_bit(
+                TOUCHED_WORD_ADDR_W'(touched_entry / 2), 5'(touched_second));
+            touched_double_landed++;
+          end else begin
+            touched_landed++;
+          end
           touched_armed[g] = 1'b0;
-          touched_landed++;
-          $display("%0t: flipped bit %0d of touched-list entry %0d of %0d in graph %0d", $time, touched_bit,
-                   touched_entry, dut.u_engine.g_graph[g].u_graph.u_clear.count_q, g);
+          touched_expect[g] = touched_double ? 2 : 1;
+          touched_overflowed[g] = dut.u_engine.g_graph[g].u_graph.u_clear.overflow_q;
+          touched_corrected_base[g] = ecc_event_corrected[ECC_SOURCE_TOUCHED+g];
+          touched_uncorrectable_base[g] = ecc_event_uncorrectable[ECC_SOURCE_TOUCHED+g];
+          touched_in_clear = 1'b0;
+          touched_swept = 1'b0;
+          touched_settle = 0;
+          $display("%0t: flipped bit %0d%s of the word of touched-list entry %0d of %0d in graph %0d", $time,
+                   touched_bit, touched_double ? $sformatf(" and %0d", touched_second) : "", touched_entry,
+                   dut.u_engine.g_graph[g].u_graph.u_clear.count_q, g);
+        end
+
+        // Judge the touched-list upset a few cycles after its clear pass, once its events are counted
+        if (touched_expect[g] != 0) begin
+          if (dut.u_engine.g_graph[g].u_graph.phase_q == PH_CLEAR) begin
+            touched_in_clear = 1'b1;
+            touched_swept |= dut.u_engine.g_graph[g].u_graph.u_clear.sweep_q;
+          end else if (touched_in_clear) begin
+            touched_settle++;
+          end
+          if (touched_settle == 4) begin
+            check(ecc_event_corrected[ECC_SOURCE_TOUCHED+g] - touched_corrected_base[g]
+                  == ((touched_overflowed[g] || touched_expect[g] == 2) ? 0 : 1)
+                  && ecc_event_uncorrectable[ECC_SOURCE_TOUCHED+g] - touched_uncorrectable_base[g]
+                  == ((!touched_overflowed[g] && touched_expect[g] == 2) ? 1 : 0)
+                  && touched_swept == (touched_overflowed[g] || touched_expect[g] == 2),
+                  $sformatf("graph %0d: %0d-bit touched-list upset, list overflow %b: %0d corrected and %0d uncorrectable events, sweep %b",
+                            g, touched_expect[g], touched_overflowed[g],
+                            ecc_event_corrected[ECC_SOURCE_TOUCHED+g] - touched_corrected_base[g],
+                            ecc_event_uncorrectable[ECC_SOURCE_TOUCHED+g] - touched_uncorrectable_base[g],
+                            touched_swept));
+            touched_expect[g] = 0;
+            touched_judged++;
+          end
+        end
+
+        // Flip one or two bits of one nonzero detector word once the rows are in, before the
+        // stream reads it
+        if (det_armed[g] && dut.u_engine.g_graph[g].u_graph.phase_q == PH_DEFECTS) begin
+          det_armed[g] = 1'b0;
+          det_words.delete();
+          for (int unsigned i = 0; i < DET_ENTRIES; i++) begin
+            if (dut.u_engine.g_graph[g].u_graph.u_defects.nonzero_q[i]) begin
+              det_words.push_back(i);
+            end
+          end
+          if (det_words.size() == 0) begin
+            $display("%0t: NOTE: graph %0d holds no nonzero detector word to upset", $time, g);
+          end else begin
+            det_index = det_words[$urandom_range(det_words.size() - 1)];
+            det_bit = $urandom_range(DET_CODE_W - 1);
+            det_second = (det_bit + 1 + $urandom_range(DET_CODE_W - 2)) % DET_CODE_W;
+            dut.u_engine.g_graph[g].u_graph.u_defects.u_words.g_model.flip_bit(DET_INDEX_W'(det_index),
+                                                                               6'(det_bit));
+            if (det_double) begin
+              dut.u_engine.g_graph[g].u_graph.u_defects.u_words.g_model.flip_bit(DET_INDEX_W'(det_index),
+                                                                                 6'(det_second));
+              det_double_landed++;
+            end else begin
+              det_single_landed++;
+            end
+            det_done = 1'b1;
+            $display("%0t: flipped bit %0d%s of detector word %0d of graph %0d", $time, det_bit,
+                     det_double ? $sformatf(" and %0d", det_second) : "", det_index, g);
+          end
+        end
+
+        // Count the reads of upset detector and touched-list words
+        if (dut.u_engine.g_graph[g].u_graph.u_defects.u_words.req_i
+            && !dut.u_engine.g_graph[g].u_graph.u_defects.u_words.we_i) begin
+          det_stored = dut.u_engine.g_graph[g].u_graph.u_defects.u_words.g_model.peek(
+              dut.u_engine.g_graph[g].u_graph.u_defects.u_words.addr_i);
+          if ($isunknown(det_stored)) begin
+            unwritten_reads++;
+          end else begin
+            kind = upset_bits(64'(det_stored), WORD_W);
+            det_read_corrected[g] += 32'(kind == 1);
+            det_read_uncorrectable[g] += 32'(kind == 2);
+          end
+        end
+        if (dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.req_i
+            && !dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.we_i) begin
+          touched_stored = dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.g_model.peek(
+              dut.u_engine.g_graph[g].u_graph.u_clear.u_touched.addr_i);
+          if ($isunknown(touched_stored)) begin
+            unwritten_reads++;
+          end else begin
+            kind = upset_bits(64'(touched_stored), TOUCHED_DATA_W);
+            touched_read_corrected[g] += 32'(kind == 1);
+            touched_read_uncorrectable[g] += 32'(kind == 2);
+          end
         end
 
         // Count the reads of upset words and expect a corrected word to be repaired. Note each word
@@ -878,7 +1035,8 @@ module tb_tile_decoder;
         continue;
       end
       if (plan == PLAN_TABLE || plan == PLAN_SINGLE || plan == PLAN_QUEUE_SINGLE
-          || plan == PLAN_QUEUE_DOUBLE || plan == PLAN_TOUCHED) begin
+          || plan == PLAN_QUEUE_DOUBLE || plan == PLAN_TOUCHED || plan == PLAN_TOUCHED_DOUBLE
+          || plan == PLAN_DET_SINGLE || plan == PLAN_DET_DOUBLE) begin
         windows[k].defects(0, list);
         windows[k].defects(1, other);
         if (list.size() + other.size() == 0) begin
@@ -1091,8 +1249,20 @@ module tb_tile_decoder;
         flip_request = '1;
         late_armed[late_graph] = 1'b1;
       end
-      if (plan == PLAN_TOUCHED) begin
+      if (plan == PLAN_TOUCHED || plan == PLAN_TOUCHED_DOUBLE) begin
+        touched_double = (plan == PLAN_TOUCHED_DOUBLE);
         touched_armed = '1;
+      end
+      det_done = 1'b0;
+      if (plan == PLAN_DET_SINGLE || plan == PLAN_DET_DOUBLE) begin
+        w.defects(0, list_z);
+        w.defects(1, list_x);
+        det_double = (plan == PLAN_DET_DOUBLE);
+        if (list_z.size() == 0 || (list_x.size() != 0 && $urandom_range(1) == 1)) begin
+          det_armed[1] = 1'b1;
+        end else begin
+          det_armed[0] = 1'b1;
+        end
       end
       if (plan == PLAN_ABORT_UPSET) begin
         flip_request = '1;
@@ -1168,6 +1338,7 @@ module tb_tile_decoder;
       flip_request = '0;
       late_armed = '0;
       touched_armed = '0;
+      det_armed = '0;
       if (!attempt_done) begin
         fail($sformatf("%s: no done record within %0d cycles of dispatch", w.name(), watchdog_cycles));
         resync = 1'b1;
@@ -1176,7 +1347,7 @@ module tb_tile_decoder;
       @(negedge clk);
       last_attempt_cycles = int'(cycle - attempt_start);
       landed = psc_tb_decode_pkg::inject_done || u_store.corrupt_done || psc_tb_decode_pkg::queue_done
-          || clean_flipped;
+          || clean_flipped || det_done;
       if (psc_tb_decode_pkg::queue_done) begin
         if (plan == PLAN_QUEUE_DOUBLE) begin
           queue_double_landed++;
@@ -1250,6 +1421,8 @@ module tb_tile_decoder;
                 $sformatf("%s: uncorrectable row word answered with DEC_OK", w.name()));
           check(plan != PLAN_TABLE_CLEAN,
                 $sformatf("%s: uncorrectable defect word answered with DEC_OK", w.name()));
+          check(!(plan == PLAN_DET_DOUBLE && landed),
+                $sformatf("%s: uncorrectable detector word answered with DEC_OK", w.name()));
           if (follow_attempt && plan == PLAN_NONE && errors == window_errors) begin
             followups_ok++;
           end
@@ -1258,7 +1431,7 @@ module tb_tile_decoder;
         end
         DEC_TABLE_UNCORRECTABLE, DEC_ROW_UNCORRECTABLE: begin
           check((plan == ((attempt_done_record.status == DEC_TABLE_UNCORRECTABLE) ? PLAN_TABLE : PLAN_ROW) ||
-                 ((plan == PLAN_QUEUE_DOUBLE || plan == PLAN_TABLE_CLEAN)
+                 ((plan == PLAN_QUEUE_DOUBLE || plan == PLAN_TABLE_CLEAN || plan == PLAN_DET_DOUBLE)
                   && attempt_done_record.status == DEC_TABLE_UNCORRECTABLE)) && landed,
                 $sformatf("%s: status %s without such a fault", w.name(), attempt_done_record.status.name()));
           check(attempt_crossings.size() == 0, $sformatf("%s: crossings released with status %s",
@@ -1368,7 +1541,21 @@ module tb_tile_decoder;
     flip_request = '0;
     late_armed = '0;
     touched_armed = '0;
+    touched_double = 1'b0;
     touched_landed = 0;
+    touched_double_landed = 0;
+    touched_judged = 0;
+    touched_expect = '{default: 0};
+    det_armed = '0;
+    det_double = 1'b0;
+    det_done = 1'b0;
+    det_single_landed = 0;
+    det_double_landed = 0;
+    det_read_corrected = '{default: 0};
+    det_read_uncorrectable = '{default: 0};
+    touched_read_corrected = '{default: 0};
+    touched_read_uncorrectable = '{default: 0};
+    unwritten_reads = 0;
     scrub_single_ok = 0;
     scrub_double_ok = 0;
     late_address = '0;
@@ -1422,10 +1609,21 @@ module tb_tile_decoder;
     if (!$value$plusargs("inject_touched=%d", inject_touched_windows)) begin
       inject_touched_windows = 0;
     end
+    if (!$value$plusargs("inject_touched_double=%d", inject_touched_double_windows)) begin
+      inject_touched_double_windows = 0;
+    end
+    if (!$value$plusargs("inject_det_single=%d", inject_det_single_windows)) begin
+      inject_det_single_windows = 0;
+    end
+    if (!$value$plusargs("inject_det_double=%d", inject_det_double_windows)) begin
+      inject_det_double_windows = 0;
+    end
     if (!$value$plusargs("scrub_upsets=%d", scrub_upset_words)) begin
       scrub_upset_words = 0;
     end
-    $display("options: inject_touched %0d, scrub_upsets %0d", inject_touched_windows, scrub_upset_words);
+    $display("options: inject_touched %0d, inject_touched_double %0d, inject_det_single %0d, inject_det_double %0d, scrub_upsets %0d",
+             inject_touched_windows, inject_touched_double_windows, inject_det_single_windows,
+             inject_det_double_windows, scrub_upset_words);
     perf_mode = $test$plusargs("perf");
     scan_every = !$test$plusargs("no_table_scan");
     if (!$value$plusargs("perf_min_windows=%d", perf_min_windows)) begin
@@ -1496,6 +1694,9 @@ module tb_tile_decoder;
     plan_windows(PLAN_TABLE_CLEAN, inject_clean_windows);
     plan_windows(PLAN_ABORT_UPSET, abort_upset_windows);
     plan_windows(PLAN_TOUCHED, inject_touched_windows);
+    plan_windows(PLAN_TOUCHED_DOUBLE, inject_touched_double_windows);
+    plan_windows(PLAN_DET_SINGLE, inject_det_single_windows);
+    plan_windows(PLAN_DET_DOUBLE, inject_det_double_windows);
     offset_windows = 0;
     high_windows = 0;
     merge_windows = 0;
@@ -1603,7 +1804,24 @@ module tb_tile_decoder;
                     ecc_event_corrected[ECC_SOURCE_PEEL] + ecc_event_corrected[ECC_SOURCE_PEEL+1],
                     ecc_event_uncorrectable[ECC_SOURCE_PEEL] + ecc_event_uncorrectable[ECC_SOURCE_PEEL+1],
                     psc_tb_decode_pkg::queue_corrected_total, psc_tb_decode_pkg::queue_uncorrectable_total));
-    for (int unsigned e = ECC_SOURCE_LIST; e < ECC_SOURCE_PEEL; e++) begin
+    // Every read of an upset detector or touched-list word raised one event of its own source
+    for (int unsigned g = 0; g < NUM_GRAPHS; g++) begin
+      $display("graph %0d detector words: %0d corrected and %0d uncorrectable reads, %0d and %0d events", g,
+               det_read_corrected[g], det_read_uncorrectable[g], ecc_event_corrected[ECC_SOURCE_DEFECTS+g],
+               ecc_event_uncorrectable[ECC_SOURCE_DEFECTS+g]);
+      $display("graph %0d touched list: %0d corrected and %0d uncorrectable reads, %0d and %0d events", g,
+               touched_read_corrected[g], touched_read_uncorrectable[g], ecc_event_corrected[ECC_SOURCE_TOUCHED+g],
+               ecc_event_uncorrectable[ECC_SOURCE_TOUCHED+g]);
+      check(ecc_event_corrected[ECC_SOURCE_DEFECTS+g] == det_read_corrected[g]
+            && ecc_event_uncorrectable[ECC_SOURCE_DEFECTS+g] == det_read_uncorrectable[g],
+            $sformatf("graph %0d: detector word events differ from the reads of upset words", g));
+      check(ecc_event_corrected[ECC_SOURCE_TOUCHED+g] == touched_read_corrected[g]
+            && ecc_event_uncorrectable[ECC_SOURCE_TOUCHED+g] == touched_read_uncorrectable[g],
+            $sformatf("graph %0d: touched-list events differ from the reads of upset words", g));
+    end
+    check(unwritten_reads == 0,
+          $sformatf("%0d reads of detector or touched-list words that were never written", unwritten_reads));
+    for (int unsigned e = ECC_SOURCE_LIST; e < ECC_SOURCE_DEFECTS; e++) begin
       check(ecc_event_corrected[e] == 0 && ecc_event_uncorrectable[e] == 0,
             $sformatf("ECC source %0d reported %0d corrected and %0d uncorrectable events without an upset", e,
                       ecc_event_corrected[e], ecc_event_uncorrectable[e]));
@@ -1641,10 +1859,28 @@ module tb_tile_decoder;
       $display("aborts: %0d issued, %0d ended DEC_ABORTED", aborts_issued, aborts_taken);
       check(aborts_issued > 0, "no abort issued");
     end
+    if (inject_touched_windows + inject_touched_double_windows > 0) begin
+      $display("touched-list upsets: %0d and %0d windows planned, %0d single and %0d double landed, %0d judged",
+               inject_touched_windows, inject_touched_double_windows, touched_landed, touched_double_landed,
+               touched_judged);
+      check(touched_judged == touched_landed + touched_double_landed,
+            "a touched-list upset was not judged after its clear pass");
+    end
     if (inject_touched_windows > 0) begin
-      $display("touched-list entry upsets: %0d windows planned, %0d entries upset", inject_touched_windows,
-               touched_landed);
-      check(touched_landed > 0, "no touched-list entry upset landed");
+      check(touched_landed > 0, "no single touched-list upset landed");
+    end
+    if (inject_touched_double_windows > 0) begin
+      check(touched_double_landed > 0, "no double touched-list upset landed");
+    end
+    if (inject_det_single_windows + inject_det_double_windows > 0) begin
+      $display("detector word upsets: %0d and %0d windows planned, %0d single and %0d double landed",
+               inject_det_single_windows, inject_det_double_windows, det_single_landed, det_double_landed);
+    end
+    if (inject_det_single_windows > 0) begin
+      check(det_single_landed > 0, "no single detector word upset landed");
+    end
+    if (inject_det_double_windows > 0) begin
+      check(det_double_landed > 0, "no double detector word upset landed");
     end
     if (scrub_upset_words > 0) begin
       $display("idle word upsets: %0d, scrubbed clean: %0d single, %0d double", scrub_upset_words,

@@ -93,7 +93,7 @@ $(eval $(call decoder_merge_set,13,XX,0.005,1302))
 DECODER_COVER := low high timelike crossing erasure erased final readout
 DECODER_MERGE_COVER := low high timelike time_boundary crossing erased final readout
 $(eval $(call decoder_test,decoder_windows,$(DECODER_RANDOM_SETS) erasure_d5 erasure_d13 erased_d5 erased_d13 readout_d3 readout_d7 readout_d13,+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_COVER)),1 2))
-$(eval $(call decoder_test,decoder_faults,faults_d3 faults_d5 faults_d9 faults_d13,+inject_table=8 +inject_clean=4 +inject_row=4 +inject_single=8 +reset_mid=4 +abort_mid=12 +abort_upset=3 +inject_queue=2 +inject_queue_double=1 +inject_touched=3 +scrub_upsets=4,1 2))
+$(eval $(call decoder_test,decoder_faults,faults_d3 faults_d5 faults_d9 faults_d13,+inject_table=8 +inject_clean=4 +inject_row=4 +inject_single=8 +reset_mid=4 +abort_mid=12 +abort_upset=3 +inject_queue=2 +inject_queue_double=1 +inject_touched=3 +inject_touched_double=2 +inject_det_single=2 +inject_det_double=2 +scrub_upsets=4,1 2))
 $(eval $(call decoder_test,decoder_merge,$(DECODER_MERGE_SETS),+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_MERGE_COVER)),1 2))
 
 # The engine time runs stay outside the test target. With erased rounds the limit is the window
