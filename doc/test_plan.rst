@@ -155,8 +155,10 @@ Faults and RAM errors
 A RAM read counts as corrected or uncorrectable when the ECC event of its RAM
 kind is raised. Scrub reads count too. The raw log and the detector ring share
 one bank per tile and are told apart by the ring bit of the bank address. The
-node tables, engine queues and peeling queues of the seam decoders count with
-those of the tile decoders.
+node tables, engine queues, peeling queues, detector words and touched lists of
+the seam decoders count with those of the tile decoders. Uncorrectable reads of
+the detector words and the touched lists have no cover point, because no
+top-level test plants a double-bit upset there; ``decoder_faults`` plants both.
 
 .. list-table::
    :header-rows: 1
@@ -225,6 +227,12 @@ those of the tile decoders.
    * - ``ram_peel_queue_uncorrectable``
      - an uncorrectable read of a peeling queue
      - ``top_restart_peel``
+   * - ``ram_detector_words_corrected``
+     - a corrected read of a decoder's detector words
+     - ``top_upset_node_a``
+   * - ``ram_touched_list_corrected``
+     - a corrected read of a decoder's touched list
+     - ``top_upset_node_a``
 
 Merges and windows
 ~~~~~~~~~~~~~~~~~~

@@ -168,12 +168,16 @@ package psc_tb_top_pkg;
     UPSET_SEAM_NODE,
     UPSET_SEAM_PEEL,
     UPSET_SEAM_QUEUE,
-    UPSET_SEAM_PARKED
+    UPSET_SEAM_PARKED,
+    UPSET_DEFECTS,
+    UPSET_TOUCHED,
+    UPSET_SEAM_DEFECTS,
+    UPSET_SEAM_TOUCHED
   } upset_kind_e;
-  localparam int unsigned NUM_UPSET_KINDS = 10;
+  localparam int unsigned NUM_UPSET_KINDS = 14;
   localparam string UpsetKindNames[NUM_UPSET_KINDS] = '{
       "bank", "seam_store", "node", "peel", "queue", "parked", "seam_node", "seam_peel",
-      "seam_queue", "seam_parked"};
+      "seam_queue", "seam_parked", "defects", "touched", "seam_defects", "seam_touched"};
 
   // Flip at the cycle, after the next write of the word from the cycle on, after every such
   // write until a read has seen the word, or as sticky on the first word written from the cycle
@@ -202,7 +206,7 @@ package psc_tb_top_pkg;
 
   function automatic bit upset_kind_seam(upset_kind_e kind);
     return kind inside {UPSET_SEAM_STORE, UPSET_SEAM_NODE, UPSET_SEAM_PEEL, UPSET_SEAM_QUEUE,
-                        UPSET_SEAM_PARKED};
+                        UPSET_SEAM_PARKED, UPSET_SEAM_DEFECTS, UPSET_SEAM_TOUCHED};
   endfunction
 
   function automatic string upset_text(upset_t item);

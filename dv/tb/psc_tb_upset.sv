@@ -313,7 +313,8 @@ module psc_tb_upset
                    UPSET_SEAM_STORE, 0)
   end
 
-  // Node tables, peeling queues and engine work lists of the tile decoders
+  // Node tables, peeling queues, engine work lists, detector words and touched lists of the tile
+  // decoders
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_graph
       `PSC_UPSET_TAP(b_node, dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_table,
@@ -326,6 +327,12 @@ module psc_tb_upset
       `PSC_UPSET_TAP(b_parked,
                      dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_parked.u_list,
                      UPSET_PARKED, 2 * t + g)
+      `PSC_UPSET_TAP(b_defects,
+                     dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_defects.u_words,
+                     UPSET_DEFECTS, 2 * t + g)
+      `PSC_UPSET_TAP(b_touched,
+                     dut.g_tile[t].u_decoder.u_engine.g_graph[g].u_graph.u_clear.u_touched,
+                     UPSET_TOUCHED, 2 * t + g)
     end
   end
 
@@ -348,6 +355,14 @@ module psc_tb_upset
             b_parked,
             dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_parked.u_list,
             UPSET_SEAM_PARKED, 2 * e + g)
+        `PSC_UPSET_TAP(
+            b_defects,
+            dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_defects.u_words,
+            UPSET_SEAM_DEFECTS, 2 * e + g)
+        `PSC_UPSET_TAP(
+            b_touched,
+            dut.g_seam.g_engine[e].u_seam_decoder.u_decoder.u_engine.g_graph[g].u_graph.u_clear.u_touched,
+            UPSET_SEAM_TOUCHED, 2 * e + g)
       end
     end
   end

@@ -65,6 +65,8 @@ module psc_top_cover
     RAM_NODE_TABLE,
     RAM_ENGINE_QUEUE,
     RAM_PEEL_QUEUE,
+    RAM_DETECTOR_WORDS,
+    RAM_TOUCHED_LIST,
     RAM_KINDS
   } ram_kind_e;
 
@@ -152,6 +154,13 @@ module psc_top_cover
         ram_corrected[RAM_PEEL_QUEUE] |= dec_ecc_corrected[t][psc_uf_pkg::ECC_SOURCE_PEEL+g];
         ram_uncorrectable[RAM_PEEL_QUEUE] |=
             dec_ecc_uncorrectable[t][psc_uf_pkg::ECC_SOURCE_PEEL+g];
+        ram_corrected[RAM_DETECTOR_WORDS] |=
+            dec_ecc_corrected[t][psc_uf_pkg::ECC_SOURCE_DEFECTS+g];
+        ram_uncorrectable[RAM_DETECTOR_WORDS] |=
+            dec_ecc_uncorrectable[t][psc_uf_pkg::ECC_SOURCE_DEFECTS+g];
+        ram_corrected[RAM_TOUCHED_LIST] |= dec_ecc_corrected[t][psc_uf_pkg::ECC_SOURCE_TOUCHED+g];
+        ram_uncorrectable[RAM_TOUCHED_LIST] |=
+            dec_ecc_uncorrectable[t][psc_uf_pkg::ECC_SOURCE_TOUCHED+g];
       end
       for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
         ram_corrected[RAM_NODE_TABLE] |= seam_ecc_corrected[e][psc_uf_pkg::ECC_SOURCE_TABLE+g];
@@ -166,6 +175,14 @@ module psc_top_cover
         ram_corrected[RAM_PEEL_QUEUE] |= seam_ecc_corrected[e][psc_uf_pkg::ECC_SOURCE_PEEL+g];
         ram_uncorrectable[RAM_PEEL_QUEUE] |=
             seam_ecc_uncorrectable[e][psc_uf_pkg::ECC_SOURCE_PEEL+g];
+        ram_corrected[RAM_DETECTOR_WORDS] |=
+            seam_ecc_corrected[e][psc_uf_pkg::ECC_SOURCE_DEFECTS+g];
+        ram_uncorrectable[RAM_DETECTOR_WORDS] |=
+            seam_ecc_uncorrectable[e][psc_uf_pkg::ECC_SOURCE_DEFECTS+g];
+        ram_corrected[RAM_TOUCHED_LIST] |=
+            seam_ecc_corrected[e][psc_uf_pkg::ECC_SOURCE_TOUCHED+g];
+        ram_uncorrectable[RAM_TOUCHED_LIST] |=
+            seam_ecc_uncorrectable[e][psc_uf_pkg::ECC_SOURCE_TOUCHED+g];
       end
     end
   end
@@ -391,6 +408,10 @@ module psc_top_cover
   cover property (@(posedge clk_i) disable iff (!rst_n) ram_corrected[RAM_PEEL_QUEUE]);
   ram_peel_queue_uncorrectable :
   cover property (@(posedge clk_i) disable iff (!rst_n) ram_uncorrectable[RAM_PEEL_QUEUE]);
+  ram_detector_words_corrected :
+  cover property (@(posedge clk_i) disable iff (!rst_n) ram_corrected[RAM_DETECTOR_WORDS]);
+  ram_touched_list_corrected :
+  cover property (@(posedge clk_i) disable iff (!rst_n) ram_corrected[RAM_TOUCHED_LIST]);
 
   // Deadlines, hold and reset
   hold_asserted :

@@ -184,10 +184,11 @@ $$(eval $$(call top_test,top_hard_abort_$(1),$(2),$$(call top_vec,hard_abort_$(1
 # map, flipped after the link receiver writes it, so the builder's read of the payload is
 # next. Detector ring: the header of tile 1 round 32, {1, 32, 0} = 1536, flipped after the
 # builder writes it; every window that holds round 32 reads it first. Decoder RAMs: the first
-# word written from round 30 on, flipped again after each write until a read sees it.
+# word written from round 30 on, flipped again after each write until a read sees it. The node
+# test also upsets a detector word and a touched-list word.
 $$(eval $$(call top_test,top_upset_raw_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=bank:0:514:4:15360:write,1))
 $$(eval $$(call top_test,top_upset_det_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=bank:1:1536:8:15360:write,1))
-$$(eval $$(call top_test,top_upset_node_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=node:2:0:1:14400:first +upset1=node:5:0:10:19200:first,1))
+$$(eval $$(call top_test,top_upset_node_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=node:2:0:1:14400:first +upset1=node:5:0:10:19200:first +upset2=defects:3:0:4:14400:first +upset3=touched:4:0:2:19200:first,1))
 $$(eval $$(call top_test,top_upset_peel_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=peel:2:0:1:14400:first +upset1=peel:5:0:10:19200:first,1))
 $$(eval $$(call top_test,top_upset_queue_$(1),$(2),$$(call top_vec,upset_base_$(1)),+upset=queue:2:0:1:14400:first +upset1=parked:5:0:2:19200:first,1))
 
