@@ -1002,12 +1002,11 @@ the words that the upset notes name (below). After reset and after a window
 whose list overflowed, the engine sweeps the whole table instead, one word per
 cycle. The engine accepts no job until the clear pass or the sweep is done.
 
-Each touched-list entry carries an even-parity bit over its 12 address bits,
-13 bits an entry. An entry that the clear pass reads with a parity error
-could name any word, so the pass writes nothing for it and turns into the
-whole-table sweep from its first word, which is always safe. A double upset
-of one entry passes the check and leaves a stale word; this is accepted for
-a list of 315 entries of 13 bits that each window writes anew.
+The touched list stores two 12-bit entries a word under one SECDED code of 24
+data bits and 6 check bits. The clear pass corrects a single-bit error of a
+word and counts it. A word that it finds uncorrectable could name any node
+word, so the pass writes nothing for either of its entries and turns into the
+whole-table sweep from its first word, which is always safe.
 
 Every read of a node table word that needed a correction or found an
 uncorrectable word, by the engine or for the peeling unit, also notes the
@@ -1118,7 +1117,8 @@ a correction or found an uncorrectable word raises one pulse, also when a
 flush discards the operation. Scrub reads report on the node table's
 sources like any other read. A word read twice before its write-back counts
 twice. The work queues, which are read once per word, report corrected words
-but do not write them back.
+but do not write them back, and neither do the detector words and the touched
+list (section Memories of the tile decoder).
 
 .. list-table::
    :header-rows: 1
@@ -1131,6 +1131,10 @@ but do not write them back.
      - list queue of the work lists
    * - ``ECC_SOURCE_PARKED`` + graph
      - parked queue
+   * - ``ECC_SOURCE_DEFECTS`` + graph
+     - detector words
+   * - ``ECC_SOURCE_TOUCHED`` + graph
+     - touched list
    * - ``ECC_SOURCE_PEEL`` + graph
      - peeling unit's own RAMs
 
@@ -1249,7 +1253,7 @@ a crossing or a cut parity twice.
      - window decoded
      - commit record and carry row released
    * - ``DEC_TABLE_UNCORRECTABLE``
-     - uncorrectable node table word
+     - uncorrectable node table, peeling queue or detector word
      - clear pass, carry row kept, same job dispatched again
    * - ``DEC_ROW_UNCORRECTABLE``
      - uncorrectable detector row word
@@ -1266,8 +1270,9 @@ Every RAM of the tile decoder sits behind ``psc_ram_sp``, which places it on
 an ASAP7 macro when the design is built with ``PSC_ASAP7_MACROS`` and keeps a
 model of flip-flops otherwise. The wrapper takes a 39-bit array whose depth is
 a multiple of 2,048 words onto ``fakeram7_2048x39`` macros, and an array of up
-to 256 words of up to 32 bits onto one ``fakeram7_256x32``, whose unused words
-and bits stay unconnected. Every other array stays in flip-flops.
+to 256 words of up to 32 bits onto one ``fakeram7_256x32``, and an array of up
+to 128 words of 33 to 64 bits onto one ``fakeram7_128x64``. Unused words and
+bits of a macro stay unconnected. Every other array stays in flip-flops.
 
 .. list-table::
    :header-rows: 1
@@ -1282,37 +1287,55 @@ and bits stay unconnected. Every other array stays in flip-flops.
      - 4,096 x 39
      - two ``fakeram7_2048x39``
    * - detector words (``psc_uf_defects``)
-     - 128 x 32
-     - one ``fakeram7_256x32``, lower half
+     - 128 x 39
+     - one ``fakeram7_128x64``
    * - touched list, two entries a word
-     - 158 x 26
+     - 158 x 30
      - one ``fakeram7_256x32``
    * - list queue and parked queue of the work lists
      - 2,048 x 39 each
      - one ``fakeram7_2048x39`` each
 
 Both small arrays see one access a cycle, a read or a write, and take their
-read data in the cycle after the read, which is all that the macro offers. At
-the slow corner its read data arrive 218 ps after the clock and its inputs
-need 50 ps of setup, so both fit the 2,083 ps cycle with room for the logic
-around them. The detector words carry no check bits, as they did in flip-flops.
-They live for one window, written by the row reader and read once by the
-defect stream, and the platform's only 39-bit macro, 2,048 x 39, would take
-ten times the area.
+read data in the cycle after the read, which is all that the macros offer. At
+the slow corner the read data of either macro arrive 218 ps after the clock
+and its inputs need 50 ps of setup, so both fit the 2,083 ps cycle with room
+for the SECDED logic around them. ``fakeram7_128x64`` has the area of
+``fakeram7_256x32`` (343.985 um2).
 
-The touched list keeps two entries of 13 bits (address and parity) in one
-word. Every append writes the word of its entry: an odd entry is written
+Each detector word is stored with its 7 check bits, the (39,32) code of the
+node tables. The defect stream decodes a word as it loads it. A corrected word
+is counted and streamed as corrected. An uncorrectable word is counted, emits
+no defect and stops the decode with ``DEC_TABLE_UNCORRECTABLE``, in growth or
+in peeling, so the window restarts from the rows of the window store as after
+an uncorrectable node table word. The stream reads each nonzero word twice in
+a window, once for growth and once for peeling, and writes no corrected word
+back, so one upset is counted up to twice.
+
+The touched list keeps two 12-bit entries and their 6 check bits in one word
+of 30 bits. Every append writes the word of its entry: an odd entry is written
 together with the even one before it, which a register holds, so the RAM holds
 the whole list at any time. The clear pass reads a word for each even entry
-and takes the odd entry from a register in the next cycle, so it still writes
-one node word a cycle. A parity error in either entry turns the pass into the
-whole-table sweep, as before. With 256 words the macro could hold 512 entries
-at no extra area; the list stays at 315 entries.
+and registers the decoded pair. It writes the node word of the even entry in
+the cycle after that and of the odd entry in the next, so it still writes one
+node word a cycle, and the decoder stays off the node table's address path.
+An uncorrectable pair turns the pass into the whole-table sweep. With 256 words
+the macro could hold 512 entries at no extra area; the list stays at 315
+entries.
+
+Neither array needs a scrubber. The defect stream reads only the words whose
+nonzero flag the row reader set in the current window, and the flags clear
+when a job starts, so every word that it reads was written in the same
+window. The clear pass reads only the words of entries below the list's count,
+which also restarts at zero with each job, so every word that it reads was
+written since the job started. An upset can therefore live in a read word for
+one window at most, and a word that holds an older upset is rewritten before
+it is read again.
 
 ``make synth-unit`` synthesizes the tile decoder alone with the settings of
 ``make synth`` (slow corner, 480 MHz, ideal clock, before repair). It gave
 these figures, the first row on the decoder with the detector words and the
-touched list in flip-flops.
+touched list in flip-flops and the last with both arrays under SECDED.
 
 .. list-table::
    :header-rows: 1
@@ -1337,6 +1360,18 @@ touched list in flip-flops.
      - 50,485 um2
      - 4
      - +99 ps
+   * - both arrays with SECDED
+     - 61,298 (12,089)
+     - 50,595 um2
+     - 2, and 2 ``fakeram7_128x64``
+     - +27 ps
+
+With SECDED, the paths from either macro through its decoder to the registers
+have more than 800 ps of slack, and so have the paths through the encoders
+into the macros. The worst paths are the peeling unit's path from the queue's
+bank select into the pop stage, which is unchanged and had 99 ps before, and
+the clear pass's path from the list count to the side-write register of the
+pipeline (+27 ps each).
 
 Frames and outcomes
 -------------------
@@ -1572,9 +1607,12 @@ Errors and recovery
        abort for ring reuse before its rebuild starts
      - ``FAULT_RING_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``; for the abort
        ``FAULT_SEAM_ABORT``, ``CNT_WINDOW_ABORT``
-   * - uncorrectable node table word
-     - table swept, window decoded again
+   * - uncorrectable node table, peeling queue or detector word of a decoder
+     - touched words and noted upset words cleared, window decoded again
      - ``FAULT_ENGINE_UNCORRECTABLE``, ``CNT_WINDOW_RESTART``
+   * - uncorrectable touched-list word
+     - the clear pass sweeps the whole node table
+     - ``CNT_ECC_UNCORRECTABLE``
    * - uncorrectable seam store word, or seam window unfinished when round
        S + 64 reuses its rows
      - seam window aborted, both frames untrusted

@@ -2139,8 +2139,9 @@ or kinds is free.
        rebuilt, else the partner, and the seam window's first round
    * - 4
      - ENGINE_UNCORRECTABLE
-     - uncorrectable node table word, the window restarts; the tile, or the
-       seam owner for a seam engine, and the window's first round
+     - uncorrectable node table, peeling queue or detector word of a
+       decoder, the window restarts; the tile, or the seam owner for a seam
+       engine, and the window's first round
    * - 5
      - SEAM_ABORT
      - seam window aborted at its hard deadline, at its ring limit, after an

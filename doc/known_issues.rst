@@ -102,7 +102,8 @@ Weaknesses found by tests and reasoning
        them, which pass, so the cover points or the tests must be checked
        against the timing of the active layout records. No top-level test
        fills the replay queue or plants a double-bit upset in an engine
-       queue.
+       queue, the detector words or a touched list; ``decoder_faults`` plants
+       the last two in the decoder alone.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
@@ -114,11 +115,9 @@ Weaknesses found by tests and reasoning
        are swept whole and take no entries, so a window with one erased round
        at p = 0.1 % lists at most 84 words, but a window above about 300
        listed words (seen at p = 1 %) still overflows it and costs the
-       4,096-cycle sweep. Touched-list entries carry one parity bit, whose
-       failure forces that sweep; a double upset in one entry passes the
-       check and leaves a stale node word for the next window. The list's
-       macro has room for 512 entries, which would cut those sweeps at no
-       area, but the depth has not been raised or tested.
+       4,096-cycle sweep, as does an uncorrectable touched-list word. The
+       list's macro has room for 512 entries, which would cut those sweeps at
+       no area, but the depth has not been raised or tested.
    * - Owner word read at the window store
      - The window store testbench does not drive the partner decoders'
        reads of the seam owner's word 15. Those reads are checked by the top
@@ -129,8 +128,9 @@ Weaknesses found by tests and reasoning
      - The scrubber reads one node-table word every 64 idle cycles of its
        graph, so a table is walked in 262,144 idle cycles (0.55 ms at 480 MHz)
        and more slowly under load, and it does not advance while jobs run
-       back to back. The peeling queues have no scrubber: every entry is
-       written before it is read in a window.
+       back to back. The peeling queues, the detector words and the touched
+       list have no scrubber: every word that they read was written in the
+       same window.
    * - Peeling queue macros
      - The peeling queue stores 32-bit entries with SECDED, but still takes
        two 2,048 x 39 macros per graph, because one search can queue every
@@ -139,7 +139,8 @@ Weaknesses found by tests and reasoning
    * - ECC events counted per read
      - A corrected word is counted on every read until it is written back, so
        one upset can count two or three times (peeling pop, walk and toggle,
-       or two reads of a node word before its write-back).
+       two reads of a node word before its write-back, or the growth and
+       peeling reads of a detector word, which is not written back).
    * - Timer after a long gap
      - After a gap long enough for the timer to drift ``REPLAY_DEADLINE`` - 1
        or more rounds ahead (about 250,000 rounds at 20 ppm), the first rounds
@@ -176,14 +177,12 @@ Weaknesses found by tests and reasoning
        pointer to the side-write port register. That path, the row reader's
        path from its pending reads to the facing flags and the path from the
        peel requests into the side-write entries were shortened since.
-       ``make synth-unit`` now gives the tile decoder alone +99 ps. The whole
-       top has not been synthesized again.
-   * - Detector words without check bits
-     - The 128 detector words of 32 bits per graph now sit in a 256 x 32
-       macro without SECDED, as they sat in flip-flops without it before. An
-       upset between the row read and the defect stream changes a defect of
-       that window and is not seen. The platform has no 39-bit macro smaller
-       than 2,048 words. Found by reasoning.
+       ``make synth-unit`` gave the tile decoder alone +99 ps, and +27 ps
+       once the detector words and the touched list carried SECDED (section
+       Memories of the tile decoder of the architecture specification). The
+       ECC event merges of the top now take 129 sources in variant A and 105
+       in B, 89 and 73 before, because those RAMs report on sources of their
+       own. The whole top has not been synthesized again.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of

@@ -41,7 +41,7 @@ adjacency generator behind one job interface.
 |---|---|---|
 | package, RAM, reset and SECDED wrappers | built | `secded` |
 | adjacency generator `psc_adj_gen` | built, with merged rounds | `adj_gen` (every node at every odd d against edges derived from stabilizer supports, and directed merge cases) |
-| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds and the seam-edge rank | `decoder_windows`, `decoder_faults` (node-table, row and queue upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model, with the seam owner's word read of partner windows) |
+| union-find engine `psc_uf_engine`, peeling unit `psc_peel`, tile decoder `psc_tile_decoder` | built, with merged rounds and the seam-edge rank | `decoder_windows`, `decoder_faults` (node-table, row, queue, detector-word and touched-list upsets, aborts), `decoder_mutant`, `decoder_merge` (bit for bit against the reference model, with the seam owner's word read of partner windows) |
 | command and layout controller `psc_cmd_ctrl` | built, with the later patches of each tile for the link receiver | `cmd_ctrl_a`, `cmd_ctrl_b`, `cmd_far_round`, `cmd_merges_a`, `cmd_merges_b`, `cmd_merge_no_split_a`, `cmd_merge_no_split_b` |
 | link receiver `psc_link_rx` | built, live rounds across a patch change | `link_directed` (each counterexample of the protocol model as a case, and `patch_change`), `link_random` |
 | window store `psc_win_store` with the seam store | built | `store_directed`, `store_random`, `store_seam` |
@@ -85,10 +85,12 @@ reference model has tests of its own (`model`).
   canonical peeling, commit filtering, carry rows and cut parities, heralded
   erasures and erased rounds at zero weight, time boundaries at allocation and
   readout.
-- SECDED on the node tables and peeling queues; corrected node words are
-  written back, and every corrected and uncorrectable event of every RAM is
-  counted. An uncorrectable word stops the window, which releases nothing and
-  is dispatched again. A clear pass over the touched words and noted upset
+- SECDED on the node tables, peeling queues, detector words and touched
+  lists; corrected node words are written back, and every corrected and
+  uncorrectable event of every RAM is counted. An uncorrectable node, queue or
+  detector word stops the window, which releases nothing and is dispatched
+  again; an uncorrectable touched-list word makes the clear pass sweep the
+  whole table. A clear pass over the touched words and noted upset
   words between windows, also after an error or abort; a full sweep only
   after reset or an overflowed list.
 - Windows restarted after an uncorrectable detector-ring word: the builder
@@ -207,8 +209,9 @@ the mutants run against (`top_mutant`, `top_aborts`, `top_park_end`,
 
 `make synth` synthesizes `psc_top` flat for ASAP7 at the slow corner (SS,
 RVT) at 480 MHz (2,083 ps), with every 39-bit RAM whose depth is a multiple of
-2,048 words on the platform's `fakeram7_2048x39` macros and every RAM of up to
-256 words of up to 32 bits on a `fakeram7_256x32`, and prints worst
+2,048 words on the platform's `fakeram7_2048x39` macros, every RAM of up to
+256 words of up to 32 bits on a `fakeram7_256x32` and every RAM of up to 128
+words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
 clock and before buffering; no placement has been run.
