@@ -189,6 +189,7 @@ module tb_tile_decoder;
   int unsigned touched_landed;
   int unsigned touched_double_landed;
   int unsigned touched_judged;
+  int unsigned touched_reset;
   int unsigned touched_expect[NUM_GRAPHS];
   bit touched_overflowed[NUM_GRAPHS];
   int unsigned touched_corrected_base[NUM_GRAPHS];
@@ -554,6 +555,14 @@ module tb_tile_decoder;
         end
       end else begin
         repair_due.delete();
+
+        // A reset before the clear pass has read the upset word leaves nothing to judge
+        if (touched_expect[g] != 0) begin
+          $display("%0t: NOTE: reset of graph %0d before the clear pass judged its touched-list upset", $time,
+                   g);
+          touched_expect[g] = 0;
+          touched_reset++;
+        end
       end
     end
   end
@@ -1545,6 +1554,7 @@ module tb_tile_decoder;
     touched_landed = 0;
     touched_double_landed = 0;
     touched_judged = 0;
+    touched_reset = 0;
     touched_expect = '{default: 0};
     det_armed = '0;
     det_double = 1'b0;
@@ -1860,11 +1870,12 @@ module tb_tile_decoder;
       check(aborts_issued > 0, "no abort issued");
     end
     if (inject_touched_windows + inject_touched_double_windows > 0) begin
-      $display("touched-list upsets: %0d and %0d windows planned, %0d single and %0d double landed, %0d judged",
+      $display("touched-list upsets: %0d and %0d windows planned, %0d single and %0d double landed, %0d judged, %0d cut by a reset",
                inject_touched_windows, inject_touched_double_windows, touched_landed, touched_double_landed,
-               touched_judged);
-      check(touched_judged == touched_landed + touched_double_landed,
+               touched_judged, touched_reset);
+      check(touched_judged + touched_reset == touched_landed + touched_double_landed,
             "a touched-list upset was not judged after its clear pass");
+      check(touched_judged > 0, "no touched-list upset was judged after its clear pass");
     end
     if (inject_touched_windows > 0) begin
       check(touched_landed > 0, "no single touched-list upset landed");
