@@ -176,8 +176,7 @@ module psc_uf_clear
   // Two entries share a RAM word under one SECDED code. Every append writes the word of its
   // entry, an odd entry with the even one before it from a register, so the RAM holds the whole
   // list at any time. The clear pass reads a word for each even entry.
-  assign list_wdata = count_q[0] ? {touch_addr_i, list_low_q}
-      : {TOUCHED_ENTRY_W'(0), touch_addr_i};
+  assign list_wdata = count_q[0] ? {touch_addr_i, list_low_q} : {TOUCHED_ENTRY_W'(0), touch_addr_i};
   assign list_word_read = list_read && !index_q[0];
   assign list_word_addr = list_write ? TOUCHED_WORD_ADDR_W'(count_q[TOUCHED_ADDR_W:1])
       : TOUCHED_WORD_ADDR_W'(index_q[NODE_ADDR_W:1]);

@@ -515,13 +515,17 @@ module psc_uf_engine_checker
         end
         if (checks_on && det_req[g] && !det_we[g]) begin
           assert (det_fresh[det_addr[g]])
-          else $error("graph %0d: detector word %0d read before this decode wrote it", g, det_addr[g]);
+          else
+            $error("graph %0d: detector word %0d read before this decode wrote it", g, det_addr[g]);
         end
         if (checks_on && touched_req[g] && !touched_we[g]) begin
           assert (touched_fresh[touched_addr[g]])
           else
-            $error("graph %0d: touched-list word %0d read before this decode wrote it", g,
-                   touched_addr[g]);
+            $error(
+                "graph %0d: touched-list word %0d read before this decode wrote it",
+                g,
+                touched_addr[g]
+            );
         end
       end
     end

@@ -30,8 +30,8 @@ package psc_uf_pkg;
   // Two addresses to a RAM word, under one SECDED code
   localparam int unsigned TOUCHED_ENTRY_W = NODE_ADDR_W;
   localparam int unsigned TOUCHED_DATA_W = 2 * TOUCHED_ENTRY_W;
-  localparam int unsigned TOUCHED_CODE_W = TOUCHED_DATA_W
-      + psc_secded_pkg::hamming_width(TOUCHED_DATA_W) + 1;
+  localparam int unsigned TOUCHED_CHECK_W = psc_secded_pkg::hamming_width(TOUCHED_DATA_W) + 1;
+  localparam int unsigned TOUCHED_CODE_W = TOUCHED_DATA_W + TOUCHED_CHECK_W;
   localparam int unsigned TOUCHED_WORDS = (TOUCHED_DEPTH + 1) / 2;
   localparam int unsigned TOUCHED_WORD_ADDR_W = (TOUCHED_WORDS > 1) ? $clog2(TOUCHED_WORDS) : 1;
   localparam int unsigned FUSED_DEPTH = 8;
