@@ -214,8 +214,8 @@ Weaknesses found by tests and reasoning
        pointer to the side-write port register. That path, the row reader's
        path from its pending reads to the facing flags and the path from the
        peel requests into the side-write entries were shortened since.
-<<<<<<< HEAD
-       ``make synth-unit`` now gives the tile decoder alone +99 ps. A later
+       ``make synth-unit`` gave the tile decoder alone +99 ps, and +27 ps
+       once the detector words and the touched list carried SECDED. A later
        synthesis of the whole top put the seam store at -32 ps (A), on the path
        from the pending claims to the word flags, the link receiver at -46 ps
        (A), on the path from ``ROUND_PERIOD`` through the round timer's period
@@ -238,20 +238,6 @@ Weaknesses found by tests and reasoning
        tile ahead of the tile select) gave +87 ps and +94 ps, on the paths from
        the window end to the same flags, and were not kept. The whole top has
        not been synthesized again.
-   * - Detector words without check bits
-     - The 128 detector words of 32 bits per graph now sit in a 256 x 32
-       macro without SECDED, as they sat in flip-flops without it before. An
-       upset between the row read and the defect stream changes a defect of
-       that window and is not seen. The platform has no 39-bit macro smaller
-       than 2,048 words. Found by reasoning.
-=======
-       ``make synth-unit`` gave the tile decoder alone +99 ps, and +27 ps
-       once the detector words and the touched list carried SECDED (section
-       Memories of the tile decoder of the architecture specification). The
-       ECC event merges of the top now take 129 sources in variant A and 105
-       in B, 89 and 73 before, because those RAMs report on sources of their
-       own. The whole top has not been synthesized again.
->>>>>>> dececc
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of
