@@ -4,6 +4,13 @@
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
 
+// A netlist takes no parameters: its variant was fixed when it was synthesized
+`ifdef PSC_TB_NETLIST
+`define PSC_TB_TOP_PARAMS
+`else
+`define PSC_TB_TOP_PARAMS .SURGERY_EN(SURGERY_EN)
+`endif
+
 module psc_tb_top_harness
   import psc_pkg::*;
   import psc_tb_top_pkg::*;
@@ -82,9 +89,7 @@ module psc_tb_top_harness
   scoreboard_c sb = null;
   longint last_commit_cycle = -1;
 
-  psc_top #(
-      .SURGERY_EN(SURGERY_EN)
-  ) dut (
+  psc_top #(`PSC_TB_TOP_PARAMS) dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .syn_tvalid_i        (syn_tvalid),
@@ -228,6 +233,7 @@ module psc_tb_top_harness
   assert property (p_stream_stable(csr_rvalid, csr_rready, {csr_rdata, csr_rresp}))
   else $error("register port: RVALID dropped or RDATA changed before the transfer");
 
+`ifndef PSC_TB_NETLIST
   // Commit records of every tile decoder
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
     always @(posedge clk_i) begin
@@ -259,5 +265,8 @@ module psc_tb_top_harness
       end
     end
   end
+`endif
 
 endmodule
+
+`undef PSC_TB_TOP_PARAMS

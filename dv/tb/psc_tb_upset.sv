@@ -104,6 +104,11 @@ module psc_tb_upset
   endfunction
 
   function automatic bit add(upset_t item);
+`ifdef PSC_TB_NETLIST
+    report_c::fail($sformatf("upset %s: the injector reaches RAMs by their RTL names, which a netlist lacks",
+                             upset_text(item)));
+    return 1'b0;
+`endif
     if (item.kind >= NUM_UPSET_KINDS || item.index >= MaxIndex || !present[item.kind][item.index])
     begin
       report_c::fail($sformatf("upset %s: no such RAM in this variant", upset_text(item)));
@@ -145,6 +150,12 @@ module psc_tb_upset
     if (!$value$plusargs("upset_rate=%d", rate)) begin
       rate = 0;
     end
+`ifdef PSC_TB_NETLIST
+    if (rate != 0) begin
+      report_c::fail("random upsets need the RAMs by their RTL names, which a netlist lacks");
+      rate = 0;
+    end
+`endif
     next_random = start_cycle + (rate == 0 ? 0 : MillionCycles / rate);
     random_kind = 0;
     $display("upsets: %0d armed, %0d random single-bit upsets per million cycles", upsets.size(),
@@ -317,6 +328,7 @@ module psc_tb_upset
     end
   end
 
+`ifndef PSC_TB_NETLIST
   // Reach the RAMs by upward references to the block instance named dut beside the injector,
   // so the paths hold in every bench that instantiates the top-level harness
   // Window store banks and the seam store
@@ -366,6 +378,7 @@ module psc_tb_upset
       end
     end
   end
+`endif
 
   // Print what happened to every upset; a directed one that nothing read fails the run
   function automatic void report();

@@ -398,6 +398,7 @@ module tb_top;
   int unsigned engine_cycles[$];
   int unsigned engine_cycles_max = 0;
 
+`ifndef PSC_TB_NETLIST
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_engine_tap
     always @(posedge clk) begin
       if (rst_n && started && u_harness.dut.g_tile[t].u_decoder.dec_sched_done_valid_o &&
@@ -412,6 +413,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   function automatic int unsigned max_cycles(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
@@ -428,6 +430,9 @@ module tb_top;
   endfunction
 
   // Engine times of both seam decoders of variant A
+`ifdef PSC_TB_NETLIST
+  localparam bit SeamTap = 1'b0;
+`else
   localparam bit SeamTap = SURGERY_EN;
 
   if (SURGERY_EN) begin : g_seam_tap
@@ -443,6 +448,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // Print the 99th percentile, mean and maximum of a list of engine times
   function automatic void print_engine_cycles(string what, int unsigned times[$]);
@@ -1080,6 +1086,14 @@ module tb_top;
     report_c::check_equal("ID after reset", data, CSR_ID_VALUE);
   endtask
 
+  // Refuse a scenario whose checks need the taps on RTL names
+  function automatic void check_ports_only(scenario_c sc);
+    report_c::check(sc.windows == 0 && sc.commit_count() == 0 && sc.seam_count() == 0 &&
+                    sc.upsets.size() == 0, $sformatf(
+                    "%0d windows, %0d commit records, %0d seam records and %0d upsets: a netlist bench checks the ports only",
+                    sc.windows, sc.commit_count(), sc.seam_count(), sc.upsets.size()));
+  endfunction
+
   initial begin
     string path;
     string path_after_reset;
@@ -1130,6 +1144,13 @@ module tb_top;
       report_c::check(sc_after_reset.surgery_en == SURGERY_EN, $sformatf(
                       "%s is for another variant", path_after_reset));
     end
+`ifdef PSC_TB_NETLIST
+    // Commit records and engine times come from taps on RTL names, which a netlist lacks
+    check_ports_only(sc);
+    if (path_after_reset != "") begin
+      check_ports_only(sc_after_reset);
+    end
+`endif
     if (report_c::failures != 0) begin
       $fatal(1, "FAIL: %0d scenario errors", report_c::failures);
     end
