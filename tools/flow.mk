@@ -162,3 +162,4 @@ TEST_STAMPS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS), \
   $(BUILD)/test/sim/$(t)/s$(s).ok $(BUILD)/test/verilator/$(t)/s$(s).ok))
 
 include tools/synth.mk
+include tools/gate.mk
