@@ -182,6 +182,8 @@ help:
 	@echo "make ler        logical failure rates of the reference decoders (outside CI)"
 	@echo "make synth      synthesis and timing of psc_top on ASAP7, as A and B (outside CI)"
 	@echo "make synth-unit synthesis and timing of SYNTH_UNIT alone (psc_tile_decoder by default)"
+	@echo "make gate-reset netlists of B, then A, from X: control outputs known after reset (outside CI)"
+	@echo "make gate-top   top_smoke's case on the netlist of A (outside CI)"
 	@echo "make perf-decoder  engine time at d = 13, p = 0.1 % over 1,000 windows (outside CI)"
 	@echo "make ci         lint, test, elab and mutants"
 	@echo "make tools      tool versions"

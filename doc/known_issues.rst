@@ -13,9 +13,9 @@ Features not built yet
 
    * - item
      - reason
-   * - layout flow and gate-level checks
-     - ``make pnr`` is not written, and the synthesized netlist has not been
-       simulated.
+   * - layout flow
+     - ``make pnr`` is not written, so no routed netlist has been simulated
+       or proved equal to the RTL.
    * - line and branch coverage below the target
      - The requirements ask for 90 % of lines and of branches. See the
        coverage line under the weaknesses below for the measured figures.
@@ -30,6 +30,27 @@ Failing tests
 No test is listed in ``TOP_KNOWN_FAILING``. A test that fails for a known
 reason is listed there and here, stays out of the test gate, and runs in
 ``make known``.
+
+The netlist targets, which run outside CI, fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - target
+     - reason
+   * - ``make gate-reset``, variants B and A
+     - Every control output is known in every sample, from the second edge
+       of the reset to 4,500 cycles after it. The run still exits 1, because
+       the assertion ``a_enable_known`` of the ``fakeram7_2048x39`` model
+       fails at every edge from the 4,099th after the reset on, on the chip
+       enable of every node-table macro (32 in B, 40 in A with the seam
+       decoders), as the item "Node-table enables unknown in the netlist"
+       below explains.
+   * - ``make gate-top`` (``smoke_a.vec`` on the netlist of A)
+     - The bench passes all of its 2,208 checks at the ports, as on the RTL,
+       and the run exits 1 on the same assertion, at every edge from the end
+       of the sweep to the end of the run (160,440 reports).
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -346,3 +367,35 @@ Weaknesses found by tests and reasoning
        an erasure follows a round tick, so the link testbench accepts a
        window of up to 96 cycles and treats a request for a round whose
        packet is on the link near the tick as optional.
+   * - Node-table enables unknown in the netlist
+     - In the netlist simulated from X, ``side_valid_q`` of the union-find
+       pipe (``psc_uf_pipe``) turns X at the third edge after the reset,
+       although it is reset and the RTL holds it at 0. Its next-state logic
+       in the netlist takes the unreset fields of ``side_q`` through the
+       address compares of ``side_drop`` and ``side_root``, and the gates do
+       not see that every branch of the RTL gives 0 while no entry is valid.
+       The X moves on to ``out_valid_q``, and once the sweep's writes stop
+       it reaches ``side_write_now`` and the chip enable of the node table.
+       In the RTL, ``if (side_drop[i])`` with an X condition takes the other
+       branch, so RTL runs never show it. By reasoning on the RTL, the
+       register stays 0 for every two-state value of ``side_q``, and
+       ``make gate-reset-B GATE_RANDOM_START=7``, which starts every cell
+       register of the netlist from a random value of seed 7, passes with no
+       assertion failure. So this is a four-state pessimism of the netlist,
+       not a fault of the silicon, but it hides any later X of the decoders
+       in a netlist run from X.
+       Resetting the address fields of ``side_q``, or qualifying the
+       compares with ``side_valid_q`` in a way that the netlist keeps, would
+       remove it. Traced in tile 0, graph 0 of variant B; the other macros
+       fail at the same edge.
+   * - Netlist checks use an older netlist
+     - ``make gate-reset`` and ``make gate-top`` were run on netlists of an
+       earlier tree, in which the touched list was not yet on a
+       ``fakeram7_256x32`` macro and the link receiver not yet split, given
+       by ``GATE_NETLIST_A`` and ``GATE_NETLIST_B``. The netlists of the
+       current tree, which the targets make through ``make synth``, have not
+       been simulated.
+   * - Netlist checks are zero-delay
+     - The cell models run without their specify blocks, so the netlist
+       runs check logic and X propagation, not timing.
+

@@ -166,6 +166,8 @@ make test-top_backlog   # 2,000 rounds, eight tiles, four merges at a time (outs
 make test-top_recovery  # 2,000 rounds with corrupted packets and RAM upsets, both variants (outside CI)
 make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 make synth-unit    # synthesis of one unit alone, SYNTH_UNIT=psc_tile_decoder by default
+make gate-reset    # netlists of B, then A, from X: control outputs known after reset (outside CI)
+make gate-top      # top_smoke's case on the netlist of A (outside CI)
 ```
 
 `make ci` runs everything under one make, so `make -j N ci` runs at most N
@@ -226,6 +228,40 @@ synthesis of the units alone, and `doc/known_issues.rst` gives each figure.
 The tool's own layout estimate met the clock in both (42 ps and 10 ps to
 spare), which is not a sign-off figure. `tools/README.rst` names the tool and
 its options.
+
+## Netlist simulation
+
+`make gate-reset` and `make gate-top` simulate the netlist that `make synth`
+writes, with the platform's cell models and the testbench's macro models,
+in the simulator's four-state mode and without cell delays, so every register
+and RAM word starts as X. Both synthesize the variant first when its netlist
+is out of date, and `GATE_NETLIST_A` or `GATE_NETLIST_B` names a netlist made
+elsewhere. `tools/README.rst` gives the options and the checks.
+
+`make gate-reset` holds the reset for 10 cycles, releases it and runs 4,500
+cycles with idle inputs, through the RAM sweep and the opening of the ports.
+It fails on one X or Z bit in any of the twelve valid, ready, hold and
+response-code outputs, sampled between edges from the second edge of the
+reset on. A self-test runs first and passes only when a run with
+`hold_logical_clock_o` forced to X in cycle 20 fails on exactly that sample.
+`make gate-top` runs the `top_smoke` case with the testbench built without
+its taps on RTL names (`PSC_TB_NETLIST`). Every check at the ports runs:
+result words, FRAME replies, register reads, counters, port timing after
+reset and the stream assertions. The commit records, the engine times, the
+RAM upset injector, the cover points and the checkers bound into the RTL do
+not run on the netlist, and the bench refuses a case that needs them.
+
+| run | netlist cells | result | wall clock, peak memory |
+|---|---|---|---|
+| `gate-reset`, B | 1,270,680 | self-test passes; 54,096 checks pass, every control output known; fails on the node-table enable assertion of the macro model, 12,672 reports (32 macros, every edge from the end of the sweep) | 40 to 60 s, 3.0 GB |
+| `gate-reset`, A | 1,632,734 | the same; 15,840 reports (40 macros) | 75 to 79 s, 3.9 GB |
+| `gate-reset-B GATE_RANDOM_START=7` | 1,270,680 | passes, no assertion fails when every cell register starts from a random value | 46 to 57 s, 2.6 GB |
+| `gate-top`, A, `smoke_a.vec` | 1,632,734 | 2,208 checks at the ports pass, as on the RTL; fails on the same assertion, 160,440 reports | 82 to 99 s, 3.4 GB |
+
+These runs took netlists of an earlier tree, and each run from X ends with
+exit 1, as `doc/known_issues.rst` explains: the chip enables of the
+node-table macros turn X in the netlist, where the RTL keeps them known.
+The wall clock was measured on a shared, heavily loaded machine.
 
 ## Documents
 
