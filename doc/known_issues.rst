@@ -46,11 +46,12 @@ The netlist targets, which run outside CI, fail:
        fails at every edge from the 4,099th after the reset on, on the chip
        enable of every node-table macro (32 in B, 40 in A with the seam
        decoders), as the item "Node-table enables unknown in the netlist"
-       below explains.
+       below explains. With ``GATE_RANDOM_START=7`` both variants pass.
    * - ``make gate-top`` (``smoke_a.vec`` on the netlist of A)
      - The bench passes all of its 2,208 checks at the ports, as on the RTL,
        and the run exits 1 on the same assertion, at every edge from the end
-       of the sweep to the end of the run (160,440 reports).
+       of the sweep to the end of the run (160,440 reports). With
+       ``GATE_RANDOM_START=7`` it passes.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -386,15 +387,10 @@ Weaknesses found by tests and reasoning
        in a netlist run from X.
        Resetting the address fields of ``side_q``, or qualifying the
        compares with ``side_valid_q`` in a way that the netlist keeps, would
-       remove it. Traced in tile 0, graph 0 of variant B; the other macros
-       fail at the same edge.
-   * - Netlist checks use an older netlist
-     - ``make gate-reset`` and ``make gate-top`` were run on netlists of an
-       earlier tree, in which the touched list was not yet on a
-       ``fakeram7_256x32`` macro and the link receiver not yet split, given
-       by ``GATE_NETLIST_A`` and ``GATE_NETLIST_B``. The netlists of the
-       current tree, which the targets make through ``make synth``, have not
-       been simulated.
+       remove it. Traced gate by gate in tile 0, graph 0 of a netlist of B
+       from an earlier tree; in the netlist of the current tree the same
+       two registers turn X at the third and fourth edge, and every other
+       node-table macro fails at the same edge.
    * - Netlist checks are zero-delay
      - The cell models run without their specify blocks, so the netlist
        runs check logic and X propagation, not timing.
