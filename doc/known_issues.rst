@@ -385,9 +385,8 @@ Weaknesses found by tests and reasoning
        assertion failure. So this is a four-state pessimism of the netlist,
        not a fault of the silicon, but it hides any later X of the decoders
        in a netlist run from X.
-       Resetting the address fields of ``side_q``, or qualifying the
-       compares with ``side_valid_q`` in a way that the netlist keeps, would
-       remove it. Traced gate by gate in tile 0, graph 0 of a netlist of B
+       A fix must keep ``side_valid_q`` known in the netlist, for example by
+       resetting the address fields of ``side_q``; none has been tried. Traced gate by gate in tile 0, graph 0 of a netlist of B
        from an earlier tree; in the netlist of the current tree the same
        two registers turn X at the third and fourth edge, and every other
        node-table macro fails at the same edge.
