@@ -438,8 +438,10 @@ module psc_uf_pipe
     side_load = 1'b0;
     for (int i = SIDE_DEPTH - 1; i >= 0; i--) begin
       side_match[i] = side_valid_q[i] && (side_q[i].addr == s2_q.op.addr);
-      side_drop[i] = (write_now && (s3_q.op.addr == side_q[i].addr))
-          || (direct_write_now && (direct_addr_i == side_q[i].addr));
+      // Drop only a valid entry, so that the unreset fields of a free one never reach its valid
+      // bit (a netlist started from unknown values would otherwise carry X into it)
+      side_drop[i] = side_valid_q[i] && ((write_now && (s3_q.op.addr == side_q[i].addr))
+          || (direct_write_now && (direct_addr_i == side_q[i].addr)));
       side_root[i] = root_found && side_valid_q[i] && !side_q[i].ready
           && (side_q[i].find == s2_q.op.node) && (side_q[i].side == s2_q.op.side)
           && (side_q[i].slot == s2_q.op.slot);
