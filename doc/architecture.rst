@@ -1001,6 +1001,11 @@ that it walks. Last, the pass rewrites
 the words that the upset notes name (below). After reset and after a window
 whose list overflowed, the engine sweeps the whole table instead, one word per
 cycle. The engine accepts no job until the clear pass or the sweep is done.
+Each write of the pass or the sweep is registered before it reaches the
+table port, so it lands one cycle after the pass chooses it. The last write
+lands in the cycle that ends the pass, so the pass takes no longer, and a
+write still in its register at a stop is dropped, because the pass after the
+restart writes that word again.
 
 Each touched-list entry carries an even-parity bit over its 12 address bits,
 13 bits an entry. An entry that the clear pass reads with a parity error

@@ -77,6 +77,12 @@ module psc_uf_clear
   logic upset_lost;
   logic upset_write;
 
+  logic pass_write;
+  node_addr_t pass_addr;
+  logic pass_write_q;
+  node_addr_t pass_addr_q;
+  logic pass_phase;
+
   logic [TABLE_SCRUB_W-1:0] scrub_timer_q;
   logic [2:0] scrub_step_q;
   node_addr_t scrub_addr_q;
@@ -234,24 +240,43 @@ module psc_uf_clear
   end
 
   always_comb begin
-    write_valid_o = 1'b0;
-    write_addr_o  = index_q[NODE_ADDR_W-1:0];
+    pass_write = 1'b0;
+    pass_addr  = index_q[NODE_ADDR_W-1:0];
     if (sweep_mode) begin
-      write_valid_o = !index_q[NODE_ADDR_W];
+      pass_write = !index_q[NODE_ADDR_W];
     end else if (layer_write) begin
-      write_valid_o = 1'b1;
-      write_addr_o  = {layer_next, layer_word_q};
+      pass_write = 1'b1;
+      pass_addr  = {layer_next, layer_word_q};
     end else if (upset_write) begin
-      write_valid_o = 1'b1;
-      write_addr_o  = upset_q[upset_index_q[UpsetCountW-2:0]];
+      pass_write = 1'b1;
+      pass_addr  = upset_q[upset_index_q[UpsetCountW-2:0]];
     end else if (phase_i == PH_CLEAR) begin
-      write_valid_o = read_q && !list_bad;
-      write_addr_o  = list_entry[NODE_ADDR_W-1:0];
-    end else if (phase_i == PH_IDLE) begin
-      write_valid_o = scrub_fix;
-      write_addr_o  = scrub_addr_q;
+      pass_write = read_q && !list_bad;
+      pass_addr  = list_entry[NODE_ADDR_W-1:0];
     end
   end
+
+  // Register the pass's writes, so that the table port's address mux starts from a flop. Every
+  // write leaves a cycle late, the last one in the cycle of done_o, while the phase still holds.
+  // A stop drops the write in flight, since the pass after the restart writes the word again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_write_q <= 1'b0;
+    end else begin
+      pass_write_q <= pass_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass_write) begin
+      pass_addr_q <= pass_addr;
+    end
+  end
+
+  // Merge the pass's writes with the scrubber's
+  assign pass_phase = (phase_i == PH_CLEAR) || (phase_i == PH_SWEEP);
+  assign write_valid_o = (pass_write_q && pass_phase) || ((phase_i == PH_IDLE) && scrub_fix);
+  assign write_addr_o = pass_write_q ? pass_addr_q : scrub_addr_q;
 
   assign done_o = sweep_mode ? index_q[NODE_ADDR_W] : (layers_done && !upset_write);
 
@@ -289,7 +314,7 @@ module psc_uf_clear
       sweep_q <= 1'b1;
     end else begin
       read_q <= list_read;
-      if (sweep_mode ? write_valid_o : list_read) begin
+      if (sweep_mode ? pass_write : list_read) begin
         index_q <= index_q + 1'b1;
       end
     end
