@@ -135,8 +135,8 @@ module psc_uf_pipe
   logic out_valid_q;
   logic out_repair_q;
   node_addr_t out_addr_q;
-  code_word_t out_code_q;
-  code_word_t out_code_d;
+  node_word_t out_word_q;
+  code_word_t out_code;
   logic direct_write_hazard;
 
   // Schedule the port: stage-3 write, else direct access, else an issued read, else a side write
@@ -177,7 +177,7 @@ module psc_uf_pipe
     end else if (direct_valid_i) begin
       table_wdata_o = direct_code;
     end else begin
-      table_wdata_o = out_code_q;
+      table_wdata_o = out_code;
     end
   end
 
@@ -468,15 +468,10 @@ module psc_uf_pipe
           word: fresh_word
       };
 
-  // Move the next ready entry to the port register, encoding it there
+  // Move the next ready entry to the port register
   assign out_drop = out_valid_q && ((write_now && (s3_q.op.addr == out_addr_q))
       || (direct_write_now && (direct_addr_i == out_addr_q)));
   assign out_free = !out_valid_q || side_write_now || out_drop;
-
-  psc_secded_enc u_encode_side (
-      .data_i(side_q[side_load_index].word),
-      .code_o(out_code_d)
-  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -534,9 +529,16 @@ module psc_uf_pipe
   always_ff @(posedge clk_i) begin
     if (out_free && side_load) begin
       out_addr_q <= side_q[side_load_index].addr;
-      out_code_q <= out_code_d;
+      out_word_q <= side_q[side_load_index].word;
     end
   end
+
+  // Encode the side write behind its register, as the direct write is, because the entry pick
+  // ahead of it leaves no time for the encoder
+  psc_secded_enc u_encode_side (
+      .data_i(out_word_q),
+      .code_o(out_code)
+  );
 
   // Hold new work and peel requests back while a corrected word waits; link hops and clear writes
   // still go, and the write-back takes the first cycle that they leave
