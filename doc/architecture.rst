@@ -1158,7 +1158,10 @@ The unit has three stages: the search (defect stream, node-table reads and
 marks, the pop pipeline and the boundary edge of the lowest rank), the reverse walk
 (queue reads from the tail, toggles of parent entries, the flipped edges and
 the staged results) and the queue. The search and the walk share one
-adjacency generator. ``psc_peel`` holds the search control and the node-table
+adjacency generator. A flop of its own, kept equal to the walk state, selects
+the generator's node, and the layer tags below and above the node are looked
+up in copies of the tag array rotated by one layer, so the three lookups take
+the node's layer as their select directly. ``psc_peel`` holds the search control and the node-table
 port, ``psc_peel_pop`` the pop pipeline and the rank of boundary edges,
 ``psc_peel_walk`` the walk and ``psc_peel_queue`` the queue.
 

@@ -177,6 +177,10 @@ module psc_peel
   logic walk_adj_advance;
 
   // Adjacency stage, shared by the search and the walk
+  logic adj_walk_q;
+  logic adj_walk_d;
+  layer_tag_t [MAX_LAYERS-1:0] tags_below;
+  layer_tag_t [MAX_LAYERS-1:0] tags_above;
   logic adj_en;
   logic adj_valid_in;
   node_t adj_node;
@@ -509,10 +513,32 @@ module psc_peel
   // Adjacency
   //--------------------------------------------------------------------------------------------
 
-  assign adj_node = (state_q == PEEL_WALK) ? walk_adj_node : node_f1;
-  assign adj_valid_in = (state_q == PEEL_WALK) ? walk_adj_valid : node_valid_f1;
-  assign adj_en = (state_q == PEEL_WALK) ? (!adj_valid || walk_adj_advance)
-      : (!adj_valid || node_done_f2);
+  // Walk select in a flop of its own, equal to state_q == PEEL_WALK. The node mux drives the
+  // layer selects of the tag lookups, so it must not wait for a decode of the state.
+  assign adj_walk_d = !engine_peel_abort_i && !start && !fail
+      && (((state_q == PEEL_SEARCH) && search_end && !rsp_skip && !rebuild_start)
+      || ((state_q == PEEL_WALK) && !walk_end));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adj_walk_q <= 1'b0;
+    end else begin
+      adj_walk_q <= adj_walk_d;
+    end
+  end
+
+  // Rotate the tags by one layer each way, so that the three lookups share the node's layer as
+  // select with no adder in front. The wrap is that of the layer sums they replace.
+  always_comb begin
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      tags_below[l] = engine_peel_tags_i[LAYER_W'(l+MAX_LAYERS-1)];
+      tags_above[l] = engine_peel_tags_i[LAYER_W'(l+1)];
+    end
+  end
+
+  assign adj_node = adj_walk_q ? walk_adj_node : node_f1;
+  assign adj_valid_in = adj_walk_q ? walk_adj_valid : node_valid_f1;
+  assign adj_en = adj_walk_q ? (!adj_valid || walk_adj_advance) : (!adj_valid || node_done_f2);
 
   // Tile graphs, or the seam graphs in a seam decoder
   psc_adj_select #(
@@ -528,9 +554,9 @@ module psc_peel
       .num_layers_i   (engine_peel_job_i.num_layers),
       .commit_layers_i(engine_peel_job_i.commit_layers),
       .final_window_i (engine_peel_job_i.final_window),
-      .tag_below_i    (engine_peel_tags_i[adj_node.layer-1'b1]),
+      .tag_below_i    (tags_below[adj_node.layer]),
       .tag_i          (engine_peel_tags_i[adj_node.layer]),
-      .tag_above_i    (engine_peel_tags_i[adj_node.layer+1'b1]),
+      .tag_above_i    (tags_above[adj_node.layer]),
       .erasure_i      ('0),
       .valid_o        (adj_valid),
       .node_present_o (adj_present),

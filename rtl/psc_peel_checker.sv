@@ -33,6 +33,8 @@ module psc_peel_checker
     input logic                         seam_mode,
     input logic                         idle,
     input logic                         searching,
+    input logic                         walking,
+    input logic                         adj_walk,
     input logic                         fail,
     input logic                         defect_take,
     input logic                         discover,
@@ -341,6 +343,10 @@ module psc_peel_checker
     end
   end
 
+  // Walk select of the adjacency stage follows the state
+  assert property (@(posedge clk_i) disable iff (checks_off) adj_walk == walking)
+  else $error("peel: adjacency walk select differs from the walk state");
+
   // End at once on an uncorrectable word
   assert property (@(posedge clk_i) disable iff (checks_off)
       fail && !engine_peel_abort_i |=> peel_engine_done_o && peel_engine_uncorrectable_o)
@@ -376,6 +382,8 @@ bind psc_peel psc_peel_checker u_psc_peel_checker (
     .seam_mode                  (SEAM_MODE),
     .idle                       (state_q == PEEL_IDLE),
     .searching                  (state_q == PEEL_SEARCH),
+    .walking                    (state_q == PEEL_WALK),
+    .adj_walk                   (adj_walk_q),
     .fail                       (fail),
     .defect_take                (defect_take),
     .discover                   (discover),
