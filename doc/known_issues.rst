@@ -202,6 +202,19 @@ Weaknesses found by tests and reasoning
        peel requests into the side-write entries were shortened since.
        ``make synth-unit`` now gives the tile decoder alone +99 ps. The whole
        top has not been synthesized again.
+       A whole-top synthesis then put the decoders at -127 ps (B, from the
+       clear pass's entry count to the side-write port register) and -51 ps
+       (A, from the peel state to the adjacency generator's outputs). The
+       clear pass's writes and the side write's encoder are now registered
+       ahead of the port, and the adjacency node is selected by a flop of its
+       own. Synthesized alone (``make synth-unit``), the decoder's worst slack
+       is +114 ps, the side-write register's worst path +452 ps at a logic
+       depth of 19 (was +123 ps at 25), and the path from the walk select to
+       the adjacency outputs +152 ps at a depth of 22 (was +83 ps at 24), after
+       two attempts. The adjacency outputs also take +147 ps from the peel
+       queue's read through its error check to the generator's enable, and
+       still carry a fan-out of about 90 on each layer bit of the tag lookups.
+       The whole top has not been synthesized with these changes.
    * - Detector words without check bits
      - The 128 detector words of 32 bits per graph now sit in a 256 x 32
        macro without SECDED, as they sat in flip-flops without it before. An
