@@ -1004,6 +1004,11 @@ that it walks. Last, the pass rewrites
 the words that the upset notes name (below). After reset and after a window
 whose list overflowed, the engine sweeps the whole table instead, one word per
 cycle. The engine accepts no job until the clear pass or the sweep is done.
+Each write of the pass or the sweep is registered before it reaches the
+table port, so it lands one cycle after the pass chooses it. The last write
+lands in the cycle that ends the pass, so the pass takes no longer, and a
+write still in its register at a stop is dropped, because the pass after the
+restart writes that word again.
 
 The touched list stores two 12-bit entries a word under one SECDED code of 24
 data bits and 6 check bits. The clear pass corrects a single-bit error of a
@@ -1160,7 +1165,10 @@ The unit has three stages: the search (defect stream, node-table reads and
 marks, the pop pipeline and the boundary edge of the lowest rank), the reverse walk
 (queue reads from the tail, toggles of parent entries, the flipped edges and
 the staged results) and the queue. The search and the walk share one
-adjacency generator. ``psc_peel`` holds the search control and the node-table
+adjacency generator. A flop of its own, kept equal to the walk state, selects
+the generator's node, and the layer tags below and above the node are looked
+up in copies of the tag array rotated by one layer, so the three lookups take
+the node's layer as their select directly. ``psc_peel`` holds the search control and the node-table
 port, ``psc_peel_pop`` the pop pipeline and the rank of boundary edges,
 ``psc_peel_walk`` the walk and ``psc_peel_queue`` the queue.
 
