@@ -1469,6 +1469,48 @@ SCENARIOS["rebuild_alloc_erased"] = lambda seed: recovery_static_scenario(
 DEFAULT_SEEDS["rebuild_alloc_erased"] = 212
 
 
+
+# Fault records of the frame unit that meet at the fault register
+
+def split_erased_pair_scenario(name, seed):
+    """ZZ merges of tiles 0 and 1 and of tiles 2 and 3 (d = 5) split in the same round
+    E = 35, whose packets of E on both owners are never sent, so both split rounds are erased
+    at E + 6 = 41. Tile 5 is allocated at A = 33 and merged with tile 6 from S = 36, and its
+    rounds 33 to 35 are dropped, so its allocation event goes out erased when round 36 is
+    built after the erasure of 35 at 41. The three fault records reach the frame unit within
+    a few cycles of each other. Tile 7 runs a static patch beside them."""
+    scenario = Scenario(name, "A", seed)
+    d = 5
+    start = 30
+    end = start + d
+    for tile, basis in ((0, "Z"), (1, "Z"), (2, "X"), (3, "Z")):
+        measure = end + 20 + tile
+        scenario.patch(tile, 10 + tile, d, basis, measure, 0.003,
+                       measure_send=measure - SEND_LEAD)
+    scenario.merge(0, 1, start, d)
+    scenario.merge(2, 3, start, d)
+    scenario.dropped += [(0, end), (2, end)]
+    late_start = end + 1
+    scenario.patch(6, 12, d, "X", late_start + d + 20, 0.003,
+                   measure_send=late_start + d + 20 - SEND_LEAD)
+    scenario.patch(5, late_start - 3, d, "Z", late_start + d + 21, 0.003,
+                   measure_send=late_start + d + 21 - SEND_LEAD)
+    drop_rounds(5, late_start - 3, late_start, frames=8)(scenario)
+    scenario.merge(5, 6, late_start, d)
+    scenario.patch(7, 10, 3, "Z", 60, 0.003, measure_send=40)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 5, [0, 1, 2, 3, 5, 6, 7],
+                               [0, 2, 5, 6, 7])
+    return scenario, run_rounds
+
+
+SCENARIOS["split_erased_pair"] = lambda seed: split_erased_pair_scenario("split_erased_pair",
+                                                                         seed)
+DEFAULT_SEEDS["split_erased_pair"] = 220
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

@@ -19,10 +19,11 @@ TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout seam_pair seam_pair_owner \
   rebuild_alloc_pair rebuild_alloc_erased
+TOP_FRAME_SCENARIOS := split_erased_pair
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
-  $(TOP_BLOCKER_SCENARIOS) recovery_a recovery_b
+  $(TOP_BLOCKER_SCENARIOS) $(TOP_FRAME_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -321,6 +322,14 @@ TOP_BLOCKER_TESTS := top_wait_others top_late_unstarted top_seam_soft top_rebuil
   top_rebuild_alloc_erased
 $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
+# Frame unit paths. Merges of tiles 0 and 1 and of tiles 2 and 3 split at E = 35 with both
+# owners' packets of E dropped, and tile 5's rounds from A = 33 to its merge start at 36
+# dropped: two FAULT_SPLIT_ERASED records and FAULT_ALLOC_ERASED reach the fault register at
+# round 41, and every other window commits
+$(eval $(call top_test,top_split_erased_pair,1,$(call top_vec,split_erased_pair),,1))
+TOP_FRAME_TESTS := top_split_erased_pair
+$(foreach t,$(TOP_FRAME_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -354,7 +363,7 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_park_end top_aborts \
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
-  $(TOP_BLOCKER_TESTS)
+  $(TOP_BLOCKER_TESTS) $(TOP_FRAME_TESTS)
 
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING :=
