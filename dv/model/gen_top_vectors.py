@@ -1709,7 +1709,8 @@ def generate(name, folder, seed=None):
                      planted=scenario.planted, dropped=scenario.dropped,
                      deadline_pulses=scenario.deadline_pulses,
                      erased=scenario.corrupted_all + scenario.upset_erased,
-                     seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds)
+                     seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds,
+                     read_erased=scenario.upset_erased)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

@@ -1172,11 +1172,16 @@ class SurgeryRun:
 
     seam_aborts lists seam windows (owner, S, first round) that are aborted for a cause other
     than a deadline, such as an uncorrectable seam store word.
+
+    read_erased lists the tile-rounds of dropped that arrive and are erased when the builder
+    reads their raw row, which is lost to an uncorrectable word. A split round among them marks
+    both frames when it is built rather than at its replay deadline.
     """
 
     def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=(),
-                 seam_aborts=(), rebuilds=()):
+                 seam_aborts=(), rebuilds=(), read_erased=()):
         self.patches = list(patches)
+        self.read_erased = set(read_erased)
         self.rebuilds = list(rebuilds)
         self.rebuilt_readouts = set()
         self.rebuilt_erased = {}
@@ -1222,6 +1227,10 @@ class SurgeryRun:
             self.seam_records[merge.key] = decode_seam(context, aborted)
         self._alloc_events()
         self._frames()
+
+    def split_erasure_delay(self, merge):
+        """Rounds from E to the erasure of the owner's split round."""
+        return 0 if (merge.owner, merge.end) in self.read_erased else REPLAY_DEADLINE
 
     def pulsed(self, last_layer):
         return any(x <= last_layer + 1 < y for x, y in self.deadline_pulses)
@@ -1485,7 +1494,7 @@ class SurgeryRun:
                     rounds.append((self.seam_deadline_layer[(merge.key, record.first_round)],
                                    None))
             if self.rows[keys[0]].erased(merge.end):
-                rounds.append((merge.end + REPLAY_DEADLINE, None))
+                rounds.append((merge.end + self.split_erasure_delay(merge), None))
             for key in keys:
                 taints[key] += [(r, source) for r, source in rounds if source != key]
         return {key: sorted(r for r, source in rounds) for key, rounds in taints.items()}
@@ -1549,10 +1558,10 @@ class SurgeryRun:
             first = result.seam_records[0]
             result.formed = self.seam_deadline_layer[(merge.key, first.first_round)]
 
-            # A seam window that holds an erased split round ends after the erasure at
-            # E + REPLAY_DEADLINE, which has marked both frames by then
+            # A seam window that holds an erased split round ends after the erasure, which
+            # has marked both frames by then
             if split_erased and first.last_round >= merge.end:
-                result.formed = max(result.formed, merge.end + REPLAY_DEADLINE)
+                result.formed = max(result.formed, merge.end + self.split_erasure_delay(merge))
             self.merge_results[merge.key] = result
 
         # Frame of each patch through every window, and the samples through S - 1

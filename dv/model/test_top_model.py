@@ -584,7 +584,7 @@ class TopModelTest(unittest.TestCase):
         with self.assertRaisesRegex(ValueError, "not measured"):
             self.run_model(commands, noise, variant="A")
 
-    def merge_model(self, seam_aborts=(), dropped=()):
+    def merge_model(self, seam_aborts=(), dropped=(), erased=(), read_erased=()):
         """Tiles 0 and 1 at d = 5, noiseless, merged from S = 30 to E = 35."""
         commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=5, round=10)),
                     (0, Command(OP_ALLOC, id=2, tile_a=1, distance=5, round=10)),
@@ -593,7 +593,8 @@ class TopModelTest(unittest.TestCase):
                     (30, Command(OP_MEASURE, id=5, tile_a=0, round=60)),
                     (30, Command(OP_MEASURE, id=6, tile_a=1, round=60))]
         noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
-        return TopModel("A", 70, commands, noise, dropped=dropped, seam_aborts=seam_aborts)
+        return TopModel("A", 70, commands, noise, dropped=dropped, seam_aborts=seam_aborts,
+                        erased=erased, read_erased=read_erased)
 
     def test_seam_abort_on_request(self):
         model = self.merge_model(seam_aborts=[(0, 30, 30)])
@@ -614,6 +615,15 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(result.untrusted, 1)
         self.assertIn((7, 0, 35), model.faults())
         self.assertEqual(self.merge_model().surgery.merge_results[(0, 30)].untrusted, 0)
+
+    def test_split_round_lost_when_read(self):
+        # A raw row lost at its read erases E as it is built, so the frames are marked at E
+        run = self.merge_model(erased=[(0, 35)], read_erased=[(0, 35)]).surgery
+        self.assertTrue(run.merge_results[(0, 30)].split_erased)
+        self.assertEqual(run.taints[(0, 10)], [35])
+        self.assertEqual(run.taints[(1, 10)], [35])
+        replayed = self.merge_model(erased=[(0, 35)]).surgery
+        self.assertEqual(replayed.taints[(0, 10)], [35 + 6])
 
 
 class MergeNoSplitTest(unittest.TestCase):

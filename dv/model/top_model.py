@@ -626,7 +626,9 @@ class TopModel:
     without erased rounds, planted errors or deadline pulses model. seam_aborts lists seam
     windows (owner, S, first round) aborted for an uncorrectable seam store word. rebuilds
     lists surgery.Rebuild entries: tile windows restarted for an uncorrectable detector-ring
-    word whose rebuild meets a raw word lost, and which it still completes.
+    word whose rebuild meets a raw word lost, and which it still completes. read_erased lists
+    the tile-rounds of erased whose raw row is lost when the builder reads it, so the round is
+    erased as it is built rather than at its replay deadline.
     """
 
     # Hard deadline above the largest default, 2 d at d = 13
@@ -638,8 +640,9 @@ class TopModel:
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
                  planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
-                 rebuilds=()):
+                 rebuilds=(), read_erased=()):
         self.seed = seed
+        self.read_erased = tuple(read_erased)
         self.rebuilds = tuple(rebuilds)
         self.seam_aborts = tuple(seam_aborts)
         self.planted = tuple(planted)
@@ -763,7 +766,7 @@ class TopModel:
             self.surgery = SurgeryRun(
                 self.patches, self.merges, self.seed, self.planted,
                 self.dropped + self.erased, self.deadline_pulses, self.seam_aborts,
-                self.rebuilds)
+                self.rebuilds, self.read_erased)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:
