@@ -477,10 +477,15 @@ class MergedRows:
         self.seam_word = np.zeros(total, dtype=np.uint64)
         self.merges = []
         self.seams = {}
-        tile = history.patch.tile
+        patch = history.patch
+        tile = patch.tile
         for seam in seams:
             merge = seam.merge
             if tile not in (merge.owner, merge.partner):
+                continue
+
+            # Skip the merges of the tile's other patches
+            if not patch.alloc_round <= merge.start <= patch.measure_round:
                 continue
             geometry = seam.geometry
             self.merges.append(geometry)

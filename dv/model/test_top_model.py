@@ -661,6 +661,27 @@ class MergeNoSplitTest(unittest.TestCase):
             self.assertEqual(readout.value, readout.truth)
 
 
+class LaterPatchMergeTest(unittest.TestCase):
+    """A tile whose two patches each merge."""
+
+    def test_rows_take_the_merges_of_their_own_patch(self):
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=3, round=10)),
+                    (0, Command(OP_ALLOC, id=2, tile_a=1, distance=3, round=10)),
+                    (3, Command(OP_MERGE, id=3, tile_a=0, tile_b=1, length=3, round=20)),
+                    (10, Command(OP_MEASURE, id=4, tile_a=0, round=25)),
+                    (10, Command(OP_ALLOC, id=5, tile_a=0, distance=3, round=26)),
+                    (16, Command(OP_MERGE, id=6, tile_a=0, tile_b=1, length=3, round=30)),
+                    (24, Command(OP_MEASURE, id=7, tile_a=0, round=40)),
+                    (24, Command(OP_MEASURE, id=8, tile_a=1, round=41))]
+        noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2), (0, 26): (0.0, 3)}
+        run = TopModel("A", 50, commands, noise).surgery
+        self.assertEqual([g.merge.key for g in run.rows[(0, 10)].merges], [(0, 20)])
+        self.assertEqual([g.merge.key for g in run.rows[(0, 26)].merges], [(0, 30)])
+        self.assertEqual([g.merge.key for g in run.rows[(1, 10)].merges], [(0, 20), (0, 30)])
+        for result in run.merge_results.values():
+            self.assertEqual(result.value, result.truth)
+
+
 class GeneratorTest(unittest.TestCase):
 
     def test_every_scenario(self):
