@@ -44,10 +44,10 @@ import time
 from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BASIS,
                        ERR_BAD_OPCODE, ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED,
                        ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY,
-                       ERR_UNSUPPORTED, ERROR_NAMES, NUM_TILES, OP_ALLOC, OP_FENCE, OP_FRAME,
-                       OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
-                       SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
-                       result_word)
+                       ERR_UNSUPPORTED, ERROR_NAMES, FAULT_LOG_UNCORRECTABLE, NUM_TILES,
+                       OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME,
+                       ROUND_HORIZON, SURGERY_OPCODES, Command, FrameState, TopModel,
+                       packet_beats, result_word)
 from lattice import GRAPH_Z
 from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, REBUILD_PAYLOAD, Planted,
                      Rebuild)
@@ -1509,6 +1509,48 @@ def split_erased_pair_scenario(name, seed):
 SCENARIOS["split_erased_pair"] = lambda seed: split_erased_pair_scenario("split_erased_pair",
                                                                          seed)
 DEFAULT_SEEDS["split_erased_pair"] = 220
+
+
+
+def later_split_lost_scenario(name, seed):
+    """Tile 0's first patch (d = 5) is merged with tile 1 from S = 30 to E = 35 and read out
+    at M = 37, and its next patch (d = 3) from A = 38 is merged with tile 4 from S = 40 to
+    E = 43. Tile 1's rounds 36 to 40, the buffer of its window 31..40 that commits E, are
+    dropped, so the seam window of the first merge, and with it the readout outcome at 37,
+    waits until round 40 is erased at 46. Tile 0's raw row of round 43 takes a double-bit
+    upset after the link receiver writes it, so the builder erases the new patch's split
+    round as it builds it, at about round 43, while the first patch still waits: the lost
+    mark must fall on the new patch and on tile 4, not on the first patch."""
+    scenario = Scenario(name, "A", seed)
+    first_end = 35
+    measure = first_end + 2
+    alloc = measure + 1
+    start = alloc + 2
+    end = start + 3
+    scenario.patch(0, 10, 5, "Z", measure, 0.003, measure_send=first_end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, 5, "Z", 70, 0.003, measure_send=60)
+    scenario.patch(4, 12, 3, "X", 71, 0.003, measure_send=61)
+
+    # Leave the first merge without a SPLIT, which would fill tile 0's command queue; the
+    # MEASURE closes it
+    scenario.command(first_end - 5 - MERGE_LEAD, OP_MERGE, tile_a=0, tile_b=1,
+                     basis=BASIS_VALUES["Z"], length=5, round=first_end - 5)
+    scenario.patch(0, alloc, 3, "Z", 72, 0.003, alloc_send=first_end - MERGE_LEAD + 2,
+                   measure_send=62)
+    scenario.merge(0, 4, start, 3, send=start - 6)
+    scenario.dropped.extend((1, r) for r in range(first_end + 1, first_end + 6))
+    upset_raw_word(scenario, 0, end, 0x6)
+    scenario.upset_erased.append((0, end))
+    scenario.faults.append((FAULT_LOG_UNCORRECTABLE, 0, end))
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [0, 1, 4], [0, 1, 4])
+    return scenario, run_rounds
+
+
+SCENARIOS["later_split_lost"] = lambda seed: later_split_lost_scenario("later_split_lost", seed)
+DEFAULT_SEEDS["later_split_lost"] = 221
 
 
 # Checks and output

@@ -18,7 +18,7 @@ from builder import build, raw_payload_words, unpack_readout, unpack_syndrome
 from circuit import CircuitCheck, framed_outcome
 from decoder import decode_tile
 from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
-from gen_top_vectors import merge_no_split_scenario
+from gen_top_vectors import later_split_lost_scenario, merge_no_split_scenario
 from noise import NoiseSample, sample
 from top_model import (ERR_BAD_BASIS, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_OPCODE,
                        ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED, ERR_NOT_MERGED,
@@ -662,7 +662,13 @@ class MergeNoSplitTest(unittest.TestCase):
 
 
 class LaterPatchMergeTest(unittest.TestCase):
-    """A tile whose two patches each merge."""
+    """A tile whose two patches each merge, the later one with its split round lost."""
+
+    def run_model(self):
+        scenario, run_rounds = later_split_lost_scenario("later_split_lost", 221)
+        return TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
+                        seed=221, dropped=scenario.dropped, erased=scenario.upset_erased,
+                        read_erased=scenario.upset_erased).surgery
 
     def test_rows_take_the_merges_of_their_own_patch(self):
         commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=3, round=10)),
@@ -680,6 +686,16 @@ class LaterPatchMergeTest(unittest.TestCase):
         self.assertEqual([g.merge.key for g in run.rows[(1, 10)].merges], [(0, 20), (0, 30)])
         for result in run.merge_results.values():
             self.assertEqual(result.value, result.truth)
+
+    def test_lost_split_round_marks_the_later_patch(self):
+        run = self.run_model()
+        self.assertEqual(run.taints[(0, 10)], [])
+        self.assertEqual(run.taints[(0, 38)], [43])
+        self.assertEqual(run.taints[(4, 12)], [43])
+        self.assertEqual(run.readouts[(0, 10)].untrusted, 0)
+        self.assertEqual(run.readouts[(0, 38)].untrusted, 1)
+        self.assertEqual(run.merge_results[(0, 30)].untrusted, 0)
+        self.assertEqual(run.merge_results[(0, 40)].untrusted, 1)
 
 
 class GeneratorTest(unittest.TestCase):
@@ -709,7 +725,7 @@ class GeneratorTest(unittest.TestCase):
                 "rebuild_pair_readout", "seam_pair", "seam_pair_owner", "rebuild_alloc_pair",
                 "rebuild_alloc_erased",
                 "seam_tie_d3",
-                "park_end", "split_erased_pair") + tuple(
+                "park_end", "split_erased_pair", "later_split_lost") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

@@ -19,7 +19,7 @@ TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout seam_pair seam_pair_owner \
   rebuild_alloc_pair rebuild_alloc_erased
-TOP_FRAME_SCENARIOS := split_erased_pair
+TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -327,7 +327,13 @@ $(foreach t,$(TOP_BLOCKER_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 # dropped: two FAULT_SPLIT_ERASED records and FAULT_ALLOC_ERASED reach the fault register at
 # round 41, and every other window commits
 $(eval $(call top_test,top_split_erased_pair,1,$(call top_vec,split_erased_pair),,1))
-TOP_FRAME_TESTS := top_split_erased_pair
+
+# Tile 0 read out at M = 37 and allocated again at 38, its first patch's outcome held until
+# round 46 by tile 1's dropped rounds 36 to 40, which its seam window of the merge to E = 35
+# needs. The new patch's split round E = 43 with tile 4 is lost to a double-bit upset of its
+# raw row: the mark waits for the new patch, and the first readout outcome stays trusted
+$(eval $(call top_test,top_later_split_lost,1,$(call top_vec,later_split_lost),,1))
+TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost
 $(foreach t,$(TOP_FRAME_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
