@@ -1181,12 +1181,18 @@ class SurgeryRun:
     read_erased lists the tile-rounds of dropped that arrive and are erased when the builder
     reads their raw row, which is lost to an uncorrectable word. A split round among them marks
     both frames when it is built rather than at its replay deadline.
+
+    window_aborts lists tile windows (tile, first round, round) that the scenario has aborted
+    at their hard deadline in that round, later than one round after their last layer, for
+    example because they wait for a dropped round.
     """
 
     def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=(),
-                 seam_aborts=(), rebuilds=(), read_erased=()):
+                 seam_aborts=(), rebuilds=(), read_erased=(), window_aborts=()):
         self.patches = list(patches)
         self.read_erased = set(read_erased)
+        self.window_aborts = {(tile, first): round_number
+                              for tile, first, round_number in window_aborts}
         self.rebuilds = list(rebuilds)
         self.rebuilt_readouts = set()
         self.rebuilt_erased = {}
@@ -1236,6 +1242,11 @@ class SurgeryRun:
     def split_erasure_delay(self, merge):
         """Rounds from E to the erasure of the owner's split round."""
         return 0 if (merge.owner, merge.end) in self.read_erased else REPLAY_DEADLINE
+
+    def abort_round(self, tile, record):
+        """Round whose events come after the abort of a tile window."""
+        last = record.first_round + record.layers - 1
+        return self.window_aborts.get((tile, record.first_round), last)
 
     def pulsed(self, last_layer):
         return any(x <= last_layer + 1 < y for x, y in self.deadline_pulses)
@@ -1429,7 +1440,7 @@ class SurgeryRun:
         original = rows
         for start, layers, commit, final in windows:
             rows = rebuilt[1] if rebuilt is not None and start >= rebuilt[0] else original
-            if self.pulsed(start + layers - 1):
+            if self.pulsed(start + layers - 1) or (patch.tile, start) in self.window_aborts:
                 record = tile_record(rows, patch.tile, start, layers, commit, final)
                 record.aborted = True
                 records.append(record)
@@ -1491,7 +1502,7 @@ class SurgeryRun:
                     last = record.first_round + record.layers - 1
                     if (record.aborted and record.first_round <= merge.end + 1
                             and last >= merge.start - 1):
-                        rounds.append((last, key))
+                        rounds.append((self.abort_round(key[0], record), key))
 
             # Seam windows aborted, and the split round erased in the owner's stream
             for record in self.seam_records[merge.key]:
@@ -1646,7 +1657,7 @@ class SurgeryRun:
                     terms ^= sample[frame_bit]
                 tainted = [r for r in taints[key] if r <= result.formed]
                 aborts = [record for record in self.commits[key] if record.aborted
-                          and record.first_round + record.layers - 1 <= result.formed]
+                          and self.abort_round(tile, record) <= result.formed]
                 untrusted |= int(bool(tainted or aborts))
             result.facing = facing
             result.frame_terms = terms

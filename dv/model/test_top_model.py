@@ -584,7 +584,8 @@ class TopModelTest(unittest.TestCase):
         with self.assertRaisesRegex(ValueError, "not measured"):
             self.run_model(commands, noise, variant="A")
 
-    def merge_model(self, seam_aborts=(), dropped=(), erased=(), read_erased=()):
+    def merge_model(self, seam_aborts=(), dropped=(), erased=(), read_erased=(),
+                    window_aborts=()):
         """Tiles 0 and 1 at d = 5, noiseless, merged from S = 30 to E = 35."""
         commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=5, round=10)),
                     (0, Command(OP_ALLOC, id=2, tile_a=1, distance=5, round=10)),
@@ -594,7 +595,7 @@ class TopModelTest(unittest.TestCase):
                     (30, Command(OP_MEASURE, id=6, tile_a=1, round=60))]
         noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
         return TopModel("A", 70, commands, noise, dropped=dropped, seam_aborts=seam_aborts,
-                        erased=erased, read_erased=read_erased)
+                        erased=erased, read_erased=read_erased, window_aborts=window_aborts)
 
     def test_seam_abort_on_request(self):
         model = self.merge_model(seam_aborts=[(0, 30, 30)])
@@ -624,6 +625,19 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(run.taints[(1, 10)], [35])
         replayed = self.merge_model(erased=[(0, 35)]).surgery
         self.assertEqual(replayed.taints[(0, 10)], [35 + 6])
+
+
+    def test_late_abort_after_the_outcome(self):
+        # Tile 0's window from E + 1 aborted at round 50 marks tile 1 then, after the outcome
+        model = self.merge_model(window_aborts=[(0, 36, 50)])
+        run = model.surgery
+        self.assertEqual(run.taints[(1, 10)], [50])
+        self.assertEqual(run.taints[(0, 10)], [])
+        self.assertEqual(run.merge_results[(0, 30)].untrusted, 0)
+        self.assertEqual(run.readouts[(1, 10)].untrusted, 1)
+        self.assertEqual(run.readouts[(0, 10)].untrusted, 1)
+        self.assertIn((1, 0, 36), model.faults())
+        self.assertEqual(model.aborted_windows(), 1)
 
 
 class MergeNoSplitTest(unittest.TestCase):

@@ -628,7 +628,9 @@ class TopModel:
     lists surgery.Rebuild entries: tile windows restarted for an uncorrectable detector-ring
     word whose rebuild meets a raw word lost, and which it still completes. read_erased lists
     the tile-rounds of erased whose raw row is lost when the builder reads it, so the round is
-    erased as it is built rather than at its replay deadline.
+    erased as it is built rather than at its replay deadline. window_aborts lists tile windows
+    (tile, first round, round) aborted at their hard deadline in that round, which the
+    scenario arranges, while every other window commits.
     """
 
     # Hard deadline above the largest default, 2 d at d = 13
@@ -640,9 +642,10 @@ class TopModel:
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
                  planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
-                 rebuilds=(), read_erased=()):
+                 rebuilds=(), read_erased=(), window_aborts=()):
         self.seed = seed
         self.read_erased = tuple(read_erased)
+        self.window_aborts = tuple(window_aborts)
         self.rebuilds = tuple(rebuilds)
         self.seam_aborts = tuple(seam_aborts)
         self.planted = tuple(planted)
@@ -758,7 +761,7 @@ class TopModel:
         self.surgery = None
         erasure = {key: value[2] for key, value in self.noise.items() if len(value) > 2}
         if (self.merges or self.dropped or self.erased or self.planted or self.deadline_pulses
-                or self.rebuilds):
+                or self.rebuilds or self.window_aborts):
             if self.hard_deadline == 1:
                 raise NotImplementedError("merges with every window aborted are not modelled")
             if any(erasure.values()):
@@ -766,7 +769,7 @@ class TopModel:
             self.surgery = SurgeryRun(
                 self.patches, self.merges, self.seed, self.planted,
                 self.dropped + self.erased, self.deadline_pulses, self.seam_aborts,
-                self.rebuilds, self.read_erased)
+                self.rebuilds, self.read_erased, self.window_aborts)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:
