@@ -105,6 +105,7 @@ class Scenario:
         self.counters_min = {}
         self.check_faults = False
         self.rebuilds = []
+        self.window_aborts = []
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -1553,6 +1554,53 @@ SCENARIOS["later_split_lost"] = lambda seed: later_split_lost_scenario("later_sp
 DEFAULT_SEEDS["later_split_lost"] = 221
 
 
+
+def kept_range_tail_scenario(name, seed):
+    """Tile 0 (d = 3) is merged with tile 1 from S = 30 to E = 33, read out at M = 37 and
+    allocated again at 38, and its new patch is merged with tile 4 from S = 40. Its packet of
+    M is dropped, so its final window 34..37, which holds E + 1, waits for the erasure of M at
+    43 and is aborted at its hard deadline of 5 rounds at 42, long after the merge's outcome
+    and fold. The frame unit finds the window in the merge's kept range and marks tile 1, while
+    tile 0's new patch, tile 4 and their merge stay trusted. Every other window decodes well
+    within the 5 rounds."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    start = 30
+    end = start + d
+    measure = end + 4
+    hard_deadline = 5
+    scenario.patch(0, 10, d, "Z", measure, 0.003, measure_send=end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, d, "Z", 70, 0.003, measure_send=60)
+    scenario.patch(4, 12, d, "X", 71, 0.003, measure_send=61)
+    scenario.patch(5, 13, 5, "X", 72, 0.003, measure_send=62)
+    scenario.merge(0, 1, start, d)
+    scenario.patch(0, measure + 1, d, "Z", 73, 0.003, alloc_send=end - MERGE_LEAD + 2,
+                   measure_send=63)
+
+    # Leave the new merge without a SPLIT, which would fill tile 0's command queue; the
+    # MEASURE closes it
+    scenario.command(measure + 3 - 6, OP_MERGE, tile_a=0, tile_b=4, basis=BASIS_VALUES["X"],
+                     length=d, round=measure + 3)
+    scenario.last_round = max(scenario.last_round, measure + 3 + d)
+    scenario.dropped.append((0, measure))
+
+    # Write the deadline without the model's hard deadline, which it cannot time; the scenario
+    # names the one window that misses it
+    scenario.csrs.append((1, CSR_DEADLINES, hard_deadline << HARD_DEADLINE_LSB))
+    scenario.window_aborts.append((0, end + 1, measure + hard_deadline))
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    # Read no frame of tile 1, whose mark lands between its windows only as the block times it
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [0, 4, 5], [0, 1, 4, 5])
+    return scenario, run_rounds
+
+
+SCENARIOS["kept_range_tail"] = lambda seed: kept_range_tail_scenario("kept_range_tail", seed)
+DEFAULT_SEEDS["kept_range_tail"] = 222
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1752,7 +1800,8 @@ def generate(name, folder, seed=None):
                      deadline_pulses=scenario.deadline_pulses,
                      erased=scenario.corrupted_all + scenario.upset_erased,
                      seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds,
-                     read_erased=scenario.upset_erased)
+                     read_erased=scenario.upset_erased,
+                     window_aborts=scenario.window_aborts)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

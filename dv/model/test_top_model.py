@@ -739,7 +739,8 @@ class GeneratorTest(unittest.TestCase):
                 "rebuild_pair_readout", "seam_pair", "seam_pair_owner", "rebuild_alloc_pair",
                 "rebuild_alloc_erased",
                 "seam_tie_d3",
-                "park_end", "split_erased_pair", "later_split_lost") + tuple(
+                "park_end", "split_erased_pair", "later_split_lost",
+                "kept_range_tail") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

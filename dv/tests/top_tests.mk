@@ -19,7 +19,7 @@ TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout seam_pair seam_pair_owner \
   rebuild_alloc_pair rebuild_alloc_erased
-TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost
+TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost kept_range_tail
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -333,7 +333,14 @@ $(eval $(call top_test,top_split_erased_pair,1,$(call top_vec,split_erased_pair)
 # needs. The new patch's split round E = 43 with tile 4 is lost to a double-bit upset of its
 # raw row: the mark waits for the new patch, and the first readout outcome stays trusted
 $(eval $(call top_test,top_later_split_lost,1,$(call top_vec,later_split_lost),,1))
-TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost
+
+# Tile 0 merged with tile 1 to E = 33, read out at M = 37 with packet M dropped and allocated
+# again at 38, its new patch merged with tile 4 from 40. HARD_DEADLINE is 5 rounds, so the
+# final window 34..37, which holds E + 1, is aborted at 42 while it waits for M, after the
+# merge's record has retired: tile 1 is marked from the kept range, and tile 0's new patch,
+# tile 4 and their merge stay trusted
+$(eval $(call top_test,top_kept_range_tail,1,$(call top_vec,kept_range_tail),,1))
+TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost top_kept_range_tail
 $(foreach t,$(TOP_FRAME_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
