@@ -1601,6 +1601,49 @@ SCENARIOS["kept_range_tail"] = lambda seed: kept_range_tail_scenario("kept_range
 DEFAULT_SEEDS["kept_range_tail"] = 222
 
 
+
+CSR_LINK_TIMING = 0x01C
+
+
+def park_backlog_scenario(name, seed):
+    """Tile 0 (d = 3) is merged with tile 1 from S = 20 to E = 23 and read out at M = 25, and
+    tile 1 never sends round 26, the last layer of its window 20..26 that commits E. With
+    REPLAY_DEADLINE at 48 rounds that round is erased only at 74, so the merge's seam window,
+    and with it tile 0's readout outcome at 25, waits until then. Meanwhile tile 0 runs ten
+    d = 3 patches from 27 to 79, each read out four rounds after its ALLOC, so 16 ALLOC and
+    readout events park behind that outcome, while tiles 2, 3, 6 and 7 run d = 13 patches
+    beside them. The default hard deadline follows REPLAY_DEADLINE + 2, so no window is
+    aborted."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    start = 20
+    end = start + d
+    measure = end + 2
+    replay_deadline = 48
+    scenario.csr(1, CSR_LINK_TIMING, 2 | 2 << 4 | replay_deadline << 8 | 2 << 16)
+    scenario.patch(0, 10, d, "Z", measure, 0.003, measure_send=end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, d, "Z", 100, 0.003, measure_send=90)
+    scenario.merge(0, 1, start, d)
+    scenario.dropped.append((1, end + 3))
+    for count, alloc in enumerate(range(measure + 2, measure + 52, 6)):
+        scenario.patch(0, alloc, d, "XZ"[count % 2], alloc + 4, 0.003, alloc_send=alloc - 6,
+                       measure_send=alloc - 2)
+    for tile in (2, 3, 6, 7):
+        scenario.patch(tile, 12 + tile % 4, 13, "ZX"[tile % 2], 96 + tile % 4, 0.001,
+                       measure_send=86)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    # Read no frame of tile 0 while its patches wait behind the first one's outcome
+    scenario.frames_and_fences(20, run_rounds - 6, 4, [1, 2, 3, 6, 7], [0, 1, 2, 3, 6, 7])
+    return scenario, run_rounds
+
+
+SCENARIOS["park_backlog"] = lambda seed: park_backlog_scenario("park_backlog", seed)
+DEFAULT_SEEDS["park_backlog"] = 223
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

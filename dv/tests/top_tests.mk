@@ -19,7 +19,8 @@ TOP_LIVE_CHANGE_SCENARIOS := live_change_drop live_change_corrupt
 TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header rebuild_before \
   seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout seam_pair seam_pair_owner \
   rebuild_alloc_pair rebuild_alloc_erased
-TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost kept_range_tail
+TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost kept_range_tail \
+  park_backlog
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -340,7 +341,14 @@ $(eval $(call top_test,top_later_split_lost,1,$(call top_vec,later_split_lost),,
 # merge's record has retired: tile 1 is marked from the kept range, and tile 0's new patch,
 # tile 4 and their merge stay trusted
 $(eval $(call top_test,top_kept_range_tail,1,$(call top_vec,kept_range_tail),,1))
-TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost top_kept_range_tail
+
+# Tile 0's readout outcome at 25 held until round 74 by its merge's seam window, which waits
+# for tile 1's round 26, dropped with REPLAY_DEADLINE at 48 rounds, while tile 0 runs ten
+# d = 3 patches behind it: 16 ALLOC and readout events park, and tiles 2, 3, 6 and 7 run
+# d = 13 patches beside them
+$(eval $(call top_test,top_park_backlog,1,$(call top_vec,park_backlog),,1))
+TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost top_kept_range_tail \
+  top_park_backlog
 $(foreach t,$(TOP_FRAME_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
