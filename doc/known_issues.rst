@@ -221,16 +221,19 @@ Weaknesses found by tests and reasoning
        ``hold_logical_clock_o``. The recovery tests allow hold in that case.
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
-   * - Park queues and lost marks not tested
-     - The park queues hold 64 events and the event port no longer waits, but
-       no top-level test parks more than a few events (``frame_park`` fills a
-       queue on its own), sends an erased split round while the fault register
-       is busy, or runs a merge of a later patch of a tile while an earlier
-       patch still waits for its readout outcome. The merge unit's kept range
-       of a retired merge and its held lost marks of a later patch are checked
-       only by the bound checker's assertions in the existing merge tests,
-       which are not known to reach them. ``make synth`` has not been run on
-       these changes, so the figures of the timing line above predate them.
+   * - Park queue and fault register limits not tested
+     - In ``top_park_backlog`` 16 ALLOC and readout events of one tile arrive
+       while its first readout outcome waits, a quarter of a park queue, and
+       no top-level test fills one (``frame_park`` does so on its own). No test holds a tile's final window until the link receiver
+       aborts it for a reused ring slot. In ``top_split_erased_pair`` the two
+       FAULT_SPLIT_ERASED records reach the health unit two cycles apart and
+       FAULT_ALLOC_ERASED 41 cycles later, so an erased allocation that waits
+       for the fault register behind a split record is not shown, and no
+       cover point tells whether the second split record found the register
+       busy. The held lost mark of a later patch (``top_later_split_lost``) and
+       the kept range of a retired merge (``top_kept_range_tail``) are reached,
+       as their cover points show. ``make synth`` has not been run on the frame
+       unit's changes, so the figures of the timing line above predate them.
    * - Merge sample from a window end of a later patch
      - A tile window end of a later patch whose rounds reach S, which arrives
        while the tile's earlier patch still waits for its readout outcome,

@@ -188,7 +188,7 @@ those of the tile decoders.
      - ``top_split_erased``
    * - ``fault_alloc_erased``
      - fault record ALLOC_ERASED
-     - not hit: the frame unit does not log it yet
+     - ``top_split_erased_pair``
    * - ``ram_raw_corrected``
      - a corrected read of a tile bank's raw log
      - ``top_upset_raw_a``
