@@ -1621,6 +1621,16 @@ class SurgeryRun:
                 untrusted |= int(record.aborted)
                 z, x = self._folded(frame, folds, record.last_round)
                 states.append(FrameState(record.last_round, 1, untrusted, z, x))
+
+            # Take the marks that come before the readout outcome, which waits for the
+            # pending splits with E before M, after the final window
+            waits = [r.formed for r in in_patch if r.merge.end < patch.measure_round]
+            while pending and waits and pending[0] <= max(waits):
+                pending.pop(0)
+                if not untrusted:
+                    untrusted = 1
+                    previous = states[-1]
+                    states.append(FrameState(previous.through, 1, 1, previous.z, previous.x))
             self.frame_states[key] = states
 
             # Readout outcome after the final window

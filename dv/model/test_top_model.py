@@ -627,6 +627,21 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(replayed.taints[(0, 10)], [35 + 6])
 
 
+    def test_seam_abort_before_a_readout_soon_after_e(self):
+        # The readout at E + 2 waits for the pending split, whose aborted seam window marks
+        # the frame after the final window has ended
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=3, round=10)),
+                    (0, Command(OP_ALLOC, id=2, tile_a=1, distance=3, round=10)),
+                    (13, Command(OP_MERGE, id=3, tile_a=0, tile_b=1, length=3, round=20)),
+                    (17, Command(OP_MEASURE, id=4, tile_a=0, round=25)),
+                    (17, Command(OP_MEASURE, id=5, tile_a=1, round=40))]
+        noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
+        for aborts, untrusted in (([(0, 20, 20)], 1), ((), 0)):
+            run = TopModel("A", 50, commands, noise, seam_aborts=aborts).surgery
+            self.assertEqual(run.readouts[(0, 10)].untrusted, untrusted)
+            self.assertEqual(run.readouts[(1, 10)].untrusted, untrusted)
+            self.assertEqual(run.frame_states[(0, 10)][-2].untrusted, untrusted)
+
     def test_late_abort_after_the_outcome(self):
         # Tile 0's window from E + 1 aborted at round 50 marks tile 1 then, after the outcome
         model = self.merge_model(window_aborts=[(0, 36, 50)])
