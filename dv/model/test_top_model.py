@@ -627,6 +627,19 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(replayed.taints[(0, 10)], [35 + 6])
 
 
+    def test_command_lead(self):
+        # An ALLOC ten rounds ahead is past once AHEAD_ROUNDS = 15 raises the lead to 17
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=1, distance=3, round=20)),
+                    (5, Command(OP_MEASURE, id=2, tile_a=1, round=30)),
+                    (6, Command(OP_ALLOC, id=3, tile_a=0, distance=3, round=16)),
+                    (7, Command(OP_MEASURE, id=4, tile_a=0, round=30))]
+        noise = {(1, 20): (0.0, 1), (0, 16): (0.0, 2)}
+        model = TopModel("A", 40, commands, noise, cmd_lead=17)
+        self.assertEqual([sent.verdict for sent in model.sent],
+                         [ERR_NONE, ERR_NONE, ERR_PAST_ROUND, ERR_NOT_ALLOCATED])
+        model = TopModel("A", 40, commands, noise)
+        self.assertEqual([sent.verdict for sent in model.sent], [ERR_NONE] * 4)
+
     def test_seam_abort_before_a_readout_soon_after_e(self):
         # The readout at E + 2 waits for the pending split, whose aborted seam window marks
         # the frame after the final window has ended

@@ -630,7 +630,8 @@ class TopModel:
     the tile-rounds of erased whose raw row is lost when the builder reads it, so the round is
     erased as it is built rather than at its replay deadline. window_aborts lists tile windows
     (tile, first round, round) aborted at their hard deadline in that round, which the
-    scenario arranges, while every other window commits.
+    scenario arranges, while every other window commits. cmd_lead is the command lead in
+    rounds that the block applies, which is at least AHEAD_ROUNDS + 2.
     """
 
     # Hard deadline above the largest default, 2 d at d = 13
@@ -642,7 +643,7 @@ class TopModel:
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
                  planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
-                 rebuilds=(), read_erased=(), window_aborts=()):
+                 rebuilds=(), read_erased=(), window_aborts=(), cmd_lead=CMD_LEAD):
         self.seed = seed
         self.read_erased = tuple(read_erased)
         self.window_aborts = tuple(window_aborts)
@@ -661,7 +662,7 @@ class TopModel:
         self.hard_deadline = hard_deadline
         self.variant = variant
         self.run_rounds = run_rounds
-        self.checker = CommandChecker(surgery_en=(variant == "A"))
+        self.checker = CommandChecker(surgery_en=(variant == "A"), cmd_lead=cmd_lead)
         self.noise = dict(noise)
         self.sent = []
         self.intervals = [[] for _ in range(NUM_TILES)]
