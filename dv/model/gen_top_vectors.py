@@ -1644,6 +1644,51 @@ SCENARIOS["park_backlog"] = lambda seed: park_backlog_scenario("park_backlog", s
 DEFAULT_SEEDS["park_backlog"] = 223
 
 
+def park_ring_abort_scenario(name, seed):
+    """The merge of park_backlog with REPLAY_DEADLINE at 60 rounds and HARD_DEADLINE at 255,
+    and tile 1's round 24 dropped instead, which its windows 20..26 and 24..29 hold. The seam
+    window of the merge waits for that round, erased only at 84, and is aborted at its ring
+    limit F + 63 - AHEAD_ROUNDS = 81, which completes the pending split untrusted, so tile 0's
+    readout outcome at 25 is formed untrusted then. Tile 1's window 20..26 holds raw slots
+    from round 19 on and is aborted when round 83 needs slot 19. Meanwhile tile 0 runs nine
+    d = 3 patches from 27 to 79, whose 18 ALLOC and readout events park behind that outcome,
+    while tiles 2, 3, 6 and 7 run d = 13 patches beside them."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    start = 20
+    end = start + d
+    measure = end + 2
+    replay_deadline = 60
+    scenario.csr(1, CSR_LINK_TIMING, 2 | 2 << 4 | replay_deadline << 8 | 2 << 16)
+    scenario.csr(1, CSR_DEADLINES, 255 << HARD_DEADLINE_LSB)
+    scenario.patch(0, 10, d, "Z", measure, 0.003, measure_send=end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, d, "Z", 100, 0.003, measure_send=90)
+    scenario.merge(0, 1, start, d)
+    scenario.dropped.append((1, end + 1))
+    for count, alloc in enumerate(range(measure + 2, measure + 52, 6)):
+        scenario.patch(0, alloc, d, "XZ"[count % 2], alloc + 4, 0.003, alloc_send=alloc - 6,
+                       measure_send=alloc - 2)
+    for tile in (2, 3, 6, 7):
+        scenario.patch(tile, 12 + tile % 4, 13, "ZX"[tile % 2], 96 + tile % 4, 0.001,
+                       measure_send=86)
+    ring_limit = start + 63 - 2
+    scenario.seam_aborts.append((0, start, start))
+    scenario.window_aborts.append((1, start, start - 1 + 64))
+    scenario.notes.append(f"the seam window of the merge is aborted at its ring limit "
+                          f"{ring_limit}")
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    # Read no frame of tile 0 while its patches wait behind the first one's outcome
+    scenario.frames_and_fences(20, run_rounds - 6, 4, [1, 2, 3, 6, 7], [0, 1, 2, 3, 6, 7])
+    return scenario, run_rounds
+
+
+SCENARIOS["park_ring_abort"] = lambda seed: park_ring_abort_scenario("park_ring_abort", seed)
+DEFAULT_SEEDS["park_ring_abort"] = 224
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):

@@ -768,7 +768,7 @@ class GeneratorTest(unittest.TestCase):
                 "rebuild_alloc_erased",
                 "seam_tie_d3",
                 "park_end", "split_erased_pair", "later_split_lost",
-                "kept_range_tail", "park_backlog") + tuple(
+                "kept_range_tail", "park_backlog", "park_ring_abort") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

@@ -20,7 +20,7 @@ TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header reb
   seam_rebuild rebuild_readout rebuild_pair rebuild_pair_readout seam_pair seam_pair_owner \
   rebuild_alloc_pair rebuild_alloc_erased
 TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost kept_range_tail \
-  park_backlog
+  park_backlog park_ring_abort
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
@@ -347,8 +347,14 @@ $(eval $(call top_test,top_kept_range_tail,1,$(call top_vec,kept_range_tail),,1)
 # d = 3 patches behind it: 16 ALLOC and readout events park, and tiles 2, 3, 6 and 7 run
 # d = 13 patches beside them
 $(eval $(call top_test,top_park_backlog,1,$(call top_vec,park_backlog),,1))
+
+# The same with REPLAY_DEADLINE at 60 rounds, HARD_DEADLINE at 255 and tile 1's round 24
+# dropped: the seam window is aborted at its ring limit, round 81, and tile 1's window 20..26
+# when round 83 reuses its slot, so tile 0's first readout outcome is untrusted, while the 18
+# events of its nine later patches park behind it
+$(eval $(call top_test,top_park_ring_abort,1,$(call top_vec,park_ring_abort),,1))
 TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost top_kept_range_tail \
-  top_park_backlog
+  top_park_backlog top_park_ring_abort
 $(foreach t,$(TOP_FRAME_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
@@ -387,7 +393,7 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
   $(TOP_BLOCKER_TESTS) $(TOP_FRAME_TESTS)
 
 # Tests that fail for a reason in the known issues; they stay out of the test gate
-TOP_KNOWN_FAILING :=
+TOP_KNOWN_FAILING := top_park_ring_abort
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
