@@ -27,9 +27,27 @@ Features not built yet
 Failing tests
 -------------
 
-No test is listed in ``TOP_KNOWN_FAILING``. A test that fails for a known
-reason is listed there and here, stays out of the test gate, and runs in
-``make known``.
+A test that fails for a known reason is listed in ``TOP_KNOWN_FAILING`` and
+here, stays out of the test gate, and runs in ``make known``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top_park_ring_abort``
+     - The bench requires that the syndrome port never stalls, and the block
+       holds ``syn_tready_o`` low for 102 cycles (93 in the Verilator run)
+       in round 84, while the link receiver aborts tile 1's window 20..26
+       for a reused raw slot. Its WINDOW_ABORT record reaches the health unit
+       5 cycles before the stall ends. Every other check of the test
+       passes in both simulators: results, commit records, the seam window's
+       abort at its ring limit and both fault records. The interface
+       specification allows the block to stall the port, and the test sets
+       HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
+       the ring never aborts a window, so whether the bench's check or the
+       link receiver should change is open.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -224,8 +242,10 @@ Weaknesses found by tests and reasoning
    * - Park queue and fault register limits not tested
      - In ``top_park_backlog`` 16 ALLOC and readout events of one tile arrive
        while its first readout outcome waits, a quarter of a park queue, and
-       no top-level test fills one (``frame_park`` does so on its own). No test holds a tile's final window until the link receiver
-       aborts it for a reused ring slot. In ``top_split_erased_pair`` the two
+       no top-level test fills one (``frame_park`` does so on its own).
+       ``top_park_ring_abort`` aborts a seam window at its ring limit and a
+       tile window for a reused ring slot, but no test aborts a tile's final
+       window that way. In ``top_split_erased_pair`` the two
        FAULT_SPLIT_ERASED records reach the health unit two cycles apart and
        FAULT_ALLOC_ERASED 41 cycles later, so an erased allocation that waits
        for the fault register behind a split record is not shown, and no
