@@ -27,9 +27,27 @@ Features not built yet
 Failing tests
 -------------
 
-No test is listed in ``TOP_KNOWN_FAILING``. A test that fails for a known
-reason is listed there and here, stays out of the test gate, and runs in
-``make known``.
+A test that fails for a known reason is listed in ``TOP_KNOWN_FAILING`` and
+here, stays out of the test gate, and runs in ``make known``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top_park_ring_abort``
+     - The bench requires that the syndrome port never stalls, and the block
+       holds ``syn_tready_o`` low for 102 cycles (93 in the Verilator run)
+       in round 84, while the link receiver aborts tile 1's window 20..26
+       for a reused raw slot. Its WINDOW_ABORT record reaches the health unit
+       5 cycles before the stall ends. Every other check of the test
+       passes in both simulators: results, commit records, the seam window's
+       abort at its ring limit and both fault records. The interface
+       specification allows the block to stall the port, and the test sets
+       HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
+       the ring never aborts a window, so whether the bench's check or the
+       link receiver should change is open.
 
 The netlist targets, which run outside CI, fail:
 
@@ -285,16 +303,21 @@ Weaknesses found by tests and reasoning
        ``hold_logical_clock_o``. The recovery tests allow hold in that case.
        Only an overflowed touched list or more than four upset words in one
        window cost the 4,096-cycle sweep.
-   * - Park queues and lost marks not tested
-     - The park queues hold 64 events and the event port no longer waits, but
-       no top-level test parks more than a few events (``frame_park`` fills a
-       queue on its own), sends an erased split round while the fault register
-       is busy, or runs a merge of a later patch of a tile while an earlier
-       patch still waits for its readout outcome. The merge unit's kept range
-       of a retired merge and its held lost marks of a later patch are checked
-       only by the bound checker's assertions in the existing merge tests,
-       which are not known to reach them. ``make synth`` has not been run on
-       these changes, so the figures of the timing line above predate them.
+   * - Park queue and fault register limits not tested
+     - In ``top_park_backlog`` 16 ALLOC and readout events of one tile arrive
+       while its first readout outcome waits, a quarter of a park queue, and
+       no top-level test fills one (``frame_park`` does so on its own).
+       ``top_park_ring_abort`` aborts a seam window at its ring limit and a
+       tile window for a reused ring slot, but no test aborts a tile's final
+       window that way. In ``top_split_erased_pair`` the two
+       FAULT_SPLIT_ERASED records reach the health unit two cycles apart and
+       FAULT_ALLOC_ERASED 41 cycles later, so an erased allocation that waits
+       for the fault register behind a split record is not shown, and no
+       cover point tells whether the second split record found the register
+       busy. The held lost mark of a later patch (``top_later_split_lost``) and
+       the kept range of a retired merge (``top_kept_range_tail``) are reached,
+       as their cover points show. ``make synth`` has not been run on the frame
+       unit's changes, so the figures of the timing line above predate them.
    * - Merge sample from a window end of a later patch
      - A tile window end of a later patch whose rounds reach S, which arrives
        while the tile's earlier patch still waits for its readout outcome,

@@ -44,10 +44,10 @@ import time
 from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BASIS,
                        ERR_BAD_OPCODE, ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED,
                        ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY,
-                       ERR_UNSUPPORTED, ERROR_NAMES, NUM_TILES, OP_ALLOC, OP_FENCE, OP_FRAME,
-                       OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME, ROUND_HORIZON,
-                       SURGERY_OPCODES, Command, FrameState, TopModel, packet_beats,
-                       result_word)
+                       ERR_UNSUPPORTED, ERROR_NAMES, FAULT_LOG_UNCORRECTABLE, NUM_TILES,
+                       OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME,
+                       ROUND_HORIZON, SURGERY_OPCODES, Command, FrameState, TopModel,
+                       packet_beats, result_word)
 from lattice import GRAPH_Z
 from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, REBUILD_PAYLOAD, Planted,
                      Rebuild)
@@ -105,6 +105,7 @@ class Scenario:
         self.counters_min = {}
         self.check_faults = False
         self.rebuilds = []
+        self.window_aborts = []
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -1629,6 +1630,225 @@ SCENARIOS.update(REBUILD_LANES_SCENARIOS)
 DEFAULT_SEEDS.update({"rebuild_lanes_a": 225, "rebuild_lanes_b": 226})
 
 
+
+# Fault records of the frame unit that meet at the fault register
+
+def split_erased_pair_scenario(name, seed):
+    """ZZ merges of tiles 0 and 1 and of tiles 2 and 3 (d = 5) split in the same round
+    E = 35, whose packets of E on both owners are never sent, so both split rounds are erased
+    at E + 6 = 41. Tile 5 is allocated at A = 33 and merged with tile 6 from S = 36, and its
+    rounds 33 to 35 are dropped, so its allocation event goes out erased when round 36 is
+    built after the erasure of 35 at 41. The three fault records reach the frame unit within
+    a few cycles of each other. Tile 7 runs a static patch beside them."""
+    scenario = Scenario(name, "A", seed)
+    d = 5
+    start = 30
+    end = start + d
+    for tile, basis in ((0, "Z"), (1, "Z"), (2, "X"), (3, "Z")):
+        measure = end + 20 + tile
+        scenario.patch(tile, 10 + tile, d, basis, measure, 0.003,
+                       measure_send=measure - SEND_LEAD)
+    scenario.merge(0, 1, start, d)
+    scenario.merge(2, 3, start, d)
+    scenario.dropped += [(0, end), (2, end)]
+    late_start = end + 1
+    scenario.patch(6, 12, d, "X", late_start + d + 20, 0.003,
+                   measure_send=late_start + d + 20 - SEND_LEAD)
+    scenario.patch(5, late_start - 3, d, "Z", late_start + d + 21, 0.003,
+                   measure_send=late_start + d + 21 - SEND_LEAD)
+    drop_rounds(5, late_start - 3, late_start, frames=8)(scenario)
+    scenario.merge(5, 6, late_start, d)
+    scenario.patch(7, 10, 3, "Z", 60, 0.003, measure_send=40)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 5, [0, 1, 2, 3, 5, 6, 7],
+                               [0, 2, 5, 6, 7])
+    return scenario, run_rounds
+
+
+SCENARIOS["split_erased_pair"] = lambda seed: split_erased_pair_scenario("split_erased_pair",
+                                                                         seed)
+DEFAULT_SEEDS["split_erased_pair"] = 220
+
+
+
+def later_split_lost_scenario(name, seed):
+    """Tile 0's first patch (d = 5) is merged with tile 1 from S = 30 to E = 35 and read out
+    at M = 37, and its next patch (d = 3) from A = 38 is merged with tile 4 from S = 40 to
+    E = 43. Tile 1's rounds 36 to 40, the buffer of its window 31..40 that commits E, are
+    dropped, so the seam window of the first merge, and with it the readout outcome at 37,
+    waits until round 40 is erased at 46. Tile 0's raw row of round 43 takes a double-bit
+    upset after the link receiver writes it, so the builder erases the new patch's split
+    round as it builds it, at about round 43, while the first patch still waits: the lost
+    mark must fall on the new patch and on tile 4, not on the first patch."""
+    scenario = Scenario(name, "A", seed)
+    first_end = 35
+    measure = first_end + 2
+    alloc = measure + 1
+    start = alloc + 2
+    end = start + 3
+    scenario.patch(0, 10, 5, "Z", measure, 0.003, measure_send=first_end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, 5, "Z", 70, 0.003, measure_send=60)
+    scenario.patch(4, 12, 3, "X", 71, 0.003, measure_send=61)
+
+    # Leave the first merge without a SPLIT, which would fill tile 0's command queue; the
+    # MEASURE closes it
+    scenario.command(first_end - 5 - MERGE_LEAD, OP_MERGE, tile_a=0, tile_b=1,
+                     basis=BASIS_VALUES["Z"], length=5, round=first_end - 5)
+    scenario.patch(0, alloc, 3, "Z", 72, 0.003, alloc_send=first_end - MERGE_LEAD + 2,
+                   measure_send=62)
+    scenario.merge(0, 4, start, 3, send=start - 6)
+    scenario.dropped.extend((1, r) for r in range(first_end + 1, first_end + 6))
+    upset_raw_word(scenario, 0, end, 0x6)
+    scenario.upset_erased.append((0, end))
+    scenario.faults.append((FAULT_LOG_UNCORRECTABLE, 0, end))
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [0, 1, 4], [0, 1, 4])
+    return scenario, run_rounds
+
+
+SCENARIOS["later_split_lost"] = lambda seed: later_split_lost_scenario("later_split_lost", seed)
+DEFAULT_SEEDS["later_split_lost"] = 221
+
+
+
+def kept_range_tail_scenario(name, seed):
+    """Tile 0 (d = 3) is merged with tile 1 from S = 30 to E = 33, read out at M = 37 and
+    allocated again at 38, and its new patch is merged with tile 4 from S = 40. Its packet of
+    M is dropped, so its final window 34..37, which holds E + 1, waits for the erasure of M at
+    43 and is aborted at its hard deadline of 5 rounds at 42, long after the merge's outcome
+    and fold. The frame unit finds the window in the merge's kept range and marks tile 1, while
+    tile 0's new patch, tile 4 and their merge stay trusted. Every other window decodes well
+    within the 5 rounds."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    start = 30
+    end = start + d
+    measure = end + 4
+    hard_deadline = 5
+    scenario.patch(0, 10, d, "Z", measure, 0.003, measure_send=end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, d, "Z", 70, 0.003, measure_send=60)
+    scenario.patch(4, 12, d, "X", 71, 0.003, measure_send=61)
+    scenario.patch(5, 13, 5, "X", 72, 0.003, measure_send=62)
+    scenario.merge(0, 1, start, d)
+    scenario.patch(0, measure + 1, d, "Z", 73, 0.003, alloc_send=end - MERGE_LEAD + 2,
+                   measure_send=63)
+
+    # Leave the new merge without a SPLIT, which would fill tile 0's command queue; the
+    # MEASURE closes it
+    scenario.command(measure + 3 - 6, OP_MERGE, tile_a=0, tile_b=4, basis=BASIS_VALUES["X"],
+                     length=d, round=measure + 3)
+    scenario.last_round = max(scenario.last_round, measure + 3 + d)
+    scenario.dropped.append((0, measure))
+
+    # Write the deadline without the model's hard deadline, which it cannot time; the scenario
+    # names the one window that misses it
+    scenario.csrs.append((1, CSR_DEADLINES, hard_deadline << HARD_DEADLINE_LSB))
+    scenario.window_aborts.append((0, end + 1, measure + hard_deadline))
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    # Read no frame of tile 1, whose mark lands between its windows only as the block times it
+    scenario.frames_and_fences(20, run_rounds - 6, 3, [0, 4, 5], [0, 1, 4, 5])
+    return scenario, run_rounds
+
+
+SCENARIOS["kept_range_tail"] = lambda seed: kept_range_tail_scenario("kept_range_tail", seed)
+DEFAULT_SEEDS["kept_range_tail"] = 222
+
+
+
+CSR_LINK_TIMING = 0x01C
+
+
+def park_backlog_scenario(name, seed):
+    """Tile 0 (d = 3) is merged with tile 1 from S = 20 to E = 23 and read out at M = 25, and
+    tile 1 never sends round 26, the last layer of its window 20..26 that commits E. With
+    REPLAY_DEADLINE at 48 rounds that round is erased only at 74, so the merge's seam window,
+    and with it tile 0's readout outcome at 25, waits until then. Meanwhile tile 0 runs ten
+    d = 3 patches from 27 to 79, each read out four rounds after its ALLOC, so 16 ALLOC and
+    readout events park behind that outcome, while tiles 2, 3, 6 and 7 run d = 13 patches
+    beside them. The default hard deadline follows REPLAY_DEADLINE + 2, so no window is
+    aborted."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    start = 20
+    end = start + d
+    measure = end + 2
+    replay_deadline = 48
+    scenario.csr(1, CSR_LINK_TIMING, 2 | 2 << 4 | replay_deadline << 8 | 2 << 16)
+    scenario.patch(0, 10, d, "Z", measure, 0.003, measure_send=end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, d, "Z", 100, 0.003, measure_send=90)
+    scenario.merge(0, 1, start, d)
+    scenario.dropped.append((1, end + 3))
+    for count, alloc in enumerate(range(measure + 2, measure + 52, 6)):
+        scenario.patch(0, alloc, d, "XZ"[count % 2], alloc + 4, 0.003, alloc_send=alloc - 6,
+                       measure_send=alloc - 2)
+    for tile in (2, 3, 6, 7):
+        scenario.patch(tile, 12 + tile % 4, 13, "ZX"[tile % 2], 96 + tile % 4, 0.001,
+                       measure_send=86)
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    # Read no frame of tile 0 while its patches wait behind the first one's outcome
+    scenario.frames_and_fences(20, run_rounds - 6, 4, [1, 2, 3, 6, 7], [0, 1, 2, 3, 6, 7])
+    return scenario, run_rounds
+
+
+SCENARIOS["park_backlog"] = lambda seed: park_backlog_scenario("park_backlog", seed)
+DEFAULT_SEEDS["park_backlog"] = 223
+
+
+def park_ring_abort_scenario(name, seed):
+    """The merge of park_backlog with REPLAY_DEADLINE at 60 rounds and HARD_DEADLINE at 255,
+    and tile 1's round 24 dropped instead, which its windows 20..26 and 24..29 hold. The seam
+    window of the merge waits for that round, erased only at 84, and is aborted at its ring
+    limit F + 63 - AHEAD_ROUNDS = 81, which completes the pending split untrusted, so tile 0's
+    readout outcome at 25 is formed untrusted then. Tile 1's window 20..26 holds raw slots
+    from round 19 on and is aborted when round 83 needs slot 19. Meanwhile tile 0 runs nine
+    d = 3 patches from 27 to 79, whose 18 ALLOC and readout events park behind that outcome,
+    while tiles 2, 3, 6 and 7 run d = 13 patches beside them."""
+    scenario = Scenario(name, "A", seed)
+    d = 3
+    start = 20
+    end = start + d
+    measure = end + 2
+    replay_deadline = 60
+    scenario.csr(1, CSR_LINK_TIMING, 2 | 2 << 4 | replay_deadline << 8 | 2 << 16)
+    scenario.csr(1, CSR_DEADLINES, 255 << HARD_DEADLINE_LSB)
+    scenario.patch(0, 10, d, "Z", measure, 0.003, measure_send=end - MERGE_LEAD + 1)
+    scenario.patch(1, 11, d, "Z", 100, 0.003, measure_send=90)
+    scenario.merge(0, 1, start, d)
+    scenario.dropped.append((1, end + 1))
+    for count, alloc in enumerate(range(measure + 2, measure + 52, 6)):
+        scenario.patch(0, alloc, d, "XZ"[count % 2], alloc + 4, 0.003, alloc_send=alloc - 6,
+                       measure_send=alloc - 2)
+    for tile in (2, 3, 6, 7):
+        scenario.patch(tile, 12 + tile % 4, 13, "ZX"[tile % 2], 96 + tile % 4, 0.001,
+                       measure_send=86)
+    ring_limit = start + 63 - 2
+    scenario.seam_aborts.append((0, start, start))
+    scenario.window_aborts.append((1, start, start - 1 + 64))
+    scenario.notes.append(f"the seam window of the merge is aborted at its ring limit "
+                          f"{ring_limit}")
+    scenario.check_faults = True
+    scenario.expect_hold = True
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+
+    # Read no frame of tile 0 while its patches wait behind the first one's outcome
+    scenario.frames_and_fences(20, run_rounds - 6, 4, [1, 2, 3, 6, 7], [0, 1, 2, 3, 6, 7])
+    return scenario, run_rounds
+
+
+SCENARIOS["park_ring_abort"] = lambda seed: park_ring_abort_scenario("park_ring_abort", seed)
+DEFAULT_SEEDS["park_ring_abort"] = 224
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1827,7 +2047,9 @@ def generate(name, folder, seed=None):
                      planted=scenario.planted, dropped=scenario.dropped,
                      deadline_pulses=scenario.deadline_pulses,
                      erased=scenario.corrupted_all + scenario.upset_erased,
-                     seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds)
+                     seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds,
+                     read_erased=scenario.upset_erased,
+                     window_aborts=scenario.window_aborts)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

@@ -477,10 +477,15 @@ class MergedRows:
         self.seam_word = np.zeros(total, dtype=np.uint64)
         self.merges = []
         self.seams = {}
-        tile = history.patch.tile
+        patch = history.patch
+        tile = patch.tile
         for seam in seams:
             merge = seam.merge
             if tile not in (merge.owner, merge.partner):
+                continue
+
+            # Skip the merges of the tile's other patches
+            if not patch.alloc_round <= merge.start <= patch.measure_round:
                 continue
             geometry = seam.geometry
             self.merges.append(geometry)
@@ -1172,11 +1177,22 @@ class SurgeryRun:
 
     seam_aborts lists seam windows (owner, S, first round) that are aborted for a cause other
     than a deadline, such as an uncorrectable seam store word.
+
+    read_erased lists the tile-rounds of dropped that arrive and are erased when the builder
+    reads their raw row, which is lost to an uncorrectable word. A split round among them marks
+    both frames when it is built rather than at its replay deadline.
+
+    window_aborts lists tile windows (tile, first round, round) that the scenario has aborted
+    at their hard deadline in that round, later than one round after their last layer, for
+    example because they wait for a dropped round.
     """
 
     def __init__(self, patches, merges, seed, planted=(), dropped=(), deadline_pulses=(),
-                 seam_aborts=(), rebuilds=()):
+                 seam_aborts=(), rebuilds=(), read_erased=(), window_aborts=()):
         self.patches = list(patches)
+        self.read_erased = set(read_erased)
+        self.window_aborts = {(tile, first): round_number
+                              for tile, first, round_number in window_aborts}
         self.rebuilds = list(rebuilds)
         self.rebuilt_readouts = set()
         self.rebuilt_erased = {}
@@ -1222,6 +1238,15 @@ class SurgeryRun:
             self.seam_records[merge.key] = decode_seam(context, aborted)
         self._alloc_events()
         self._frames()
+
+    def split_erasure_delay(self, merge):
+        """Rounds from E to the erasure of the owner's split round."""
+        return 0 if (merge.owner, merge.end) in self.read_erased else REPLAY_DEADLINE
+
+    def abort_round(self, tile, record):
+        """Round whose events come after the abort of a tile window."""
+        last = record.first_round + record.layers - 1
+        return self.window_aborts.get((tile, record.first_round), last)
 
     def pulsed(self, last_layer):
         return any(x <= last_layer + 1 < y for x, y in self.deadline_pulses)
@@ -1415,7 +1440,7 @@ class SurgeryRun:
         original = rows
         for start, layers, commit, final in windows:
             rows = rebuilt[1] if rebuilt is not None and start >= rebuilt[0] else original
-            if self.pulsed(start + layers - 1):
+            if self.pulsed(start + layers - 1) or (patch.tile, start) in self.window_aborts:
                 record = tile_record(rows, patch.tile, start, layers, commit, final)
                 record.aborted = True
                 records.append(record)
@@ -1477,7 +1502,7 @@ class SurgeryRun:
                     last = record.first_round + record.layers - 1
                     if (record.aborted and record.first_round <= merge.end + 1
                             and last >= merge.start - 1):
-                        rounds.append((last, key))
+                        rounds.append((self.abort_round(key[0], record), key))
 
             # Seam windows aborted, and the split round erased in the owner's stream
             for record in self.seam_records[merge.key]:
@@ -1485,7 +1510,7 @@ class SurgeryRun:
                     rounds.append((self.seam_deadline_layer[(merge.key, record.first_round)],
                                    None))
             if self.rows[keys[0]].erased(merge.end):
-                rounds.append((merge.end + REPLAY_DEADLINE, None))
+                rounds.append((merge.end + self.split_erasure_delay(merge), None))
             for key in keys:
                 taints[key] += [(r, source) for r, source in rounds if source != key]
         return {key: sorted(r for r, source in rounds) for key, rounds in taints.items()}
@@ -1549,10 +1574,10 @@ class SurgeryRun:
             first = result.seam_records[0]
             result.formed = self.seam_deadline_layer[(merge.key, first.first_round)]
 
-            # A seam window that holds an erased split round ends after the erasure at
-            # E + REPLAY_DEADLINE, which has marked both frames by then
+            # A seam window that holds an erased split round ends after the erasure, which
+            # has marked both frames by then
             if split_erased and first.last_round >= merge.end:
-                result.formed = max(result.formed, merge.end + REPLAY_DEADLINE)
+                result.formed = max(result.formed, merge.end + self.split_erasure_delay(merge))
             self.merge_results[merge.key] = result
 
         # Frame of each patch through every window, and the samples through S - 1
@@ -1596,6 +1621,16 @@ class SurgeryRun:
                 untrusted |= int(record.aborted)
                 z, x = self._folded(frame, folds, record.last_round)
                 states.append(FrameState(record.last_round, 1, untrusted, z, x))
+
+            # Take the marks that come before the readout outcome, which waits for the
+            # pending splits with E before M, after the final window
+            waits = [r.formed for r in in_patch if r.merge.end < patch.measure_round]
+            while pending and waits and pending[0] <= max(waits):
+                pending.pop(0)
+                if not untrusted:
+                    untrusted = 1
+                    previous = states[-1]
+                    states.append(FrameState(previous.through, 1, 1, previous.z, previous.x))
             self.frame_states[key] = states
 
             # Readout outcome after the final window
@@ -1632,7 +1667,7 @@ class SurgeryRun:
                     terms ^= sample[frame_bit]
                 tainted = [r for r in taints[key] if r <= result.formed]
                 aborts = [record for record in self.commits[key] if record.aborted
-                          and record.first_round + record.layers - 1 <= result.formed]
+                          and self.abort_round(tile, record) <= result.formed]
                 untrusted |= int(bool(tainted or aborts))
             result.facing = facing
             result.frame_terms = terms

@@ -18,7 +18,7 @@ from builder import build, raw_payload_words, unpack_readout, unpack_syndrome
 from circuit import CircuitCheck, framed_outcome
 from decoder import decode_tile
 from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
-from gen_top_vectors import merge_no_split_scenario
+from gen_top_vectors import later_split_lost_scenario, merge_no_split_scenario
 from noise import NoiseSample, sample
 from top_model import (ERR_BAD_BASIS, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_OPCODE,
                        ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED, ERR_NOT_MERGED,
@@ -584,7 +584,8 @@ class TopModelTest(unittest.TestCase):
         with self.assertRaisesRegex(ValueError, "not measured"):
             self.run_model(commands, noise, variant="A")
 
-    def merge_model(self, seam_aborts=(), dropped=()):
+    def merge_model(self, seam_aborts=(), dropped=(), erased=(), read_erased=(),
+                    window_aborts=()):
         """Tiles 0 and 1 at d = 5, noiseless, merged from S = 30 to E = 35."""
         commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=5, round=10)),
                     (0, Command(OP_ALLOC, id=2, tile_a=1, distance=5, round=10)),
@@ -593,7 +594,8 @@ class TopModelTest(unittest.TestCase):
                     (30, Command(OP_MEASURE, id=5, tile_a=0, round=60)),
                     (30, Command(OP_MEASURE, id=6, tile_a=1, round=60))]
         noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
-        return TopModel("A", 70, commands, noise, dropped=dropped, seam_aborts=seam_aborts)
+        return TopModel("A", 70, commands, noise, dropped=dropped, seam_aborts=seam_aborts,
+                        erased=erased, read_erased=read_erased, window_aborts=window_aborts)
 
     def test_seam_abort_on_request(self):
         model = self.merge_model(seam_aborts=[(0, 30, 30)])
@@ -614,6 +616,56 @@ class TopModelTest(unittest.TestCase):
         self.assertEqual(result.untrusted, 1)
         self.assertIn((7, 0, 35), model.faults())
         self.assertEqual(self.merge_model().surgery.merge_results[(0, 30)].untrusted, 0)
+
+    def test_split_round_lost_when_read(self):
+        # A raw row lost at its read erases E as it is built, so the frames are marked at E
+        run = self.merge_model(erased=[(0, 35)], read_erased=[(0, 35)]).surgery
+        self.assertTrue(run.merge_results[(0, 30)].split_erased)
+        self.assertEqual(run.taints[(0, 10)], [35])
+        self.assertEqual(run.taints[(1, 10)], [35])
+        replayed = self.merge_model(erased=[(0, 35)]).surgery
+        self.assertEqual(replayed.taints[(0, 10)], [35 + 6])
+
+
+    def test_command_lead(self):
+        # An ALLOC ten rounds ahead is past once AHEAD_ROUNDS = 15 raises the lead to 17
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=1, distance=3, round=20)),
+                    (5, Command(OP_MEASURE, id=2, tile_a=1, round=30)),
+                    (6, Command(OP_ALLOC, id=3, tile_a=0, distance=3, round=16)),
+                    (7, Command(OP_MEASURE, id=4, tile_a=0, round=30))]
+        noise = {(1, 20): (0.0, 1), (0, 16): (0.0, 2)}
+        model = TopModel("A", 40, commands, noise, cmd_lead=17)
+        self.assertEqual([sent.verdict for sent in model.sent],
+                         [ERR_NONE, ERR_NONE, ERR_PAST_ROUND, ERR_NOT_ALLOCATED])
+        model = TopModel("A", 40, commands, noise)
+        self.assertEqual([sent.verdict for sent in model.sent], [ERR_NONE] * 4)
+
+    def test_seam_abort_before_a_readout_soon_after_e(self):
+        # The readout at E + 2 waits for the pending split, whose aborted seam window marks
+        # the frame after the final window has ended
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=3, round=10)),
+                    (0, Command(OP_ALLOC, id=2, tile_a=1, distance=3, round=10)),
+                    (13, Command(OP_MERGE, id=3, tile_a=0, tile_b=1, length=3, round=20)),
+                    (17, Command(OP_MEASURE, id=4, tile_a=0, round=25)),
+                    (17, Command(OP_MEASURE, id=5, tile_a=1, round=40))]
+        noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2)}
+        for aborts, untrusted in (([(0, 20, 20)], 1), ((), 0)):
+            run = TopModel("A", 50, commands, noise, seam_aborts=aborts).surgery
+            self.assertEqual(run.readouts[(0, 10)].untrusted, untrusted)
+            self.assertEqual(run.readouts[(1, 10)].untrusted, untrusted)
+            self.assertEqual(run.frame_states[(0, 10)][-2].untrusted, untrusted)
+
+    def test_late_abort_after_the_outcome(self):
+        # Tile 0's window from E + 1 aborted at round 50 marks tile 1 then, after the outcome
+        model = self.merge_model(window_aborts=[(0, 36, 50)])
+        run = model.surgery
+        self.assertEqual(run.taints[(1, 10)], [50])
+        self.assertEqual(run.taints[(0, 10)], [])
+        self.assertEqual(run.merge_results[(0, 30)].untrusted, 0)
+        self.assertEqual(run.readouts[(1, 10)].untrusted, 1)
+        self.assertEqual(run.readouts[(0, 10)].untrusted, 1)
+        self.assertIn((1, 0, 36), model.faults())
+        self.assertEqual(model.aborted_windows(), 1)
 
 
 class MergeNoSplitTest(unittest.TestCase):
@@ -651,6 +703,43 @@ class MergeNoSplitTest(unittest.TestCase):
             self.assertEqual(readout.value, readout.truth)
 
 
+class LaterPatchMergeTest(unittest.TestCase):
+    """A tile whose two patches each merge, the later one with its split round lost."""
+
+    def run_model(self):
+        scenario, run_rounds = later_split_lost_scenario("later_split_lost", 221)
+        return TopModel(scenario.variant, run_rounds, scenario.ordered(), scenario.noise,
+                        seed=221, dropped=scenario.dropped, erased=scenario.upset_erased,
+                        read_erased=scenario.upset_erased).surgery
+
+    def test_rows_take_the_merges_of_their_own_patch(self):
+        commands = [(0, Command(OP_ALLOC, id=1, tile_a=0, distance=3, round=10)),
+                    (0, Command(OP_ALLOC, id=2, tile_a=1, distance=3, round=10)),
+                    (3, Command(OP_MERGE, id=3, tile_a=0, tile_b=1, length=3, round=20)),
+                    (10, Command(OP_MEASURE, id=4, tile_a=0, round=25)),
+                    (10, Command(OP_ALLOC, id=5, tile_a=0, distance=3, round=26)),
+                    (16, Command(OP_MERGE, id=6, tile_a=0, tile_b=1, length=3, round=30)),
+                    (24, Command(OP_MEASURE, id=7, tile_a=0, round=40)),
+                    (24, Command(OP_MEASURE, id=8, tile_a=1, round=41))]
+        noise = {(0, 10): (0.0, 1), (1, 10): (0.0, 2), (0, 26): (0.0, 3)}
+        run = TopModel("A", 50, commands, noise).surgery
+        self.assertEqual([g.merge.key for g in run.rows[(0, 10)].merges], [(0, 20)])
+        self.assertEqual([g.merge.key for g in run.rows[(0, 26)].merges], [(0, 30)])
+        self.assertEqual([g.merge.key for g in run.rows[(1, 10)].merges], [(0, 20), (0, 30)])
+        for result in run.merge_results.values():
+            self.assertEqual(result.value, result.truth)
+
+    def test_lost_split_round_marks_the_later_patch(self):
+        run = self.run_model()
+        self.assertEqual(run.taints[(0, 10)], [])
+        self.assertEqual(run.taints[(0, 38)], [43])
+        self.assertEqual(run.taints[(4, 12)], [43])
+        self.assertEqual(run.readouts[(0, 10)].untrusted, 0)
+        self.assertEqual(run.readouts[(0, 38)].untrusted, 1)
+        self.assertEqual(run.merge_results[(0, 30)].untrusted, 0)
+        self.assertEqual(run.merge_results[(0, 40)].untrusted, 1)
+
+
 class GeneratorTest(unittest.TestCase):
 
     def test_every_scenario(self):
@@ -678,7 +767,8 @@ class GeneratorTest(unittest.TestCase):
                 "rebuild_pair_readout", "seam_pair", "seam_pair_owner", "rebuild_alloc_pair",
                 "rebuild_alloc_erased", "seam_tie_d3", "park_end",
                 "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
-                "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b") + tuple(
+                "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b", "split_erased_pair", "later_split_lost",
+                "kept_range_tail", "park_backlog", "park_ring_abort") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

@@ -626,7 +626,12 @@ class TopModel:
     without erased rounds, planted errors or deadline pulses model. seam_aborts lists seam
     windows (owner, S, first round) aborted for an uncorrectable seam store word. rebuilds
     lists surgery.Rebuild entries: tile windows restarted for an uncorrectable detector-ring
-    word whose rebuild meets a raw word lost, and which it still completes.
+    word whose rebuild meets a raw word lost, and which it still completes. read_erased lists
+    the tile-rounds of erased whose raw row is lost when the builder reads it, so the round is
+    erased as it is built rather than at its replay deadline. window_aborts lists tile windows
+    (tile, first round, round) aborted at their hard deadline in that round, which the
+    scenario arranges, while every other window commits. cmd_lead is the command lead in
+    rounds that the block applies, which is at least AHEAD_ROUNDS + 2.
     """
 
     # Hard deadline above the largest default, 2 d at d = 13
@@ -638,8 +643,10 @@ class TopModel:
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
                  planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
-                 rebuilds=()):
+                 rebuilds=(), read_erased=(), window_aborts=(), cmd_lead=CMD_LEAD):
         self.seed = seed
+        self.read_erased = tuple(read_erased)
+        self.window_aborts = tuple(window_aborts)
         self.rebuilds = tuple(rebuilds)
         self.seam_aborts = tuple(seam_aborts)
         self.planted = tuple(planted)
@@ -655,7 +662,7 @@ class TopModel:
         self.hard_deadline = hard_deadline
         self.variant = variant
         self.run_rounds = run_rounds
-        self.checker = CommandChecker(surgery_en=(variant == "A"))
+        self.checker = CommandChecker(surgery_en=(variant == "A"), cmd_lead=cmd_lead)
         self.noise = dict(noise)
         self.sent = []
         self.intervals = [[] for _ in range(NUM_TILES)]
@@ -755,7 +762,7 @@ class TopModel:
         self.surgery = None
         erasure = {key: value[2] for key, value in self.noise.items() if len(value) > 2}
         if (self.merges or self.dropped or self.erased or self.planted or self.deadline_pulses
-                or self.rebuilds):
+                or self.rebuilds or self.window_aborts):
             if self.hard_deadline == 1:
                 raise NotImplementedError("merges with every window aborted are not modelled")
             if any(erasure.values()):
@@ -763,7 +770,7 @@ class TopModel:
             self.surgery = SurgeryRun(
                 self.patches, self.merges, self.seed, self.planted,
                 self.dropped + self.erased, self.deadline_pulses, self.seam_aborts,
-                self.rebuilds)
+                self.rebuilds, self.read_erased, self.window_aborts)
             self.patch_results = [SurgeryPatchResult(patch, self.surgery)
                                   for patch in self.patches]
         else:

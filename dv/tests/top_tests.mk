@@ -21,10 +21,12 @@ TOP_BLOCKER_SCENARIOS := wait_others late_unstarted seam_soft rebuild_header reb
   rebuild_alloc_pair rebuild_alloc_erased
 TOP_QUEUE_SCENARIOS := replay_full_a queue_double_a restart_all_a restart_all_b eight_static_b \
   rebuild_lanes_a rebuild_lanes_b
+TOP_FRAME_SCENARIOS := split_erased_pair later_split_lost kept_range_tail \
+  park_backlog park_ring_abort
 TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d3 mixed_short \
   realloc slots frame_exact alloc_behind_wait park_end aborts $(TOP_MERGE_SCENARIOS) backlog $(TOP_RECOVERY_SCENARIOS) \
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
-  $(TOP_BLOCKER_SCENARIOS) $(TOP_QUEUE_SCENARIOS) recovery_a recovery_b
+  $(TOP_BLOCKER_SCENARIOS) $(TOP_QUEUE_SCENARIOS) $(TOP_FRAME_SCENARIOS) recovery_a recovery_b
 
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
@@ -344,6 +346,40 @@ TOP_QUEUE_TESTS := top_replay_full_a top_queue_double_a top_restart_all_a top_re
 $(foreach t,$(filter-out %_b,$(TOP_QUEUE_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
 $(foreach t,$(filter %_b,$(TOP_QUEUE_TESTS)),$(eval $(t)_VL_BUILD := top_static_b))
 
+# Frame unit paths. Merges of tiles 0 and 1 and of tiles 2 and 3 split at E = 35 with both
+# owners' packets of E dropped, and tile 5's rounds from A = 33 to its merge start at 36
+# dropped: two FAULT_SPLIT_ERASED records and FAULT_ALLOC_ERASED reach the fault register at
+# round 41, and every other window commits
+$(eval $(call top_test,top_split_erased_pair,1,$(call top_vec,split_erased_pair),,1))
+
+# Tile 0 read out at M = 37 and allocated again at 38, its first patch's outcome held until
+# round 46 by tile 1's dropped rounds 36 to 40, which its seam window of the merge to E = 35
+# needs. The new patch's split round E = 43 with tile 4 is lost to a double-bit upset of its
+# raw row: the mark waits for the new patch, and the first readout outcome stays trusted
+$(eval $(call top_test,top_later_split_lost,1,$(call top_vec,later_split_lost),,1))
+
+# Tile 0 merged with tile 1 to E = 33, read out at M = 37 with packet M dropped and allocated
+# again at 38, its new patch merged with tile 4 from 40. HARD_DEADLINE is 5 rounds, so the
+# final window 34..37, which holds E + 1, is aborted at 42 while it waits for M, after the
+# merge's record has retired: tile 1 is marked from the kept range, and tile 0's new patch,
+# tile 4 and their merge stay trusted
+$(eval $(call top_test,top_kept_range_tail,1,$(call top_vec,kept_range_tail),,1))
+
+# Tile 0's readout outcome at 25 held until round 74 by its merge's seam window, which waits
+# for tile 1's round 26, dropped with REPLAY_DEADLINE at 48 rounds, while tile 0 runs ten
+# d = 3 patches behind it: 16 ALLOC and readout events park, and tiles 2, 3, 6 and 7 run
+# d = 13 patches beside them
+$(eval $(call top_test,top_park_backlog,1,$(call top_vec,park_backlog),,1))
+
+# The same with REPLAY_DEADLINE at 60 rounds, HARD_DEADLINE at 255 and tile 1's round 24
+# dropped: the seam window is aborted at its ring limit, round 81, and tile 1's window 20..26
+# when round 83 reuses its slot, so tile 0's first readout outcome is untrusted, while the 18
+# events of its nine later patches park behind it
+$(eval $(call top_test,top_park_ring_abort,1,$(call top_vec,park_ring_abort),,1))
+TOP_FRAME_TESTS := top_split_erased_pair top_later_split_lost top_kept_range_tail \
+  top_park_backlog top_park_ring_abort
+$(foreach t,$(TOP_FRAME_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 # Recovery target of the requirements, 2,000 rounds, only when a goal names it
 ifneq ($(filter %top_recovery,$(MAKECMDGOALS)),)
 $(eval $(call top_test,top_recovery_a,1,$(call top_vec,recovery_a),+corrupt_permille=10 +upset_rate=200,1))
@@ -377,10 +413,10 @@ $(foreach t,$(TOP_VL_SHARED),$(eval $(t)_VL_BUILD := top_static_a))
 TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_random_init \
   top_mutant top_slots top_frame_exact top_realloc top_alloc_behind_wait top_park_end top_aborts \
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
-  $(TOP_BLOCKER_TESTS) $(TOP_QUEUE_TESTS)
+  $(TOP_BLOCKER_TESTS) $(TOP_QUEUE_TESTS) $(TOP_FRAME_TESTS)
 
 # Tests that fail for a reason in the known issues; they stay out of the test gate
-TOP_KNOWN_FAILING :=
+TOP_KNOWN_FAILING := top_park_ring_abort
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
