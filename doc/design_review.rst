@@ -490,3 +490,97 @@ fault (``test_seam_replay``).
        owner's word 15.
      - ``test_seam_replay`` in the model; ``decoder_merge``;
        ``top_seam_tie_d3``
+
+Review of a scheduler redesign
+------------------------------
+
+A redesign of the tile scheduler's deadline tracking was reviewed before its
+RTL was written, by a reviewer outside the design who read the
+specifications, the architecture and the scheduler RTL and counted the timing
+by hand. It replaced the 32 deadline compares of each tile with one late and
+one hard tracker per distance class, each holding the oldest window of its
+class that had not yet crossed its threshold, and the 32-window commit region
+lookup with a 64-round commit map. The review found the ordering argument
+sound for single-round steps and the following cases, D11 during the
+revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 15 25
+
+   * - id
+     - failing case
+     - severity
+     - outcome
+   * - D1
+     - At d = 3, two late windows (L = 103 and 106) wait behind a stalled
+       decoder, and HARD_DEADLINE is lowered to 2 so that both pass it at one
+       boundary. A tracker that walks them finds the second about three
+       cycles later, so hold falls late and that window can be dispatched
+       before its hard flag is set.
+     - deadline violation
+     - Fixed in the revision (newest late window per class, direct compare
+       of the head and the window behind it).
+   * - D2
+     - At a ROUND_PERIOD of 2, two windows of one class can cross one
+       boundary apart, faster than a shared fetch port steps.
+     - deadline violation
+     - Fixed in the revision (one read mux per tracker).
+   * - D3
+     - The planned assertions fail during a walk, and the proof had one
+       distance class and two slots.
+     - check gap
+     - Tracker module with its own checker and a proof with two classes and
+       four slots, bounded to 9 cycles.
+   * - D4
+     - The per-window compare never counts a window late whose hard deadline
+       passed first; the design did not say so.
+     - counter change
+     - Fixed in the revision.
+   * - D5
+     - Handovers between the queue and a tracker were undefined.
+     - deadline violation
+     - Defined in the revision.
+   * - D6
+     - A window that is not planned yet, behind an undecided window of its
+       patch, is not checked and can pass its deadlines untracked. This holds
+       for the released scheduler too.
+     - deadline violation
+     - Listed in the known issues.
+   * - D7
+     - One cycle held the compare, the flag, the next-link mux and the port
+       request, and the frontiers fan out to eight tiles.
+     - timing
+     - Revised; measured below.
+   * - D8
+     - After a jump of the current round, late counts can lag by about 100
+       cycles.
+     - specification gap
+     - Bound stated in the revision.
+   * - D9
+     - The commit map needs the merge distance, a valid bit, a not-found
+       answer and a frontier reset value that does not read as due.
+     - specification gap
+     - Taken into the revision.
+   * - D10
+     - The staged span rule holds the planned window's compare for three
+       cycles after each change.
+     - minor
+     - Stated; the stages were not built.
+   * - D11
+     - One step of the current round passes both deadlines of one window and
+       the soft deadline of the next window of its class; hold rises one
+       cycle late per such window.
+     - hold timing
+     - Not fixed in the revision.
+
+The revised design was built on a branch and passed the scheduler's
+top-level tests in the simulator and three in Verilator, its commit proof and
+a tracker proof bounded to 9 cycles. Synthesized alone with the settings of
+``make synth``, the window scheduler grew from 16,242 to 24,483 um2 in
+variant B and from 23,788 to 33,316 um2 in A, because each of the 12 trackers
+of a tile reads its window through its own 32-to-1 mux, and its worst slack
+went from -74 to -107 ps (B) and from -92 to -111 ps (A). It met neither aim
+of the redesign and carried D11, so it was not merged. This release keeps the
+per-window deadline compares. A tracker that compares low-order offsets
+instead of 24-bit rounds was not tried.
