@@ -576,8 +576,9 @@ revision.
 
 The revised design was built on a branch and passed the scheduler's
 top-level tests in the simulator and three in Verilator, its commit proof and
-a tracker proof bounded to 9 cycles. Synthesized alone with the settings of
-``make synth``, the window scheduler grew from 16,242 to 24,483 um2 in
+a tracker proof bounded to 9 cycles. Synthesized alone by a scratch script
+with the libraries, constraints and clock of ``make synth`` (not a make
+target of the repository), the window scheduler grew from 16,242 to 24,483 um2 in
 variant B and from 23,788 to 33,316 um2 in A, because each of the 12 trackers
 of a tile reads its window through its own 32-to-1 mux, and its worst slack
 went from -74 to -107 ps (B) and from -92 to -111 ps (A). It met neither aim
