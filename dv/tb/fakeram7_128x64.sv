@@ -9,32 +9,16 @@ module fakeram7_128x64 (
     output logic [63:0] rd_out
 );
 
-  localparam int unsigned Depth = 128;
-  localparam int unsigned Width = 64;
-
-  logic [Width-1:0] mem[Depth];
-
-  // Write a whole word; the macro has no write mask
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-  end
-
-  // Output is valid only in the cycle after a read, so a caller that relies on held data fails
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
-
-  // Port controls are known
-  a_enable_known :
-  assert property (@(posedge clk) !$isunknown(ce_in));
-
-  a_access_known :
-  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
+  psc_tb_sram_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
