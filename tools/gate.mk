@@ -11,7 +11,8 @@ ASAP7_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS := asap7sc7p5t_AO_RVT_TT_201020 asap7sc7p5t_INVBUF_RVT_TT_201020 \
   asap7sc7p5t_OA_RVT_TT_201020 asap7sc7p5t_SEQ_RVT_TT_220101 asap7sc7p5t_SIMPLE_RVT_TT_201020
 GATE_CELL_FILES = $(foreach m,$(ASAP7_CELL_MODELS),$(ASAP7_CELL_MODEL_DIR)/$(m).v)
-GATE_MACRO_FILES := dv/tb/fakeram7_2048x39.sv dv/tb/fakeram7_256x32.sv
+GATE_MACRO_FILES := dv/tb/psc_tb_sram_model.sv dv/tb/fakeram7_2048x39.sv dv/tb/fakeram7_256x32.sv \
+  dv/tb/fakeram7_128x64.sv
 
 # Netlist of each variant: make synth writes it, or GATE_NETLIST_A and _B name one made elsewhere
 GATE_NETLIST_A ?= $(SYNTH_BUILD)/A/psc_top.v

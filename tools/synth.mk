@@ -31,7 +31,7 @@ $(SYNTH_BUILD)/lib/%.lib:
 # Synthesize one variant, then check its log and reports and print the summary
 # $(1): variant, $(2): SURGERY_EN
 define synth_rules
-$(SYNTH_BUILD)/$(1)/summary.txt: $(RTL_FILES) $(SYNTH_SDC) $(SYNTH_SETTINGS) tools/psc_synth.tcl \
+$(SYNTH_BUILD)/$(1)/summary.txt: $(RTL_FILES) $(SYNTH_SDC) $(SYNTH_SETTINGS) tools/psc_synth.tcl tools/psc_file_list.tcl \
   tools/synth_report.py $(SYNTH_LIBS)
 	@command -v $(GATESYN) > /dev/null || { echo "$(GATESYN) not found on PATH: synthesis cannot run"; exit 1; }
 	@rm -rf $(SYNTH_BUILD)/$(1)
@@ -55,7 +55,7 @@ SYNTH_UNIT ?= psc_tile_decoder
 SYNTH_UNIT_SDC ?= syn/psc_unit.sdc
 SYNTH_UNIT_STAMP = $(SYNTH_BUILD)/unit/$(SYNTH_UNIT)/summary.txt
 
-$(SYNTH_UNIT_STAMP): $(RTL_FILES) $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) tools/psc_synth_unit.tcl \
+$(SYNTH_UNIT_STAMP): $(RTL_FILES) $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) tools/psc_synth_unit.tcl tools/psc_file_list.tcl \
   tools/synth_report.py $(SYNTH_LIBS)
 	@command -v $(GATESYN) > /dev/null || { echo "$(GATESYN) not found on PATH: synthesis cannot run"; exit 1; }
 	@rm -rf $(dir $@)
