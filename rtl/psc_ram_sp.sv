@@ -78,14 +78,16 @@ module psc_ram_sp #(
       );
     end
 `endif
-  end else if (UseSmall) begin : g_small
+  end else if (UseSmall || UseWide) begin : g_padded
 `ifdef PSC_ASAP7_MACROS
-    localparam int unsigned SmallAddrW = $clog2(SmallDepth);
+    localparam int unsigned MacroDepth = UseSmall ? SmallDepth : WideDepth;
+    localparam int unsigned MacroWidth = UseSmall ? SmallWidth : WideWidth;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
 
     // A smaller array leaves the upper words and bits of the macro unused
-    logic [SmallAddrW-1:0] macro_addr;
-    logic [SmallWidth-1:0] macro_wdata;
-    logic [SmallWidth-1:0] macro_rdata;
+    logic [MacroAddrW-1:0] macro_addr;
+    logic [MacroWidth-1:0] macro_wdata;
+    logic [MacroWidth-1:0] macro_rdata;
 
     always_comb begin
       macro_addr = '0;
@@ -94,52 +96,31 @@ module psc_ram_sp #(
       macro_wdata[WIDTH-1:0] = wdata_i;
     end
 
-    fakeram7_256x32 u_macro (
-        .clk    (clk_i),
-        .ce_in  (req_i),
-        .we_in  (we_i),
-        .addr_in(macro_addr),
-        .wd_in  (macro_wdata),
-        .rd_out (macro_rdata)
-    );
+    if (UseSmall) begin : g_small
+      fakeram7_256x32 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else begin : g_wide
+      fakeram7_128x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end
 
     assign rdata_o = macro_rdata[WIDTH-1:0];
 
-    if (WIDTH < SmallWidth) begin : g_unused
+    if (WIDTH < MacroWidth) begin : g_unused
       logic unused_rdata;
-      assign unused_rdata = ^macro_rdata[SmallWidth-1:WIDTH];
-    end
-`endif
-  end else if (UseWide) begin : g_wide
-`ifdef PSC_ASAP7_MACROS
-    localparam int unsigned WideAddrW = $clog2(WideDepth);
-
-    // A smaller array leaves the upper words and bits of the macro unused
-    logic [WideAddrW-1:0] macro_addr;
-    logic [WideWidth-1:0] macro_wdata;
-    logic [WideWidth-1:0] macro_rdata;
-
-    always_comb begin
-      macro_addr = '0;
-      macro_addr[AddrW-1:0] = addr_i;
-      macro_wdata = '0;
-      macro_wdata[WIDTH-1:0] = wdata_i;
-    end
-
-    fakeram7_128x64 u_macro (
-        .clk    (clk_i),
-        .ce_in  (req_i),
-        .we_in  (we_i),
-        .addr_in(macro_addr),
-        .wd_in  (macro_wdata),
-        .rd_out (macro_rdata)
-    );
-
-    assign rdata_o = macro_rdata[WIDTH-1:0];
-
-    if (WIDTH < WideWidth) begin : g_unused
-      logic unused_rdata;
-      assign unused_rdata = ^macro_rdata[WideWidth-1:WIDTH];
+      assign unused_rdata = ^macro_rdata[MacroWidth-1:WIDTH];
     end
 `endif
   end else begin : g_model
