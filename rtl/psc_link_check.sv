@@ -105,15 +105,16 @@ module psc_link_check
   } header_t;
 
   typedef struct packed {
-    tile_t             tile;
-    logic [SLOT_W-1:0] slot;
-    round_t            round;
-    round_t            next_round;
-    logic              header_ok;
-    logic              live_ok;
-    logic              window_ok;
-    logic              past_deadline;
-    logic              replay;
+    tile_t                tile;
+    logic [NUM_TILES-1:0] tile_select;
+    logic [SLOT_W-1:0]    slot;
+    round_t               round;
+    round_t               next_round;
+    logic                 header_ok;
+    logic                 live_ok;
+    logic                 window_ok;
+    logic                 past_deadline;
+    logic                 replay;
   } candidate_t;
 
   // Slot and release point of the header in the check
@@ -248,6 +249,8 @@ module psc_link_check
     end
     candidate_kind_ok = (header_q.kind == PKT_READOUT) == readout_round;
     candidate_d.tile = header_q.tile;
+    candidate_d.tile_select = '0;
+    candidate_d.tile_select[header_q.tile] = 1'b1;
     candidate_d.slot = header_q.round[SLOT_W-1:0];
     candidate_d.round = header_q.round;
     candidate_d.next_round = header_q.round + ROUND_W'(1);
@@ -300,21 +303,39 @@ module psc_link_check
 
   // Sample the slot and the release point of one cycle, with the writes at its edge. Both the
   // waiting header and the header in the check are looked up, and the load picks one of them
-  // last, which keeps the load off the selects of the wide slot and release muxes.
+  // last, which keeps the load off the selects of the wide slot and release muxes. The tile
+  // muxes take a one-hot select registered with the header, which keeps the tile decode out of
+  // the path ahead of the release subtraction.
   always_comb begin
     for (int source = 0; source < 2; source++) begin
       tile_t tile;
+      logic [NUM_TILES-1:0] tile_select;
       logic [SLOT_W-1:0] slot;
+      round_t release_point;
+      logic slot_held;
+      logic slot_erased;
       round_t ahead_of_release;
       logic unreserve_hit;
       tile = (source == 0) ? check_q.tile : candidate_q.tile;
+      tile_select = (source == 0) ? check_q.tile_select : candidate_q.tile_select;
       slot = (source == 0) ? check_q.slot : candidate_q.slot;
-      ahead_of_release = round_diff((source == 0) ? check_q.round : candidate_q.round,
-                                    replay_check_released_i[tile]);
+
+      // Select the tile's release point and slot state
+      release_point = '0;
+      slot_held = 1'b0;
+      slot_erased = 1'b0;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        release_point = release_point | (replay_check_released_i[t] & {ROUND_W{tile_select[t]}});
+        slot_held = slot_held || (tile_select[t] && replay_check_held_i[t][slot]);
+        slot_erased = slot_erased || (tile_select[t] &&
+            (replay_check_erased_i[t][slot] || replay_check_erasing_i[t][slot]));
+      end
+
+      ahead_of_release =
+          round_diff((source == 0) ? check_q.round : candidate_q.round, release_point);
       unreserve_hit = verdict_unreserve && (checked_q.tile == tile) && (checked_q.slot == slot);
-      snap_source[source].held = replay_check_held_i[tile][slot] && !unreserve_hit;
-      snap_source[source].erased = replay_check_erased_i[tile][slot] ||
-          replay_check_erasing_i[tile][slot] || (unreserve_hit && checked_past_deadline);
+      snap_source[source].held = slot_held && !unreserve_hit;
+      snap_source[source].erased = slot_erased || (unreserve_hit && checked_past_deadline);
       snap_source[source].released = (ahead_of_release == '0) || ahead_of_release[ROUND_W-1];
       snap_source[source].blocked = !snap_source[source].released &&
           (ahead_of_release > round_t'(RING_SLOTS));
