@@ -112,13 +112,13 @@ module psc_seam_store
   access_t access_s0;
   logic [AddrW-1:0] cross_addr_s0;
   logic [WORD_W-1:0] write_data_s0;
-  code_word_t write_code_s0;
 
   // Pipeline
   access_t access_s1_q;
   access_t read_s2_q;
   access_t read_s3_q;
-  code_word_t access_code_s1_q;
+  logic [WORD_W-1:0] access_data_s1_q;
+  code_word_t access_code_s1;
   code_word_t ram_rdata_s2;
   code_word_t code_s3_q;
   logic [SEAM_DEFECT_W-1:0] defects_s1_q;
@@ -432,11 +432,6 @@ module psc_seam_store
     end
   end
 
-  psc_secded_enc u_encoder (
-      .data_i(write_data_s0),
-      .code_o(write_code_s0)
-  );
-
   //------------------------------------------------------------------------------------------
   // RAM and read pipeline
   //------------------------------------------------------------------------------------------
@@ -468,7 +463,7 @@ module psc_seam_store
 
   always_ff @(posedge clk_i) begin
     if (any_grant_s0 && (access_s0.kind == KIND_WRITE)) begin
-      access_code_s1_q <= write_code_s0;
+      access_data_s1_q <= write_data_s0;
     end
     if (cross_any_s0) begin
       defects_s1_q <= dec_store_xor_i[cross_select_s0].defects;
@@ -481,6 +476,12 @@ module psc_seam_store
     end
   end
 
+  // Encode the write data in the RAM cycle, behind the access register
+  psc_secded_enc u_encoder (
+      .data_i(access_data_s1_q),
+      .code_o(access_code_s1)
+  );
+
   // Take a whole 2,048-word macro: the platform has no 256 x 39 shape, and 256 words of
   // flops are past the synthesis limit for one array. The upper 1,792 words stay unused.
   psc_ram_sp #(
@@ -491,7 +492,7 @@ module psc_seam_store
       .req_i  (access_s1_q.valid),
       .we_i   (access_s1_q.kind == KIND_WRITE),
       .addr_i ({{(BANK_ADDR_W - SEAM_STORE_ADDR_W) {1'b0}}, access_s1_q.addr}),
-      .wdata_i(access_code_s1_q),
+      .wdata_i(access_code_s1),
       .rdata_o(ram_rdata_s2)
   );
 

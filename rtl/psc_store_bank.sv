@@ -93,13 +93,13 @@ module psc_store_bank
   logic functional_busy_s0;
   logic functional_write_s0;
   logic [BANK_ADDR_W-1:0] functional_addr_s0;
-  logic write_s0;
+  logic write_load_s0;
   access_t access_s0;
   logic [WORD_W-1:0] write_data_s0;
-  code_word_t write_code_s0;
 
   access_t access_s1_q;
-  code_word_t access_code_s1_q;
+  logic [WORD_W-1:0] access_data_s1_q;
+  code_word_t access_code_s1;
   code_word_t ram_rdata_s2;
   read_t read_s2_q;
   read_t read_s3_q;
@@ -204,24 +204,23 @@ module psc_store_bank
     end
   end
 
-  // Select and encode the write data
+  // Select the write data by the requests rather than the grants
+  // A builder request settles late in stage 0, so it selects and loads the data ahead of the
+  // arbitration. Data loaded for a read or by a request that is not granted is never written.
   always_comb begin
-    write_data_s0 = '0;
-    if (link_grant_s0) begin
+    if (!init_done_i) begin
+      write_data_s0 = '0;
+    end else if (link_store_write_valid_i) begin
       write_data_s0 = link_store_write_data_i;
-    end else if (build_grant_s0) begin
+    end else if (build_store_req_valid_i) begin
       write_data_s0 = build_store_req_wdata_i;
-    end else if (write_back_grant_s0) begin
+    end else begin
       write_data_s0 = queue_data_q[queue_head_q];
     end
   end
 
-  psc_secded_enc u_encoder (
-      .data_i(write_data_s0),
-      .code_o(write_code_s0)
-  );
-
-  assign write_s0 = any_grant_s0 && access_s0.write;
+  assign write_load_s0 = !init_done_i || link_store_write_valid_i || build_store_req_valid_i
+      || write_back_waiting;
 
   // Find scrub reads that a functional write overtakes
   // Such a write reaches the RAM after the scrub read, so the corrected old word is stale.
@@ -254,10 +253,16 @@ module psc_store_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_s0) begin
-      access_code_s1_q <= write_code_s0;
+    if (write_load_s0) begin
+      access_data_s1_q <= write_data_s0;
     end
   end
+
+  // Encode the write data in the RAM cycle, behind the access register
+  psc_secded_enc u_encoder (
+      .data_i(access_data_s1_q),
+      .code_o(access_code_s1)
+  );
 
   psc_ram_sp #(
       .DEPTH(BANK_WORDS),
@@ -267,7 +272,7 @@ module psc_store_bank
       .req_i  (access_s1_q.valid),
       .we_i   (access_s1_q.write),
       .addr_i (access_s1_q.addr),
-      .wdata_i(access_code_s1_q),
+      .wdata_i(access_code_s1),
       .rdata_o(ram_rdata_s2)
   );
 

@@ -490,7 +490,7 @@ bind psc_store_bank psc_win_store_checker #(
     .access_valid_s1(access_s1_q.valid),
     .access_write_s1(access_s1_q.write),
     .access_addr_s1(access_s1_q.addr),
-    .access_code_s1(access_code_s1_q),
+    .access_code_s1(access_code_s1),
     .queue_count_q(queue_count_q),
     .queue_push(queue_push),
     .queue_pop(queue_pop)
