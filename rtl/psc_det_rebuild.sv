@@ -150,6 +150,8 @@ module psc_det_rebuild
   logic form_start;
   logic form_row;
   logic prior_take;
+  logic layout_unknown;
+  logic layout_stop;
   logic finish;
   logic drained;
   logic [ROW_WORDS-1:1][WORD_W-1:0] det_word;
@@ -236,7 +238,10 @@ module psc_det_rebuild
   assign form_start = (state_q == REBUILD_IDLE) && sched_build_rebuild_valid_i;
 
   // End a stopped rebuild once its reads are back and its events and record have gone
-  assign stop_start = write_blocked || ((state_q == REBUILD_FORM) && slot_reused);
+  // A lost header pair whose layout does not follow from the rounds around it stops the rebuild
+  // as well, so that the window is aborted rather than decoded with a guessed layout.
+  assign layout_stop = (state_q == REBUILD_FORM) && layout_unknown;
+  assign stop_start = write_blocked || ((state_q == REBUILD_FORM) && slot_reused) || layout_stop;
   assign stopped = (state_q == REBUILD_STOP) && !req_valid_q && (owner_q == '0) && send_idle;
   assign finish = stopped || drained;
 
@@ -553,6 +558,7 @@ module psc_det_rebuild
       .form_rebuild_prior_take_o   (prior_take),
       .form_rebuild_drained_o      (drained),
       .form_rebuild_send_idle_o    (send_idle),
+      .form_rebuild_no_layout_o    (layout_unknown),
       .form_rebuild_det_word_o     (det_word),
       .form_rebuild_summary_o      (summary),
       .form_rebuild_tag_o          (tag_out),

@@ -42,6 +42,7 @@ module psc_det_rebuild_form
     output logic form_rebuild_prior_take_o,
     output logic form_rebuild_drained_o,
     output logic form_rebuild_send_idle_o,
+    output logic form_rebuild_no_layout_o,
 
     // Words to write
     output logic       [               ROW_WORDS-1:1][WORD_W-1:0] form_rebuild_det_word_o,
@@ -70,6 +71,7 @@ module psc_det_rebuild_form
   // Form
   logic newly_erased;
   logic header_lost;
+  logic layout_unknown;
   logic form_stall;
   logic form_row;
   logic prior_take;
@@ -141,7 +143,7 @@ module psc_det_rebuild_form
   assign form_stall = (newly_erased && fault_valid_q) || send_alloc_q || send_own_q;
   assign prior_take = rebuild_form_ready_i && rebuild_form_prior_i
       && !(rebuild_form_payload_bad_i && fault_valid_q);
-  assign form_row = rebuild_form_ready_i && !rebuild_form_prior_i && !form_stall;
+  assign form_row = rebuild_form_ready_i && !rebuild_form_prior_i && !form_stall && !layout_unknown;
   assign drained = rebuild_form_drain_i && !send_busy && !(alloc_open_q && alloc_moved_q);
 
   // Derive the tag of a round whose two headers are lost from the rounds around it
@@ -150,15 +152,36 @@ module psc_det_rebuild_form
   logic prev_merged;
   logic next_merged;
   logic next_other;
+  logic prev_known_q;
+  logic layout_known;
 
   assign prev_merged = prev_tag_q.seam_phase inside {SEAM_FIRST, SEAM_MERGED};
   assign next_merged = rebuild_form_next_tag_i.seam_phase inside {SEAM_MERGED, SEAM_SPLIT};
   assign next_other  = rebuild_form_next_tag_i.absent[1] || rebuild_form_next_tag_i.bottom[1];
 
-  // Only the seam fields and the other type's flags of the round after are read
+  // Only the seam fields, the READOUT flag and the other type's flags of the round after are read
   logic unused_next;
-  assign unused_next = ^{rebuild_form_next_tag_i.reserved, rebuild_form_next_tag_i.readout,
-                         rebuild_form_next_tag_i.top, rebuild_form_next_tag_i.erased};
+  assign unused_next = ^{rebuild_form_next_tag_i.reserved, rebuild_form_next_tag_i.top,
+                         rebuild_form_next_tag_i.erased};
+
+  // Derive a lost tag only where the rounds around it fix the layout
+  // The round before must have a read header and no absent graph, because the lane masks a TOP
+  // flag on an absent graph. The round after must have a read header and must not be M, whose
+  // round before carries a TOP flag. A round that a TOP flag announces as M needs no round
+  // after, unless a merge is open on either side of it. Any other lost pair fails the rebuild.
+  always_comb begin
+    if (rebuild_form_starting_i) begin
+      layout_known = rebuild_form_next_known_i && !rebuild_form_next_tag_i.readout;
+    end else if (prev_tag_q.top != '0) begin
+      layout_known = !prev_merged && !(rebuild_form_next_known_i && next_merged);
+    end else begin
+      layout_known = rebuild_form_next_known_i && !rebuild_form_next_tag_i.readout;
+    end
+    layout_known = layout_known
+        && (rebuild_form_starting_i || (prev_known_q && (prev_tag_q.absent == '0)));
+  end
+
+  assign layout_unknown = header_lost && !layout_known && !rebuild_form_prior_i;
 
   always_comb begin
     tag_lost = prev_tag_q;
@@ -210,6 +233,17 @@ module psc_det_rebuild_form
       prev_tag_q <= header_lost ? layer_tag_t'('0) : rebuild_form_tag_i;
     end else if (form_row) begin
       prev_tag_q <= tag;
+    end
+  end
+
+  // Mark the tag of the round before as read from a header
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_known_q <= 1'b0;
+    end else if (rebuild_form_start_i) begin
+      prev_known_q <= 1'b0;
+    end else if (prior_take || form_row) begin
+      prev_known_q <= !header_lost;
     end
   end
 
@@ -572,6 +606,7 @@ module psc_det_rebuild_form
   assign form_rebuild_prior_take_o = prior_take;
   assign form_rebuild_drained_o = drained;
   assign form_rebuild_send_idle_o = !send_busy;
+  assign form_rebuild_no_layout_o = layout_unknown;
   assign form_rebuild_det_word_o = det_word_q;
   assign form_rebuild_summary_o = summary_q;
   assign form_rebuild_tag_o = tag_out_q;
