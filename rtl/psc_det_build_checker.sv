@@ -34,14 +34,18 @@ module psc_det_build_checker
     input logic [NUM_TILES-1:0][     WORD_W-1:0] bank_req_wdata,
 
     // Rebuilds and the reads that they have outstanding at the bank
-    input logic [NUM_TILES-1:0]        sched_build_rebuild_valid_i,
-    input logic [NUM_TILES-1:0]        build_sched_rebuilt_valid_o,
-    input logic [NUM_TILES-1:0][3:0]   owner_count,
+    input logic [NUM_TILES-1:0]      sched_build_rebuild_valid_i,
+    input logic [NUM_TILES-1:0]      build_sched_rebuilt_valid_o,
+    input logic [NUM_TILES-1:0]      build_sched_rebuilt_failed_o,
+    input logic [NUM_TILES-1:0][3:0] owner_count,
 
     // Bank requests of the rebuilds, the rounds that they rebuild and the lanes' newest rounds
     input logic   [NUM_TILES-1:0] rebuild_select,
     input round_t [NUM_TILES-1:0] rebuild_round,
     input round_t [NUM_TILES-1:0] lane_round,
+
+    // Rebuild stops at a lost header pair whose layout is not known
+    input logic [NUM_TILES-1:0] layout_stop,
 
     // Built rounds
     input logic         [NUM_TILES-1:0] build_sched_built_valid_o,
@@ -152,6 +156,27 @@ module psc_det_build_checker
 
     a_owner_room :
     assert property (@(posedge clk_i) disable iff (checks_off) owner_count[t] < 4'd8);
+
+    // A rebuild that meets a lost header pair of unknown layout writes nothing more and fails
+    logic layout_stopped_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        layout_stopped_q <= 1'b0;
+      end else if (sched_build_rebuild_valid_i[t] || build_sched_rebuilt_valid_o[t]) begin
+        layout_stopped_q <= 1'b0;
+      end else if (layout_stop[t]) begin
+        layout_stopped_q <= 1'b1;
+      end
+    end
+
+    a_rebuild_layout_no_write :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      (layout_stop[t] || layout_stopped_q) && rebuild_select[t] |-> !bank_req_write[t]);
+
+    a_rebuild_layout_fails :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_rebuilt_valid_o[t] && layout_stopped_q |-> build_sched_rebuilt_failed_o[t]);
 
     // Record the round of the lane's last write into every slot of both rings
     logic [1:0][RING_SLOTS-1:0] lane_seen_q;
@@ -359,6 +384,7 @@ bind psc_det_build psc_det_build_checker #(
     .bank_req_wdata(build_store_req_wdata_o),
     .sched_build_rebuild_valid_i(sched_build_rebuild_valid_i),
     .build_sched_rebuilt_valid_o(build_sched_rebuilt_valid_o),
+    .build_sched_rebuilt_failed_o(build_sched_rebuilt_failed_o),
     .owner_count({
       g_lane[7].u_rebuild.owner_count_q,
       g_lane[6].u_rebuild.owner_count_q,
@@ -390,6 +416,16 @@ bind psc_det_build psc_det_build_checker #(
       g_lane[0].u_rebuild.round_q
     }),
     .lane_round(lane_rebuild_round),
+    .layout_stop({
+      g_lane[7].u_rebuild.layout_stop,
+      g_lane[6].u_rebuild.layout_stop,
+      g_lane[5].u_rebuild.layout_stop,
+      g_lane[4].u_rebuild.layout_stop,
+      g_lane[3].u_rebuild.layout_stop,
+      g_lane[2].u_rebuild.layout_stop,
+      g_lane[1].u_rebuild.layout_stop,
+      g_lane[0].u_rebuild.layout_stop
+    }),
     .build_sched_built_valid_o(build_sched_built_valid_o),
     .build_sched_built_o(build_sched_built_o),
     .build_frame_event_valid_o(build_frame_event_valid_o),
