@@ -564,7 +564,15 @@ reads as a fourteenth word. A round that was already erased gets its fill
 words again without a second record. When both headers of a round are lost,
 the rebuild knows the round from its slot and takes the layout from the rounds
 before and after it, as the interface specification states in section Rebuilt
-windows.
+windows. It derives the tag of round A when the round after it has a read
+header and is not M. It derives the tag of any later round when the round
+before it has a read header and no absent graph, and either that round's TOP
+flag announces M and no merge is open on either side, or the round after has
+a read header and is not M. Where those rounds do not fix the layout, the
+rebuild stops before it writes the round, lets its reads and events drain and
+answers failed, so the window is aborted instead of decoded with a guessed
+layout. The builder's checker asserts that such a rebuild writes nothing more
+and answers failed.
 The tags and raw events of a newly erased round, and the reference that
 replaces a lost row before the window, follow the same section. The rebuild
 sends its events through the builder's event port and holds its next row
@@ -580,9 +588,10 @@ checks this once the row's reads are back and again before it shows each
 write to the bank. A stopped rebuild drops the write, lets its reads in
 flight return and its events go out, and answers failed. A write that it has
 shown keeps the bank port until taken, so the lane cannot write in between.
-A tile window's rebuild never stops, because the scheduler holds its release
-point two rounds before the window's first round until the rebuild answers,
-also past a retired window, and the lane and the link wait for that point.
+A tile window's rebuild never stops at a reused slot, because the scheduler
+holds its release point two rounds before the window's first round until the
+rebuild answers, also past a retired window, and the lane and the link wait
+for that point. It can still fail at a lost header pair of unknown layout.
 The builder's checker asserts that no rebuild write lands on a slot that the
 lane has written for a newer round, or on a raw slot that the link may have
 claimed.
@@ -729,9 +738,10 @@ release point holds. The same job is then dispatched again without
 soft and hard deadlines. One that passes its hard deadline during the rebuild
 is ended by the scheduler alone, as a window that was never dispatched, and
 the tile's next job still waits for the rebuild to end. A rebuild of a tile
-window never fails (section Builder and layout timing). A failed answer would
-end the window in the same way, with ``FAULT_WINDOW_ABORT``, if it were still
-the oldest window of the tile.
+window fails only at a lost header pair whose layout the rounds around it do
+not fix (section Builder and layout timing). A failed answer ends the window
+in the same way, with ``FAULT_WINDOW_ABORT``, if it is still the oldest window
+of the tile.
 
 The tile scheduler's rebuild request waits for the tile's rebuild port, which
 it shares with the seam scheduler. The port takes one request at a time and,
@@ -795,8 +805,9 @@ first window of a patch. The seam decoder clears its node tables meanwhile, as
 after any window. Once every rebuild has answered, the same job is dispatched
 again with its carry unchanged, because the decoder released nothing. The
 window keeps its soft and hard deadlines. A rebuild that answers failed,
-because it stopped before a slot that may hold the round 64 later, aborts the
-window with ``FAULT_SEAM_ABORT``, as the ring rule below would. While a tile's
+because it stopped before a slot that may hold the round 64 later or at a lost
+header pair of unknown layout, aborts the window with ``FAULT_SEAM_ABORT``, as
+the ring rule below would. While a tile's
 rebuild port
 serves a seam window, no seam window that reads that tile is dispatched, so
 no seam decoder reads rows that are being written.

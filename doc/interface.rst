@@ -1566,24 +1566,56 @@ window is decoded again. The rules below apply.
 * A lost raw header erases the round, and its tag is taken from the detector
   header of the same round, which holds the same tag.
 * When the detector header is lost as well, the round is erased and counts
-  as newly erased. Its round number is that of the slot, and its tag is the
-  tag of the round before it, as the rebuild read or derived it, with the
-  erased flag set and the TOP, BOTTOM and READOUT flags clear. The fields
-  that change at a layout event are found from the rounds around it. After a
-  TOP flag the round is the readout round M, so READOUT is set and the graphs
-  with that TOP flag become absent. When the lane has finished the next round,
-  the rebuild reads that round's raw header as well. If it shows a merged or
-  split round, the lost round is S (after a round without merge) or a later
-  merged round, with the seam fields of the next round. If it does not, the
-  lost round is E after a merged round, and a round without merge otherwise.
-  Without that header, the seam phase steps on from the round before: from S
-  to a later merged round and from E to no merge. The round before the
-  window's first round is the row before the window, read with its header,
-  and a plain tag when both its headers are lost too. Round A of a patch has
-  no round before it and is written with the other type absent, which the
-  next round's raw header names by its absent or BOTTOM flag. Without that
-  header both graphs are absent in round A, and the first later round whose
-  tag is read names the other type in the same way.
+  as newly erased. Its round number is that of the slot. Its tag is derived
+  from the round before it and, when the lane has finished the next round,
+  from that round's raw header, which the rebuild then reads as well. The
+  tag of the round before is copied with the erased flag set and the TOP,
+  BOTTOM and READOUT flags clear, and the fields below are set from the
+  rounds around it.
+
+  * After a TOP flag the round is the readout round M, so READOUT is set and
+    the graphs with that TOP flag become absent.
+  * If the next round is merged or split, the round is S after a round
+    without merge, or a merged round otherwise, and takes the seam fields of
+    the next round. If it is not, the round is E after a merged round and a
+    round without merge otherwise.
+  * Round A of a patch has no round before it. It is written with the other
+    type absent, which the next round names by its absent or BOTTOM flag.
+
+  The rebuild derives the tag only in the cases of the table below, where
+  the rounds around the lost round fix its layout. Every other lost pair
+  ends the rebuild as failed before the round's rows are written, and the
+  scheduler aborts the window as for any failed rebuild
+  (``FAULT_WINDOW_ABORT`` for a tile window, ``FAULT_SEAM_ABORT`` for a seam
+  window). No ``FAULT_LOG_UNCORRECTABLE`` record is logged for that round.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Lost round
+       - Rebuilt when
+       - Aborted when
+     * - A
+       - the next round's raw header is read and it is not M
+       - the next round's header is lost or not yet built, or it is M
+     * - M, announced by a TOP flag
+       - the round before has its header read, has no absent graph and is
+         not merged, and the next round, if read, is not merged
+       - the round before is merged, has an absent graph or has lost both
+         headers too, or the next round is merged
+     * - any other round
+       - the round before has its header read and has no absent graph, and
+         the next round's raw header is read and it is not M
+       - the next round's header is lost or not yet built, the next round
+         is M, the round before has an absent graph (A, the rounds after an
+         erased A, or M), or the round before has lost both headers too
+
+  The round before the window's first round is the row before the window,
+  and counts as read only when one of its headers is read. A lost pair on
+  the last round of a window, other than an announced M, aborts whenever the
+  lane has not yet built the next round. A round after an absent graph is not derived, because the lane
+  masks a TOP flag on an absent graph and the tag cannot show whether the
+  lost round is M.
 * When a payload word of the row before the window is lost, the window's
   first round that is not erased serves as the reference of the rounds after
   it. Its raw row stands, and its detector row is written with the erased flag

@@ -347,18 +347,17 @@ Weaknesses found by tests and reasoning
        rounds (about 17 s at one round per microsecond) and then merged, and
        the tile checker's single-match assertion would report it. Found by
        reasoning.
-   * - Lost header pair at a merge start or split
-     - A rebuild places a lost header pair at S or E by the raw header of the
-       next round. When the lane has not finished that round, which can
-       happen only for the last layer of a tile window, or when that header
-       is lost too, the phase steps on from the round before, so a lost S is
-       rebuilt as a round without a merge. A lost readout round right after
-       its allocation round is not recognized when the TOP flag of round A
-       falls on its absent graph and is masked. Found by reasoning.
-       ``top_rebuild_header`` with the detector header of round 28 upset as
-       well (both headers of a plain round lost) was run as a probe and
-       passed, but that run is not in the test list, and no test loses a pair
-       at A, S, E or M.
+   * - Lost header pair of unknown layout
+     - A rebuild that meets a round with both headers lost derives its tag
+       only where the rounds around it fix the layout (interface
+       specification, section Rebuilt windows), and otherwise answers failed,
+       so the window is aborted as for any other failed rebuild. This also
+       aborts windows whose layout the layout records could still give, most
+       often a lost pair on the last round of a tile window before the lane
+       has built the next round. The rule that decides which pairs are
+       derived was checked by reasoning only. No test loses a pair at E or
+       loses one that makes the rebuild fail, so the abort path has not run
+       and the checker's assertions on it have never been triggered.
    * - Rebuild stop at the raw ring
      - The rebuild checks a raw-ring write against the link's release point
        and held slots when it shows the write to the bank. A shown write that
