@@ -469,33 +469,62 @@ module psc_frame_merge
   measure_count_t [Slots-1:0][1:0] earlier_q;
   logic [Slots-1:0][1:0] moved_q;
 
+  // Take both sides' outstanding outcomes in one register when the MERGE is checked, and load
+  // them into its record a cycle later. This keeps the slot decode of the checked command off
+  // the wide count muxes of all records
+  measure_count_t [1:0] check_earlier_q;
+  logic [Slots-1:0] earlier_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_earlier_q <= '0;
+    end else if (frame_merge_check_valid_i && frame_merge_check_merge_i) begin
+      check_earlier_q[SideOwner] <= measure_count_q[check_owner] -
+          measure_count_t'(frame_merge_form_i[check_owner]);
+      check_earlier_q[SidePartner] <= measure_count_q[check_partner] -
+          measure_count_t'(frame_merge_form_i[check_partner]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      earlier_load_q <= '0;
+    end else begin
+      earlier_load_q <= frame_merge_check_merge_i ? check_hit : '0;
+    end
+  end
+
   for (genvar s = 0; s < Slots; s++) begin : g_ahead
     for (genvar k = 0; k < 2; k++) begin : g_side
       tile_t side_tile;
-      tile_t check_side_tile;
+      measure_count_t earlier;
+      logic side_form;
 
       assign side_tile = (k == SideOwner) ? owner_q[s] : partner_q[s];
-      assign check_side_tile = (k == SideOwner) ? check_owner : check_partner;
+      assign side_form = frame_merge_form_i[side_tile];
+      assign earlier   = earlier_load_q[s] ? check_earlier_q[k] : earlier_q[s][k];
 
-      // Take the tile's outstanding outcomes when the MERGE is checked, and count them down
+      // Count the taken outcomes down as the tile forms them
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           earlier_q[s][k] <= '0;
-          moved_q[s][k]   <= 1'b0;
-        end else if (check_hit[s] && frame_merge_check_merge_i) begin
-          earlier_q[s][k] <= measure_count_q[check_side_tile] -
-              measure_count_t'(frame_merge_form_i[check_side_tile]);
-          moved_q[s][k] <= 1'b0;
-        end else if (frame_merge_form_i[side_tile]) begin
-          if (earlier_q[s][k] != '0) begin
-            earlier_q[s][k] <= earlier_q[s][k] - measure_count_t'(1);
-          end else begin
-            moved_q[s][k] <= 1'b1;
-          end
+        end else if (earlier_load_q[s] || (side_form && (earlier_q[s][k] != '0))) begin
+          earlier_q[s][k] <= earlier - measure_count_t'(side_form && (earlier != '0));
         end
       end
 
-      assign side_ahead[s][k] = (earlier_q[s][k] != '0) ||
+      // Note that the side has moved on once its own patch forms
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          moved_q[s][k] <= 1'b0;
+        end else if (check_hit[s] && frame_merge_check_merge_i) begin
+          moved_q[s][k] <= 1'b0;
+        end else if (side_form && (earlier == '0)) begin
+          moved_q[s][k] <= 1'b1;
+        end
+      end
+
+      assign side_ahead[s][k] = (earlier != '0) ||
           (!frame_merge_live_i[side_tile] && !moved_q[s][k]);
     end
   end
