@@ -274,8 +274,9 @@ module psc_frame_intake
     logic end_event;
     logic patch_open;
 
-    assign alloc_event = event_alloc && !event_repeat && event_tile[t];
-    assign readout_event = event_readout && !event_repeat && event_tile[t];
+    // Only the event's own tile can find a repeat, so its own hit stands for all of them
+    assign alloc_event = event_alloc && !repeat_hit[t] && event_tile[t];
+    assign readout_event = event_readout && !repeat_hit[t] && event_tile[t];
 
     // Classify the oldest parked event
     assign head_alloc[t] = !park_empty[t] && park_head[t].alloc;

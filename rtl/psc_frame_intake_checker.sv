@@ -178,6 +178,10 @@ module psc_frame_intake_checker
 
     assign park_full = (park_count[t] == $bits(park_count[t])'(FRAME_PARK_DEPTH));
 
+    assert_park_empty :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      park_empty[t] == (park_count[t] == '0));
+
     assert_alloc_idle :
     assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |-> !live_q[t]);
 

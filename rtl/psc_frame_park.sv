@@ -56,6 +56,12 @@ module psc_frame_park
 
   assign replace_hit_o = (replace_match != '0);
 
+  // Take the empty flag from the held marks. The count then only serves the checker, so its
+  // adder stays off the late push and pop of the intake
+  logic count_empty;
+
+  assign empty_o = (held == '0);
+
   psc_reg_fifo_core #(
       .DATA_W($bits(frame_park_entry_t)),
       .DEPTH (FRAME_PARK_DEPTH)
@@ -67,7 +73,7 @@ module psc_frame_park
       .data_i(push_entry),
       .pop_i(pop_i),
       .data_o(head_entry),
-      .empty_o(empty_o),
+      .empty_o(count_empty),
       .count_o(count_o),
       .replace_i(replace_match),
       .replace_data_i(replace_entry),
@@ -121,9 +127,12 @@ module psc_frame_park
     before_wrapped ? newest_high_less_q : newest_high_q, head_low - park_round_t'(1)
   };
 
-  // The repeated event carries the basis of the earlier one
-  logic unused_replace;
+  // The repeated event carries the basis of the earlier one, and the held marks stand for the
+  // empty flag of the queue
+  logic unused_inputs;
 
-  assign unused_replace = ^{replace_i.basis, replace_i.round[ROUND_W-1:FRAME_PARK_ROUND_W]};
+  assign unused_inputs = ^{
+    replace_i.basis, replace_i.round[ROUND_W-1:FRAME_PARK_ROUND_W], count_empty
+  };
 
 endmodule
