@@ -49,28 +49,6 @@ here, stays out of the test gate, and runs in ``make known``.
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
 
-The netlist targets, which run outside CI, fail:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - target
-     - reason
-   * - ``make gate-reset``, variants B and A
-     - Every control output is known in every sample, from the second edge
-       of the reset to 4,500 cycles after it. The run still exits 1, because
-       the assertion ``a_enable_known`` of the ``fakeram7_2048x39`` model
-       fails at every edge from the 4,099th after the reset on, on the chip
-       enable of every node-table macro (32 in B, 40 in A with the seam
-       decoders), as the item "Node-table enables unknown in the netlist"
-       below explains. With ``GATE_RANDOM_START=7`` both variants pass.
-   * - ``make gate-top`` (``smoke_a.vec`` on the netlist of A)
-     - The bench passes all of its 2,208 checks at the ports, as on the RTL,
-       and the run exits 1 on the same assertion, at every edge from the end
-       of the sweep to the end of the run (160,440 reports). With
-       ``GATE_RANDOM_START=7`` it passes.
-
 Weaknesses found by tests and reasoning
 ---------------------------------------
 
@@ -444,28 +422,6 @@ Weaknesses found by tests and reasoning
        an erasure follows a round tick, so the link testbench accepts a
        window of up to 96 cycles and treats a request for a round whose
        packet is on the link near the tick as optional.
-   * - Node-table enables unknown in the netlist
-     - In the netlist simulated from X, ``side_valid_q`` of the union-find
-       pipe (``psc_uf_pipe``) turns X at the third edge after the reset,
-       although it is reset and the RTL holds it at 0. Its next-state logic
-       in the netlist takes the unreset fields of ``side_q`` through the
-       address compares of ``side_drop`` and ``side_root``, and the gates do
-       not see that every branch of the RTL gives 0 while no entry is valid.
-       The X moves on to ``out_valid_q``, and once the sweep's writes stop
-       it reaches ``side_write_now`` and the chip enable of the node table.
-       In the RTL, ``if (side_drop[i])`` with an X condition takes the other
-       branch, so RTL runs never show it. By reasoning on the RTL, the
-       register stays 0 for every two-state value of ``side_q``, and
-       ``make gate-reset-B GATE_RANDOM_START=7``, which starts every cell
-       register of the netlist from a random value of seed 7, passes with no
-       assertion failure. So this is a four-state pessimism of the netlist,
-       not a fault of the silicon, but it hides any later X of the decoders
-       in a netlist run from X.
-       A fix must keep ``side_valid_q`` known in the netlist, for example by
-       resetting the address fields of ``side_q``; none has been tried. Traced gate by gate in tile 0, graph 0 of a netlist of B
-       from an earlier tree; in the netlist of the current tree the same
-       two registers turn X at the third and fourth edge, and every other
-       node-table macro fails at the same edge.
    * - Netlist checks are zero-delay
      - The cell models run without their specify blocks, so the netlist
        runs check logic and X propagation, not timing.

@@ -256,17 +256,18 @@ not run on the netlist, and the bench refuses a case that needs them.
 
 | run | netlist cells | result | wall clock, peak memory |
 |---|---|---|---|
-| `gate-reset`, B | 861,382 | self-test passes; 54,096 checks pass, every control output known; fails on the node-table enable assertion of the macro model, 12,672 reports (32 macros, every edge from the end of the sweep) | 30 s, 1.9 GB |
-| `gate-reset`, A | 1,113,985 | the same; 15,840 reports (40 macros) | 16 s, 2.7 GB |
-| `gate-top`, A, `smoke_a.vec` | 1,113,985 | 2,208 checks at the ports pass, as on the RTL; fails on the same assertion, 160,440 reports | 25 s, 2.5 GB |
-| `gate-reset-B`, `gate-reset-A` and `gate-top` with `GATE_RANDOM_START=7` | as above | all pass with no assertion failure when every cell register starts from a random value | 11 to 23 s, up to 2.7 GB |
+| `gate-reset`, B | 872,995 | self-test passes; 54,096 checks pass, every control output known, no assertion fails | 50 s, 1.9 GB |
+| `gate-reset`, A | 1,126,963 | self-test passes; 54,096 checks pass, no assertion fails | 21 s, 2.4 GB |
+| `gate-top`, A, `smoke_a.vec` | 1,126,963 | 2,208 checks at the ports pass, as on the RTL, no assertion fails | 27 s, 2.5 GB |
 
-Synthesis of each variant before these runs took about five minutes (314 s
-for B, 278 s for A). Each run from X ends with exit 1, as
-`doc/known_issues.rst` explains: the chip enables of the node-table macros
-turn X in the netlist, where the RTL keeps them known. The netlists of an
-earlier tree (1,270,680 and 1,632,734 cells) gave the same results. The
-wall clock was measured on a shared machine under changing load.
+These runs used the netlists of `make synth` on the tree before the last
+timing changes of the frame unit, the link receiver's header check and the
+window store's write path (the synthesis of the final tree is in the section
+above, but its netlist was not simulated). An earlier netlist failed every run
+from X on the chip enables of the node-table macros, which turned X through
+the unreset fields of the union-find pipe's side-write entries; the pipe now
+drops only valid entries, and the runs pass. The wall clock was measured on a
+shared machine under changing load.
 
 ## Documents
 
