@@ -98,7 +98,11 @@ reference model has tests of its own (`model`).
   also across a merge and a split, for tile windows and for seam windows. A
   rebuild that meets an uncorrectable raw word erases that round, derives the
   layer tags again and sends the round's raw event again, which replaces the
-  earlier one in the frame unit.
+  earlier one in the frame unit. A round whose two headers are both lost is
+  erased the same way where the rounds around it fix its layout, and
+  otherwise the rebuild fails and the window is aborted with its fault
+  record; a rebuild stops, and fails, before it writes a slot that may hold
+  the round 64 later.
 - Erased first rounds of a patch: the other type's reference and the
   allocation event move to the first round that arrived, and a patch whose
   every round before its first merge or readout is erased gets an untrusted
