@@ -580,6 +580,11 @@ checks this once the row's reads are back and again before it shows each
 write to the bank. A stopped rebuild drops the write, lets its reads in
 flight return and its events go out, and answers failed. A write that it has
 shown keeps the bank port until taken, so the lane cannot write in between.
+A raw-ring write is shown only in a cycle in which the bank's ready to the
+builder is asserted, so the bank takes it in the cycle of its last check.
+That ready is low only while the link writes the bank or the initialization
+sweep runs, and it never depends on the builder's request. The link
+therefore cannot claim or write the slot between the check and the write.
 A tile window's rebuild never stops, because the scheduler holds its release
 point two rounds before the window's first round until the rebuild answers,
 also past a retired window, and the lane and the link wait for that point.

@@ -359,16 +359,10 @@ Weaknesses found by tests and reasoning
        well (both headers of a plain round lost) was run as a probe and
        passed, but that run is not in the test list, and no test loses a pair
        at A, S, E or M.
-   * - Rebuild stop at the raw ring
-     - The rebuild checks a raw-ring write against the link's release point
-       and held slots when it shows the write to the bank. A shown write that
-       then waits behind the link's writes of another packet of the tile,
-       while the release point passes its round and the link claims and
-       writes the slot for the round 64 later, would land after those writes.
-       The builder checker's ``a_rebuild_raw_unclaimed`` would report it. Only
-       a seam window's rebuild can meet this, and only for a round that it
-       erases. Found by reasoning. No test stops a rebuild, so the stop path
-       has run in no test.
+   * - Rebuild stop path
+     - A rebuild stops when the lane or the link may have reused the slot of
+       its round. Only a seam window's rebuild can stop. No test stops a
+       rebuild, so the stop path has run in no test.
    * - Single faults near a seam
      - ``test_seam_replay`` (run by ``make test`` as part of the model test)
        replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX

@@ -191,6 +191,12 @@ module psc_det_build_checker
       rebuild_write && lane_seen_q[rebuild_ring][rebuild_slot] |->
           lane_lead[ROUND_W-1] || (lane_lead == '0));
 
+    // A raw-ring write goes to the bank in the cycle that it is shown
+    a_rebuild_raw_taken :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      bank_req_valid[t] && rebuild_select[t] && bank_req_write[t] && (rebuild_ring == RING_RAW)
+          |-> bank_req_ready[t]);
+
     // Nor into a raw slot that the link may have claimed for the round 64 later
     a_rebuild_raw_unclaimed :
     assert property (@(posedge clk_i) disable iff (checks_off)

@@ -97,6 +97,7 @@ module psc_det_rebuild
 
   // Bank port sharing
   logic hold_q;
+  logic raw_write;
   logic select_rebuild;
   logic rebuild_taken;
   logic bank_read;
@@ -171,7 +172,8 @@ module psc_det_rebuild
   // Stop when a slot of the round may hold the round 64 later
   // The lane may have started that round in the detector ring, or the link may have claimed the
   // raw slot for it once its release point has reached the round. Both are checked when a row's
-  // reads are in and before every write is shown. A shown write blocks the lane until taken.
+  // reads are in and in every cycle before a write is shown. A shown write blocks the lane until
+  // taken.
   assign lane_ahead = lane_rebuild_round_i - round_q;
   assign release_ahead = link_rebuild_released_round_i - round_q;
   assign slot_reused = (lane_ahead >= round_t'(RING_SLOTS))
@@ -184,7 +186,12 @@ module psc_det_rebuild
 
   // Give the lane every cycle that it asks for, except that a rebuild request once shown stays
   // shown until the bank takes it
-  assign select_rebuild = req_valid_q && !write_blocked && (hold_q || !lane_rebuild_req_valid_i);
+  // Show a raw-ring write only when the bank takes it at once, so that the link cannot claim its
+  // slot between the slot check and the write. This relies on the bank's ready not depending on
+  // the request.
+  assign raw_write = req_write_q && (req_addr_q[BANK_ADDR_W-1] == RING_RAW);
+  assign select_rebuild = req_valid_q && !write_blocked && (hold_q || !lane_rebuild_req_valid_i)
+      && (!raw_write || store_build_req_ready_i);
   assign rebuild_taken = select_rebuild && store_build_req_ready_i;
   assign rebuild_lane_req_ready_o = store_build_req_ready_i && !(req_valid_q && hold_q);
 
