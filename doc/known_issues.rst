@@ -362,7 +362,11 @@ Weaknesses found by tests and reasoning
    * - Rebuild stop path
      - A rebuild stops when the lane or the link may have reused the slot of
        its round. Only a seam window's rebuild can stop. No test stops a
-       rebuild, so the stop path has run in no test.
+       rebuild, so the stop path has run in no test. A rebuild's raw-ring
+       write waits for a cycle in which the link does not write the bank. A
+       probe of ``top_rebuild_header`` and ``top_seam_pair`` found 13 such
+       writes in each, none of which had to wait, so the wait has not run in
+       those tests either, and the other tests were not probed.
    * - Single faults near a seam
      - ``test_seam_replay`` (run by ``make test`` as part of the model test)
        replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
