@@ -349,16 +349,15 @@ Weaknesses found by tests and reasoning
        derived was checked by reasoning only. No test loses a pair at E or
        loses one that makes the rebuild fail, so the abort path has not run
        and the checker's assertions on it have never been triggered.
-   * - Rebuild stop at the raw ring
-     - The rebuild checks a raw-ring write against the link's release point
-       and held slots when it shows the write to the bank. A shown write that
-       then waits behind the link's writes of another packet of the tile,
-       while the release point passes its round and the link claims and
-       writes the slot for the round 64 later, would land after those writes.
-       The builder checker's ``a_rebuild_raw_unclaimed`` would report it. Only
-       a seam window's rebuild can meet this, and only for a round that it
-       erases. Found by reasoning. No test stops a rebuild, so the stop path
-       has run in no test.
+   * - Rebuild stop path
+     - A rebuild stops when the lane or the link may have reused the slot of
+       its round. Only a seam window's rebuild can stop for that reason; any
+       rebuild can fail at a lost header pair of unknown layout. No test stops a
+       rebuild, so the stop path has run in no test. A rebuild's raw-ring
+       write waits for a cycle in which the link does not write the bank. A
+       probe of ``top_rebuild_header`` and ``top_seam_pair`` found 13 such
+       writes in each, none of which had to wait, so the wait has not run in
+       those tests either, and the other tests were not probed.
    * - Single faults near a seam
      - ``test_seam_replay`` (run by ``make test`` as part of the model test)
        replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
