@@ -290,6 +290,19 @@ Weaknesses found by tests and reasoning
        queue's read through its error check to the generator's enable, and
        still carry a fan-out of about 90 on each layer bit of the tag lookups.
        The whole top has not been synthesized with these changes.
+       A later whole-top synthesis put the decoders at -73 ps (B), from the
+       pop stage's parent edge through a peel request to the side-write port
+       register, and at -33 ps (A), from the clear pass's entry count to the
+       side-write code, a path that the registered clear writes have since
+       removed. The side-write port now has two slots. The idle slot takes the
+       next ready entry on every cycle and the port decision only flips a
+       select, so the peel request no longer reaches the enables of the
+       address and word flops. ``make synth-unit`` gives the decoder alone
+       +34 ps after this change (+27 ps before), on the path from the peer
+       response port to the union queue's pop buffer at a logic depth of 20,
+       and no end of the side-write port or from the clear pass's count is
+       among its 20 worst ends. That margin is less than 150 ps. The whole top
+       has not been synthesized with this change.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of

@@ -83,7 +83,14 @@ module psc_uf_pipe
     node_word_t word;
   } side_entry_t;
 
+  // A side write waiting for the port
+  typedef struct packed {
+    node_addr_t addr;
+    node_word_t word;
+  } side_port_t;
+
   localparam int unsigned SideIndexW = $clog2(SIDE_DEPTH);
+  localparam int unsigned PortSlots = 2;
 
   typedef struct packed {
     logic valid;
@@ -134,8 +141,10 @@ module psc_uf_pipe
   side_entry_t [SIDE_DEPTH-1:0] side_q;
   logic out_valid_q;
   logic out_repair_q;
-  node_addr_t out_addr_q;
-  node_word_t out_word_q;
+  logic out_select_q;
+  side_port_t [PortSlots-1:0] out_slot_q;
+  node_addr_t out_addr;
+  node_word_t out_word;
   code_word_t out_code;
   logic direct_write_hazard;
 
@@ -167,7 +176,7 @@ module psc_uf_pipe
     end else if (side_write_now) begin
       table_req_o  = 1'b1;
       table_we_o   = 1'b1;
-      table_addr_o = out_addr_q;
+      table_addr_o = out_addr;
     end
   end
 
@@ -431,7 +440,7 @@ module psc_uf_pipe
 
   // Match, drop and root events of the entries, a free entry and the next one to write
   always_comb begin
-    side_known = out_valid_q && (out_addr_q == s2_q.op.addr);
+    side_known = out_valid_q && (out_addr == s2_q.op.addr);
     side_room = 1'b0;
     side_free = '0;
     side_load_index = '0;
@@ -470,9 +479,9 @@ module psc_uf_pipe
           word: fresh_word
       };
 
-  // Move the next ready entry to the port register
-  assign out_drop = out_valid_q && ((write_now && (s3_q.op.addr == out_addr_q))
-      || (direct_write_now && (direct_addr_i == out_addr_q)));
+  // Move the next ready entry to the port
+  assign out_drop = out_valid_q && ((write_now && (s3_q.op.addr == out_addr))
+      || (direct_write_now && (direct_addr_i == out_addr)));
   assign out_free = !out_valid_q || side_write_now || out_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -480,6 +489,7 @@ module psc_uf_pipe
       side_valid_q <= '0;
       out_valid_q  <= 1'b0;
       out_repair_q <= 1'b0;
+      out_select_q <= 1'b0;
     end else if (flush_i) begin
       side_valid_q <= '0;
       out_valid_q  <= 1'b0;
@@ -496,6 +506,7 @@ module psc_uf_pipe
         out_repair_q <= side_q[side_load_index].repair;
         if (side_load) begin
           side_valid_q[side_load_index] <= 1'b0;
+          out_select_q <= !out_select_q;
         end
       end
       if (side_capture) begin
@@ -528,17 +539,27 @@ module psc_uf_pipe
     end
   end
 
+  // Copy the next ready entry into the idle port slot on every cycle, and let the port decision
+  // only flip the select. The decision waits for the direct port and the issued read, which the
+  // peel requests make late, so it must not reach the enables of the word and address flops.
   always_ff @(posedge clk_i) begin
-    if (out_free && side_load) begin
-      out_addr_q <= side_q[side_load_index].addr;
-      out_word_q <= side_q[side_load_index].word;
+    for (int i = 0; i < PortSlots; i++) begin
+      if (side_load && (out_select_q != 1'(i))) begin
+        out_slot_q[i] <= '{
+            addr: side_q[side_load_index].addr,
+            word: side_q[side_load_index].word
+        };
+      end
     end
   end
+
+  assign out_addr = out_slot_q[out_select_q].addr;
+  assign out_word = out_slot_q[out_select_q].word;
 
   // Encode the side write behind its register, as the direct write is, because the entry pick
   // ahead of it leaves no time for the encoder
   psc_secded_enc u_encode_side (
-      .data_i(out_word_q),
+      .data_i(out_word),
       .code_o(out_code)
   );
 
