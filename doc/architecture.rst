@@ -1398,7 +1398,9 @@ have more than 800 ps of slack, and so have the paths through the encoders
 into the macros. The worst paths are the peeling unit's path from the queue's
 bank select into the pop stage, which is unchanged and had 99 ps before, and
 the clear pass's path from the list count to the side-write register of the
-pipeline (+27 ps each).
+pipeline (+27 ps each). The clear pass's writes and the side-write port were
+registered after these runs (known issues, Timing at 480 MHz, gives the later
+figures).
 
 Frames and outcomes
 -------------------
