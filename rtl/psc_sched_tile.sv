@@ -72,6 +72,7 @@ module psc_sched_tile
 
   localparam int unsigned SlotW = $clog2(SLOTS);
   localparam int unsigned CountW = $clog2(SLOTS + 1);
+  localparam logic [SLOTS-1:0] HeadReset = {{(SLOTS - 1) {1'b0}}, 1'b1};
 
   typedef logic [LAYER_COUNT_W-1:0] layers_t;
 
@@ -103,6 +104,8 @@ module psc_sched_tile
   logic [SLOTS-1:0] slot_hard_next;
   logic [SLOTS-1:0] slot_aborted;
   logic [SlotW-1:0] head_q;
+  logic [SLOTS-1:0] head_onehot_q;
+  logic head_aborted;
   logic [SlotW-1:0] tail;
   logic [CountW-1:0] count_q;
   logic in_flight_q;
@@ -123,6 +126,7 @@ module psc_sched_tile
   round_t built_last_q;
   logic link_abort_q;
   round_t link_limit_q;
+  logic plan_link_hit_q;
 
   // Plan of the open patch: the next window not yet queued
   logic plan_valid_q;
@@ -205,14 +209,23 @@ module psc_sched_tile
     end
   end
 
-  // Register the link request, its round moved to a first round
+  // Register the link request, its round moved to a first round, and compare it with the planned
+  // window's first round in the same cycle. The result is read only while the plan stage is
+  // valid, and that stage drops for a cycle after every plan update, so the first round it was
+  // compared with is still the planned one.
+  round_t link_limit;
+
+  assign link_limit = link_sched_abort_round_i + round_t'(2);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_abort_q <= 1'b0;
       link_limit_q <= '0;
+      plan_link_hit_q <= 1'b0;
     end else begin
       link_abort_q <= link_sched_abort_i;
-      link_limit_q <= link_sched_abort_round_i + round_t'(2);
+      link_limit_q <= link_limit;
+      plan_link_hit_q <= !reached(link_limit, plan_first_q);
     end
   end
 
@@ -301,7 +314,7 @@ module psc_sched_tile
   // Queue the planned window once it is ready or due for an abort. A window whose span could
   // still hold the readout round stays planned past its abort, so that the READOUT tag can still
   // make it the final window; its deadline flags stay with it.
-  assign plan_link_abort = link_abort_q && queue_empty && !reached(link_limit_q, plan_first_q);
+  assign plan_link_abort = link_abort_q && queue_empty && plan_link_hit_q;
   assign plan_due = plan_check_valid_q && !plan_past_q &&
       (plan_ready_q || (plan_decided_q && (plan_hard_next || plan_link_abort)));
   assign push = plan_due && !queue_full;
@@ -429,11 +442,13 @@ module psc_sched_tile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
+      head_q <= '0;
+      head_onehot_q <= HeadReset;
       count_q <= '0;
     end else begin
       if (pop) begin
         head_q <= head_q + SlotW'(1);
+        head_onehot_q <= {head_onehot_q[SLOTS-2:0], head_onehot_q[SLOTS-1]};
       end
       count_q <= count_q + CountW'(push) - CountW'(pop);
     end
@@ -446,14 +461,56 @@ module psc_sched_tile
   end
 
   // Track the last committed round; rounds of an aborted window count as committed
+  localparam int unsigned HighW = ROUND_W - LAYER_COUNT_W;
+
+  typedef logic [HighW-1:0] round_high_t;
+
   round_t committed_q;
+  round_t head_first;
+  logic [LAYER_COUNT_W+1:0] commit_low;
+  round_high_t head_high;
+  round_high_t high_up;
+  round_high_t high_down;
+  round_high_t commit_high;
+
+  // Add the layer count to the low bits alone, and pick the high bits from three precomputed
+  // values. The head select already takes most of the cycle, so a carry must not ripple through
+  // the whole round after it.
+  assign head_first = slot_q[head_q].first_round;
+  assign head_high = head_first[ROUND_W-1:LAYER_COUNT_W];
+  assign commit_low = {2'b00, head_first[LAYER_COUNT_W-1:0]} +
+      {2'b00, slot_q[head_q].commit_layers} - (LAYER_COUNT_W + 2)'(1);
+
+  // Step the high bits up or down without an adder
+  always_comb begin
+    for (int i = 0; i < HighW; i++) begin
+      logic low_ones;
+      logic low_zeros;
+      low_ones  = 1'b1;
+      low_zeros = 1'b1;
+      for (int j = 0; j < i; j++) begin
+        low_ones  = low_ones && head_high[j];
+        low_zeros = low_zeros && !head_high[j];
+      end
+      high_up[i]   = head_high[i] ^ low_ones;
+      high_down[i] = head_high[i] ^ low_zeros;
+    end
+  end
+
+  // Select by the carry or borrow of the low sum (2'b10 never occurs)
+  always_comb begin
+    unique case (commit_low[LAYER_COUNT_W+1:LAYER_COUNT_W])
+      2'b01:   commit_high = high_up;
+      2'b11:   commit_high = high_down;
+      default: commit_high = head_high;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '1;
     end else if (pop) begin
-      committed_q <= slot_q[head_q].first_round + round_t'(slot_q[head_q].commit_layers) -
-          round_t'(1);
+      committed_q <= {commit_high, commit_low[LAYER_COUNT_W-1:0]};
     end
   end
 
@@ -518,7 +575,7 @@ module psc_sched_tile
     logic slot_pop;
 
     assign slot_push = push && (tail == SlotW'(i));
-    assign slot_pop = pop && (head_q == SlotW'(i));
+    assign slot_pop = pop && head_onehot_q[i];
     assign slot_aborted[i] = slot_abort_q[i] || slot_hard[i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -531,7 +588,7 @@ module psc_sched_tile
       end else if (slot_pop) begin
         slot_valid_q[i] <= 1'b0;
         slot_abort_q[i] <= 1'b0;
-      end else if ((head_link_abort || rebuild_failed) && (head_q == SlotW'(i))) begin
+      end else if ((head_link_abort || rebuild_failed) && head_onehot_q[i]) begin
         slot_abort_q[i] <= 1'b1;
       end
     end
@@ -572,6 +629,10 @@ module psc_sched_tile
   logic row_end;
 
   assign head_free = !queue_empty && !in_flight_q;
+
+  // Read the oldest window's abort through the one-hot head, because the retire request crosses
+  // the other tiles' arbitration and their pops in the same cycle
+  assign head_aborted = |(slot_aborted & head_onehot_q);
   assign job_taken = sched_dec_job_valid_o && sched_dec_job_ready_i;
   assign row_end = sched_tile_done_accept_i && (sched_tile_done_status_i == DEC_ROW_UNCORRECTABLE);
 
@@ -599,10 +660,10 @@ module psc_sched_tile
   end
 
   assign sched_dec_job_valid_o = head_free && !rebuild_wait_q &&
-      (offer_q || (dec_ready_q && !slot_aborted[head_q]));
+      (offer_q || (dec_ready_q && !head_aborted));
 
   // End an aborted window that was never sent here, without the decoder
-  assign tile_sched_retire_o = head_free && !offer_q && slot_aborted[head_q];
+  assign tile_sched_retire_o = head_free && !offer_q && head_aborted;
 
   // Rebuild the rows of a window that met an uncorrectable detector word, then send it again
   // No job goes out until the rebuild ends, even when the window is retired meanwhile, so that
@@ -672,7 +733,7 @@ module psc_sched_tile
           final_window: slot_q[head_q].final_window,
           clear_carry: clear_carry_q
       };
-  assign sched_dec_abort_o = in_flight_q && slot_aborted[head_q];
+  assign sched_dec_abort_o = in_flight_q && head_aborted;
 
   assign tile_sched_head_first_round_o = slot_q[head_q].first_round;
   assign tile_sched_head_commit_layers_o = slot_q[head_q].commit_layers;

@@ -32,6 +32,12 @@ module psc_sched_tile_checker
     input logic                             cmd_tile_alloc_valid_i,
     input logic [$clog2(ALLOC_DEPTH+1)-1:0] alloc_count,
 
+    // Link request and the planned window's first round
+    input logic   plan_check_valid_q,
+    input round_t plan_first_q,
+    input round_t link_limit_q,
+    input logic   plan_link_hit_q,
+
     // Planned window and window queue
     input logic plan_due,
     input logic plan_decided_q,
@@ -41,11 +47,16 @@ module psc_sched_tile_checker
     // Commit region lookup
     input logic [SLOTS-1:0] cover_match,
 
+    // Head pointer, binary and one-hot
+    input logic [$clog2(SLOTS)-1:0] head_q,
+    input logic [        SLOTS-1:0] head_onehot_q,
+
     // Retired window and the last committed round
-    input logic   pop,
-    input logic   head_patch_first,
-    input round_t head_first_round,
-    input round_t committed_q
+    input logic                       pop,
+    input logic                       head_patch_first,
+    input round_t                     head_first_round,
+    input logic   [LAYER_COUNT_W-1:0] head_commit_layers,
+    input round_t                     committed_q
 );
 
   // Assertions are off while reset is asserted and until the first edge after it
@@ -129,6 +140,13 @@ module psc_sched_tile_checker
       end
     end
   end
+
+  // Reference sums for the early link compare and the committed round
+  round_t link_gap;
+  round_t commit_reference;
+
+  assign link_gap = plan_first_q - link_limit_q;
+  assign commit_reference = head_first_round + round_t'(head_commit_layers) - round_t'(1);
 
   // Jobs: held until taken, one in flight, shaped by the window rules
   a_job_stable :
@@ -243,6 +261,23 @@ module psc_sched_tile_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     pop && !head_patch_first |-> (head_first_round == committed_q + round_t'(1)));
 
+  // The one-hot head follows the binary head
+  a_head_onehot :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot(
+      head_onehot_q
+  ) && head_onehot_q[head_q]);
+
+  // The committed round is the retired window's first round plus its commit layers, less one
+  a_commit_round :
+  assert property (@(posedge clk_i) disable iff (checks_off) pop |=> (committed_q == $past(
+      commit_reference
+  )));
+
+  // The link compare made a cycle early matches the planned window whenever the plan is read
+  a_plan_link_hit :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    plan_check_valid_q |-> (plan_link_hit_q == link_gap[ROUND_W-1]));
+
 endmodule
 
 // Binding into every scheduler tile
@@ -266,13 +301,20 @@ bind psc_sched_tile psc_sched_tile_checker #(
     .release_pass               (release_pass),
     .cmd_tile_alloc_valid_i     (cmd_tile_alloc_valid_i),
     .alloc_count                (alloc_count),
+    .plan_check_valid_q         (plan_check_valid_q),
+    .plan_first_q               (plan_first_q),
+    .link_limit_q               (link_limit_q),
+    .plan_link_hit_q            (plan_link_hit_q),
     .plan_due                   (plan_due),
     .plan_decided_q             (plan_decided_q),
     .queue_full                 (queue_full),
     .push                       (push),
     .cover_match                (cover_match),
+    .head_q                     (head_q),
+    .head_onehot_q              (head_onehot_q),
     .pop                        (pop),
     .head_patch_first           (slot_q[head_q].patch_first),
     .head_first_round           (slot_q[head_q].first_round),
+    .head_commit_layers         (slot_q[head_q].commit_layers),
     .committed_q                (committed_q)
 );
