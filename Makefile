@@ -68,8 +68,8 @@ test-all: $(SCRIPT_STAMPS) $(ALL_STAMPS)
 
 # Line and branch coverage of the RTL and the test plan's cover points, over the Verilator runs of CI
 COVERAGE_DIR := $(BUILD)/coverage
-# The coverage is short of its target, a known issue; set to 0 to fail on the shortfall
-COVERAGE_KNOWN_SHORT ?= 1
+# Set to 1 to report a shortfall of the coverage target without failing
+COVERAGE_KNOWN_SHORT ?= 0
 coverage: $(CI_VERILATOR_STAMPS) dv/coverage/report.py dv/coverage/plan.txt
 	@mkdir -p $(COVERAGE_DIR)
 	@rm -f $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/merged.info

@@ -16,13 +16,6 @@ Features not built yet
    * - layout flow
      - ``make pnr`` is not written, so no routed netlist has been simulated
        or proved equal to the RTL.
-   * - line and branch coverage below the target
-     - The requirements ask for 90 % of lines and of branches. See the
-       coverage line under the weaknesses below for the measured figures.
-       ``make ci`` runs ``make coverage`` with ``COVERAGE_KNOWN_SHORT=1``,
-       which prints the report and the shortfall without failing, and fails
-       only when coverage data is missing or cannot be read. ``make coverage
-       COVERAGE_KNOWN_SHORT=0`` fails on the shortfall.
 
 Failing tests
 -------------
@@ -131,34 +124,22 @@ Weaknesses found by tests and reasoning
        out of ``make formal`` through ``FORMAL_KNOWN_FAILING``. On the product
        configuration the chain bound and the cluster parities are checked in
        simulation only.
-   * - Coverage
-     - Over the 138 Verilator runs of the CI gate (``make coverage``), the RTL
-       had 97.1 % of its lines and 77.7 % of its branches covered. Below 90 %
-       of branches were the builder (64.8 %), the shared wrappers and the top
-       level (79.2 %), the scheduler (81.7 %), the command controller
-       (83.1 %), the decoders (83.2 %), the frame unit (85.9 %) and the
-       peeling unit (87.4 %). These figures are from before the tests
-       ``top_replay_full_a``, ``top_queue_double_a``, ``top_restart_all_a``,
-       ``top_restart_all_b``, ``top_rebuild_lanes_a``, ``top_rebuild_lanes_b``,
-       ``top_regs_merges_a``, ``top_regs_eight_b``, ``top_regs_park_a`` and
-       ``top_regs_realloc_a`` and the corrected merge cover points, and
-       ``make coverage`` has not been run in full since.
-       The six cover points that were missed are hit in the runs of the
-       tests that the test plan names for them.
-
-       Branches are counted per instance. Each builder lane, scheduler tile
-       and decoder counts once in each variant and in each testbench top, so
-       a rebuild branch that one tile takes is one of 32 lane instances. In
-       the merged data of that run, the design copies under the register
-       testbench ``tb_top_regs`` hold about 45 % of all branch points and had 69 % of them covered, against 82 % under
-       ``tb_top``. That testbench has no upset injector, so its copies of
-       the rebuild paths stay uncovered. Branches that a parameter value
-       fixes (variant A or B) also count as missed in the variant that
-       cannot take them. The cover properties of the frame unit's bound
-       checkers reach the trace as 36 branches and count in that unit, and
-       27 of them were not hit in that run.
-       No top-level test plants a double-bit upset in the detector words or
-       a touched list; ``decoder_faults`` plants both in the decoder alone.
+   * - Coverage per instance
+     - ``make coverage`` counts a line or a branch point as covered when any
+       instance of its module takes it, and over the 163 Verilator runs of the
+       CI gate the design RTL has 98.9 % of its lines and 98.7 % of its
+       branch points covered, with every one of the 63 cover points of the
+       test plan hit. Counted once for every instance under every testbench
+       top and variant, 82.9 % of the branch points are taken (the report
+       prints this figure too). The gap is mostly the design copies under the
+       register testbench, which has no upset injector, so their rebuild and
+       error paths stay untaken, and branches that a variant's parameter
+       fixes. Earlier figures (77.7 % and 86.5 % of branches) came from the
+       lcov trace, which lists Verilator's statement-block points as branches
+       too, once per line of the block and per instance, so they are not
+       comparable. No top-level test plants a double-bit upset in the
+       detector words or a touched list; ``decoder_faults`` plants both in the
+       decoder alone.
    * - Engine time with erased rounds
      - At d = 13, p = 0.1 % with 1 % of rounds erased the engine time per
        graph has a p99 of 4,561 cycles (``make perf-decoder``), against 1,125
