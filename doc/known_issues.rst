@@ -186,82 +186,37 @@ Weaknesses found by tests and reasoning
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
    * - Timing at 480 MHz
-     - ``make synth`` (slow corner, ideal clock, before placement) of the
-       commit before this release's changes missed the clock by 273 ps in
-       variant A (scheduler span rule -273, decoders -109, seam store -99,
-       link receiver -62, frame unit -3) and by 166 ps in variant B (decoders
-       -166, scheduler -145, link receiver -111). Each of these paths has had
-       its attempts since, measured by synthesis of the unit alone: the frame
-       unit now meets with +122 ps (A) and +59 ps (B), the tile decoder with
-       +51 ps, the seam store's grant path was moved off its worst path (not
-       measured alone), and the span rule gained about 45 ps (A) and 95 ps
-       (B) at the top, which still leaves it at -121 ps and -49 ps; a second
-       attempt on it was worse at the top and was not kept. The link
-       receiver's paths, the replay unit's request drain and release clear
-       mask, were restructured after two earlier attempts. Synthesized alone,
-       the receiver's worst slack went from -105 ps to +60 ps with no
-       negative slack left, for 4.5 % more cell area (10,995 um2) and 270
-       more registers (10,843). Alone, the two paths that missed at the top
-       met before the change as well (+157 ps and +67 ps, now +496 ps and
-       +630 ps), so only a synthesis of the top can show their slack there,
-       and none has been run with this change. A synthesis of the whole top
-       at the span attempt gave -124 ps (A, link receiver) and -106 ps (B).
-       The final tree was not synthesized as a whole: its run was stopped
-       after 33 minutes on a loaded machine. No placement has been run.
-       A later synthesis of the whole top put the tile decoders at -53 ps
-       (A) and -110 ps (B), both on the path from the union unit's issue
-       pointer to the side-write port register. That path, the row reader's
-       path from its pending reads to the facing flags and the path from the
-       peel requests into the side-write entries were shortened since.
-       ``make synth-unit`` gave the tile decoder alone +99 ps, and +27 ps
-       once the detector words and the touched list carried SECDED. A later
-       synthesis of the whole top put the seam store at -32 ps (A), on the path
-       from the pending claims to the word flags, the link receiver at -46 ps
-       (A), on the path from ``ROUND_PERIOD`` through the round timer's period
-       compare to its wait counter, and the frame unit at -68 ps (A), before
-       the frame unit's last change. The seam store now writes a claim's word
-       state in the cycle after the claim is decided, decoded by rows and
-       columns. Synthesized alone by ``make synth-unit``, it went from +12 ps
-       (claim path, logic depth 28) to +207 ps, which is a path from its ports,
-       and no path of the claims is among its 20 worst ends (+276 ps and up).
-       The round timer now compares a count of elapsed cycles with the register
-       value itself and takes the next round and the next wait from registers.
-       Alone (``make synth-unit``) it went from -28 ps (register path, depth
-       32) to +52 ps, now on the anchor inputs with their port budget of
-       400 ps, and no path from the register is among its 20 worst ends (+65 ps
-       and up). ``make synth-unit`` gives the frame unit alone, as merged,
-       +134 ps on the path from a kept merge's partner to the untrusted flags.
-       That margin is less than 150 ps, so it does not cover the variation of a
-       unit's slack between near-identical netlists (up to 100 ps). Two
-       attempts on it (the partner kept one-hot, and the tail compares made per
-       tile ahead of the tile select) gave +87 ps and +94 ps, on the paths from
-       the window end to the same flags, and were not kept.
-       A whole-top synthesis then put the decoders at -127 ps (B, from the
-       clear pass's entry count to the side-write port register) and -51 ps
-       (A, from the peel state to the adjacency generator's outputs). The
-       clear pass's writes and the side write's encoder are now registered
-       ahead of the port, and the adjacency node is selected by a flop of its
-       own. Synthesized alone (``make synth-unit``), the decoder's worst slack
-       is +114 ps, the side-write register's worst path +452 ps at a logic
-       depth of 19 (was +123 ps at 25), and the path from the walk select to
-       the adjacency outputs +152 ps at a depth of 22 (was +83 ps at 24), after
-       two attempts. The adjacency outputs also take +147 ps from the peel
-       queue's read through its error check to the generator's enable, and
-       still carry a fan-out of about 90 on each layer bit of the tag lookups.
-       The whole top has not been synthesized with these changes.
-       A later whole-top synthesis put the decoders at -73 ps (B), from the
-       pop stage's parent edge through a peel request to the side-write port
-       register, and at -33 ps (A), from the clear pass's entry count to the
-       side-write code, a path that the registered clear writes have since
-       removed. The side-write port now has two slots. The idle slot takes the
-       next ready entry on every cycle and the port decision only flips a
-       select, so the peel request no longer reaches the enables of the
-       address and word flops. ``make synth-unit`` gives the decoder alone
-       +34 ps after this change (+27 ps before), on the path from the peer
-       response port to the union queue's pop buffer at a logic depth of 20,
-       and no end of the side-write port or from the clear pass's count is
-       among its 20 worst ends. That margin is less than 150 ps. The whole top
-       has not been synthesized with this change.
+     - ``make synth`` of the final tree (slow corner, ideal clock, before
+       buffering) misses the clock by 185.7 ps in variant A and by 107.0 ps
+       in B; the README's synthesis section gives the worst path of each unit.
+       Each unit's paths have had two attempts or more, measured by
+       ``make synth-unit`` (the unit alone, with the top's clock and port
+       budgets) and by whole-top runs: the link receiver (split into its
+       stages, the replay masks searched in groups, the header check's tile
+       decoded once), the tile decoder (detector words and touched lists on
+       macros, the row reader's header fields taken with the request, the
+       clear pass's writes and the side-write port registered, the walk
+       select in a flop of its own), the seam scheduler (one-hot grants and
+       per-entry tile masks), the tile scheduler (the committed round without
+       an adder chain, the link abort compare a cycle early, a one-hot head),
+       the seam store and the round timer (decoded claim writes, the period
+       compare against a count), the window store (write data and SECDED
+       encode in stage 1) and the frame unit (per-patch counts loaded a
+       cycle late, the park queue's empty flag from its marks). Each fixed
+       the path it was aimed at, alone and at the top, but the worst path of
+       a unit moves from run to run: between two whole-top runs of nearly the
+       same tree a unit's worst path moved by up to 250 ps, and the paths
+       that miss in the final run (seam scheduler entry valid to its cover
+       entries, -185.7 ps in A; the union-find queue's push count to its
+       words, -107.0 ps in B; the frame unit's merge stage, the window
+       store's queue count, the builder's rebuild words) are mostly paths
+       that met in earlier runs. The best whole-top figures of this release
+       were -129.4 ps (A) and -107.0 ps (B). The tool's layout estimate,
+       which buffers and repairs nets of high fan-out, met the clock in
+       every run. The tile scheduler's deadline compare from the current
+       round (``psc_sched_deadline``) misses by 83 ps alone and was not
+       worked on. ``make synth-unit`` always builds variant A. No placement
+       has been run.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of

@@ -220,21 +220,39 @@ RVT) at 480 MHz (2,083 ps), with every 39-bit RAM whose depth is a multiple of
 words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
-clock and before buffering; no placement has been run.
+clock and before buffering; no placement has been run. The figures below are
+of the final tree.
 
-| variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack |
-|---|---|---|---|---|---|
-| A | 1,379,173 (317,977) | 635,870 um2, 432,648 um2 | 129 | -273 ps | -62,696 ps |
-| B | 1,075,522 (252,925) | 508,117 um2, 348,801 um2 | 104 | -166 ps | -70,714 ps |
+| variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack | layout estimate of the tool |
+|---|---|---|---|---|---|---|
+| A | 1,129,662 (220,144) | 612,120 um2, 446,407 um2 | 129 x 2048x39, 20 x 256x32, 20 x 128x64 | -185.7 ps | -22,582 ps | met, 47 ps to spare |
+| B | 877,288 (176,510) | 489,029 um2, 359,809 um2 | 104 x 2048x39, 16 x 256x32, 16 x 128x64 | -107.0 ps | -11,454 ps | met, 28 ps to spare |
 
-These figures are from a commit two releases back; the final tree has not
-been synthesized as a whole, and the builder, scheduler, frame unit, link
-receiver and tile decoder have changed since. Both variants miss 480 MHz before
-placement. The failing paths have had their attempts since, measured by
-synthesis of the units alone, and `doc/known_issues.rst` gives each figure.
-The tool's own layout estimate met the clock in both (42 ps and 10 ps to
-spare), which is not a sign-off figure. `tools/README.rst` names the tool and
-its options.
+Worst path of each unit that misses, from the same runs:
+
+| variant | unit | slack | logic depth | path |
+|---|---|---|---|---|
+| A | scheduler | -185.7 ps | 26 | seam scheduler entry valid to a cover entry's last round (`valid_q` to `cover_last_q`) |
+| A | frame unit | -97.1 ps | 30 | merge unit's split stage to a kept merge's partner flag |
+| A | window store | -95.0 ps | 31 | builder lane state to a bank's queue count |
+| A | decoders | -81.2 ps | 24 | peeling walk select to the adjacency generator's committed flags |
+| B | decoders | -107.0 ps | 18 | union-find queue's push count to its word registers |
+| B | scheduler | -72.7 ps | 28 | planned window's first round to the span rule's last layer |
+| B | builder | -69.6 ps | 25 | lane state to a rebuild's detector word |
+| B | window store | -14.2 ps | 26 | lane state to a bank's stage-1 write data |
+
+Every other unit meets the clock in both variants (link receiver +84.1 and
++129.2 ps, command controller +289.9 and +149.2 ps, builder +14.8 ps in A,
+frame unit +19.5 ps in B). Both variants miss 480 MHz before placement. The
+registers fell from 317,977 (A) and 252,925 (B) in the last release, mostly
+because the decoders' detector words and touched lists moved onto macros.
+Between two whole-top runs of nearly the same tree the worst path of a unit
+moved by up to 250 ps, so the paths above are the ones this run shows, not a
+fixed list; `doc/known_issues.rst` (Timing at 480 MHz) gives the attempts on
+each unit. The tool's layout estimate, which adds wires, the clock tree and
+buffers and repairs the nets of high fan-out, met the clock in both, but it is
+not a sign-off figure. On this machine with nothing else running, A took 139 s
+and B 106 s. `tools/README.rst` names the tool and its options.
 
 ## Netlist simulation
 
