@@ -278,18 +278,16 @@ not run on the netlist, and the bench refuses a case that needs them.
 
 | run | netlist cells | result | wall clock, peak memory |
 |---|---|---|---|
-| `gate-reset`, B | 872,995 | self-test passes; 54,096 checks pass, every control output known, no assertion fails | 50 s, 1.9 GB |
-| `gate-reset`, A | 1,126,963 | self-test passes; 54,096 checks pass, no assertion fails | 21 s, 2.4 GB |
-| `gate-top`, A, `smoke_a.vec` | 1,126,963 | 2,208 checks at the ports pass, as on the RTL, no assertion fails | 27 s, 2.5 GB |
+| `gate-reset`, B | 877,288 | self-test passes; 54,096 checks pass, every control output known, no assertion fails | 7 s, 2.0 GB |
+| `gate-reset`, A | 1,129,662 | self-test passes; 54,096 checks pass, no assertion fails | 11 s, 2.5 GB |
+| `gate-top`, A, `smoke_a.vec` | 1,129,662 | 2,208 checks at the ports pass, as on the RTL, no assertion fails | 15 s, 2.4 GB |
 
-These runs used the netlists of `make synth` on the tree before the last
-timing changes of the frame unit, the link receiver's header check and the
-window store's write path (the synthesis of the final tree is in the section
-above, but its netlist was not simulated). An earlier netlist failed every run
-from X on the chip enables of the node-table macros, which turned X through
-the unreset fields of the union-find pipe's side-write entries; the pipe now
-drops only valid entries, and the runs pass. The wall clock was measured on a
-shared machine under changing load.
+These runs used the netlists of `make synth` of the final tree, the runs of
+the synthesis section. An earlier netlist failed every run from X on the chip
+enables of the node-table macros, which turned X through the unreset fields of
+the union-find pipe's side-write entries; the pipe now drops only valid
+entries, and the runs pass. The cells run without delays, so no timing is
+checked.
 
 ## Documents
 
