@@ -105,8 +105,6 @@ module psc_det_rebuild_form
   // Layer tags derived again in a patch's first window
   logic derive_q;
   logic other_graph_q;
-  logic other_known_q;
-  logic other_graph;
   logic unref_q;
   logic bottom_next_q;
 
@@ -212,11 +210,11 @@ module psc_det_rebuild_form
       tag_lost.seam_phase = SEAM_MERGED;
     end
 
-    // Round A: the other type is absent, named by the round after, else both
+    // Round A: the other type is absent, named by the round after, which a derived A needs
     if (rebuild_form_starting_i) begin
       tag_lost = '0;
       tag_lost.erased = 1'b1;
-      tag_lost.absent = rebuild_form_next_known_i ? {next_other, !next_other} : '1;
+      tag_lost.absent = {next_other, !next_other};
     end
   end
 
@@ -250,15 +248,12 @@ module psc_det_rebuild_form
   // Take the layout of the round from its raw tag; a lost word erases the round
   // In a patch's first window the other type's flags follow the erased flags again, because a
   // newly erased round A, or the first round after it that arrived, moves its bottom boundary.
-  // After a lost round A the first tag read names the other graph by its absent or BOTTOM flag.
-  assign other_graph = other_known_q ? other_graph_q : (tag_read.absent[1] || tag_read.bottom[1]);
-
   always_comb begin
     tag = tag_read;
     tag.erased = tag_read.erased || rebuild_form_payload_bad_i || rebuild_form_tag_bad_i;
     if (derive_q && !rebuild_form_starting_i) begin
-      tag.absent[other_graph] = tag_read.absent[other_graph] || unref_q;
-      tag.bottom[other_graph] = bottom_next_q && !tag.absent[other_graph];
+      tag.absent[other_graph_q] = tag_read.absent[other_graph_q] || unref_q;
+      tag.bottom[other_graph_q] = bottom_next_q && !tag.absent[other_graph_q];
     end
   end
 
@@ -345,25 +340,18 @@ module psc_det_rebuild_form
     if (!rst_ni) begin
       derive_q <= 1'b0;
       other_graph_q <= 1'b0;
-      other_known_q <= 1'b0;
       unref_q <= 1'b0;
       bottom_next_q <= 1'b0;
     end else if (rebuild_form_start_i) begin
       derive_q <= rebuild_form_patch_first_i;
-      other_known_q <= 1'b0;
       unref_q <= 1'b0;
       bottom_next_q <= 1'b0;
     end else if (form_row) begin
       if (rebuild_form_starting_i) begin
         other_graph_q <= tag_read.absent[1];
-        other_known_q <= !header_lost || rebuild_form_next_known_i;
         unref_q <= erased;
         bottom_next_q <= !erased;
       end else begin
-        if (!other_known_q && !header_lost) begin
-          other_graph_q <= other_graph;
-          other_known_q <= 1'b1;
-        end
         unref_q <= unref_q && erased;
         bottom_next_q <= unref_q && !erased;
       end
