@@ -370,6 +370,14 @@ Weaknesses found by tests and reasoning
        an erasure follows a round tick, so the link testbench accepts a
        window of up to 96 cycles and treats a request for a round whose
        packet is on the link near the tick as optional.
+   * - Reset recovery and removal not timed
+     - The constraints time the recovery and removal checks of the
+       synchronized reset ``rst_n`` at every register, but synthesis treats
+       that net as ideal, because it is unbuffered before layout. No layout
+       has been run, so these checks have not been timed with a reset tree at
+       either corner, and the cycle counts that the interface specification
+       gives from the release of reset assume that every register leaves
+       reset at the same edge.
    * - Netlist checks are zero-delay
      - The cell models run without their specify blocks, so the netlist
        runs check logic and X propagation, not timing.

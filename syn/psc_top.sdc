@@ -29,8 +29,7 @@ set_output_delay -min -15 -clock clk $link_outputs
 set_output_delay -min -15 -clock clk $control_outputs
 set_output_delay -min -15 -clock clk $hold_output
 
-# Before placement the reset tree is one unbuffered net to every register, so its recovery
-# paths say nothing yet. The asynchronous reset input only enters the reset synchronizer, and
-# layout buffers the synchronized reset and times it there.
+# The reset input enters only the asynchronous clear of the reset synchronizer, whose output
+# is released on a clock edge. The synchronized reset is a timed path, so its recovery and
+# removal checks at every register stay in force.
 set_false_path -from [get_ports rst_ni]
-set_false_path -through [get_nets rst_n]
