@@ -45,6 +45,11 @@ read_rtl -top psc_top -define PSC_ASAP7_MACROS -parameter SURGERY_EN=$surgery \
   -ignore_assertions {*}$sources
 read_sdc $sdc_file
 
+# Before layout the synchronized reset is one unbuffered net to every register, so synthesis
+# must neither size it nor take its wire into the recovery checks. Layout reads the constraints
+# without this line, buffers the net and times its recovery and removal.
+set_ideal_network [get_nets rst_n]
+
 synthesize
 puts "synth: synthesis done"
 

@@ -28,6 +28,9 @@ puts "synth: [llength $sources] sources, top $top"
 read_rtl -top $top -define PSC_ASAP7_MACROS -ignore_assertions {*}$sources
 read_sdc $sdc_file
 
+# The reset input is the top's unbuffered synchronized reset, treated as at the top
+set_ideal_network [get_ports rst_ni]
+
 synthesize
 puts "synth: synthesis done"
 
