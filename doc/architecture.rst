@@ -1944,9 +1944,8 @@ no planted fault, because it does not reach a state after a union.
 Budgets at d = 13
 -----------------
 
-No budget in this section has been measured yet, because the units that carry
-them are not built. Every figure is an estimate from the design above, except
-the engine and reaction targets, which are the requirements' figures.
+The engine and reaction figures are measured (README, Measured results); the
+others are estimates.
 
 A round lasts 480 cycles, and a bank serves one access per cycle.
 

@@ -287,6 +287,8 @@ merge is the same window that the rule gives after it: ``CMD_LEAD`` of at
 least ``AHEAD_ROUNDS`` + 2 keeps E at least 2d + 3 rounds after the start of
 every window that has been fixed. A span has at least d + 1 rounds, because a
 merge lasts at least d rounds and starts after the tile's previous command.
+A window whose buffer would reach past the readout round M is final: it spans
+s to M and commits all its layers.
 
 Seam region
 -----------

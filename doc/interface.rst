@@ -324,7 +324,9 @@ in bits 63:0, a payload of 416 bits in bits 479:64 and a CRC-32 in bits
 
 A tile sends exactly one packet per round, from its allocation round A through
 its readout round M. The packet of round M has kind READOUT and every other
-packet has kind SYNDROME. Unused bits, and bits that lie beyond the tile's
+packet has kind SYNDROME. The front end sends at most one round per 480
+cycles. The deadlines and decode times of this specification hold at that
+rate and slower. Unused bits, and bits that lie beyond the tile's
 distance, must be zero. The block ignores them, but they are covered by the
 CRC.
 
@@ -495,7 +497,9 @@ failure:
 4. Round and state. The round must lie in the receive window, the tile must be
    live in that round, the kind must match the round, and the round must still
    be waiting for its packet. Section Link protocol gives these rules and their
-   counters, and section Live rounds states which rounds are live.
+   counters, and section Live rounds states which rounds are live. A packet
+   whose round lies outside the receive window counts ``PKT_LATE``, whatever
+   the state of its tile.
 
 A packet that passes every check counts ``PKT_GOOD``.
 
@@ -577,7 +581,8 @@ replay flag. A first
 transmission anchors the timer when it lies in the acceptance window, is
 after the tile's release point, and its round r satisfies r + 1 newer than
 or equal to ``cur``. The anchor sets ``cur`` to r + 1 and restarts the
-phase counter at zero. Only the first such packet for each value of ``cur``
+phase counter at zero, at the fourth edge after the edge that takes the
+packet's last beat. Only the first such packet for each value of ``cur``
 anchors. If the anchor sets ``cur`` to a new value, that value counts as
 anchored.
 
@@ -633,8 +638,8 @@ Acceptance
 A packet of tile t and round r is accepted only if all of these hold:
 
 * its CRC is good,
-* round r of tile t is live (see Live rounds),
 * r lies in [``cur`` − ``LATE_ROUNDS``, ``cur`` + ``AHEAD_ROUNDS``],
+* round r of tile t is live (see Live rounds),
 * r is after the tile's release point (see Slot reuse),
 * the tile's ring slot for r is empty.
 
@@ -733,8 +738,9 @@ Empty, the round is erased. A slot that is Filling is not erased at that
 moment. When its CRC arrives, a good packet is kept as Valid, and a bad
 one erases the round.
 
-The replay queue holds 16 requests. If it is full, a new request is dropped
-and counted. The
+The replay queue holds 16 requests. Requests leave in the order in which they
+entered the queue, and the requests due at one round boundary enter it in a
+free order. If the queue is full, a new request is dropped and counted. The
 deadline still erases the round.
 
 The timer may reach r + ``MISS_ROUNDS`` before packet r arrives, because
@@ -979,7 +985,14 @@ is 0 after reset and holds until you set ``CTRL.START`` and the
 initialization sweep has finished. From then on a phase counter counts
 cycles, and the current round advances by one at the end of every
 ``ROUND_PERIOD`` cycles. The phase counter compares with the register value
-in force in each cycle, and a ``ROUND_PERIOD`` of 0 or 1 acts as 2. The timer
+in force in each cycle. A round ends in the first cycle in which the cycles
+counted since its start reach or pass ``ROUND_PERIOD``, so a value written
+below that count ends the round at once. A ``ROUND_PERIOD`` of 0 or 1 acts
+as 2. After a write that sets START while ``INIT_DONE`` is 1, the current
+round first advances ``ROUND_PERIOD`` + 1 cycles after the edge of that
+write. If START was set during the sweep, it first advances
+``ROUND_PERIOD`` cycles after the edge at which ``INIT_DONE`` becomes 1.
+``CURRENT_ROUND`` shows each new round one cycle after it changes. The timer
 is anchored to the syndrome stream as section Link protocol states: an
 anchor restarts the phase counter and may move the current round forward.
 After two ticks in a row without an anchor the timer coasts. Then any first
@@ -1036,7 +1049,9 @@ the distance of the tile or merge. The second term keeps a window whose last
 round waits out its whole replay deadline from being aborted in the round in
 which that round is erased. The
 deadlines count from L, not from the round in which the window became ready,
-so a window whose rounds never arrive still times out. A seam window cannot
+so a window whose rounds never arrive still times out. The decode time of a
+window with erased rounds is not bounded, so such a window can reach its hard
+deadline after its last round is erased and be aborted. A seam window cannot
 be ready before both tiles have committed its rounds, so its L is taken from
 the tiles. For each tile of the merge, take the tile window whose commit
 region holds the seam window's last layer. L is the later of the last layers
@@ -1418,7 +1433,9 @@ result stream keeps these orders:
 * Words that become ready in the same cycle leave in this order: the words of
   the command being checked, then FENCE tokens whose wait ended, in command
   order, then OUTCOME words in ascending order of tile, where a merge outcome
-  counts as its lower tile.
+  counts as its lower tile. A FENCE's wait ends in a cycle after the last
+  OUTCOME word that it waits for has become ready, so the two never become
+  ready in the same cycle.
 
 Any other order between words, for example between the OUTCOME words of
 different tiles that become ready in different cycles, or between an OUTCOME
@@ -1467,7 +1484,8 @@ round A. When its erased flag is set, no stabilizer product of the other graph
 is known, so the offset stays 0, the frame is marked untrusted and
 ``FAULT_ALLOC_ERASED`` is logged with the tile and A. A FRAME reply gives the
 frame bits through the committed-through round c in its ROUND field, which is
-the last round of the tile's last committed or aborted window, or A - 1 while
+the last round of the commit region of the tile's last committed or aborted
+window, or A - 1 while
 no window of the patch has ended. The frame bits include the byproduct of a
 split at E of c or earlier only once its seam window has finished. To read a
 frame that a test can predict exactly, wait for the token of a FENCE on the
@@ -2073,7 +2091,9 @@ wide, 0 after reset, and saturates at 0xFFFFFFFF. Writing 1 to
 the write, and an event at that edge is not counted. Events reach the counters
 one cycle after the unit that raises them, so this edge is the one after the
 event in that unit. Events of several units, or of several RAMs, in one cycle
-are all counted, although some reach their counter a few cycles later.
+are all counted, although some reach their counter a few cycles later. A
+command's ``CMD_ACCEPT`` or ``CMD_REJECT`` event reaches its counter at the
+fourth edge after the command's handshake.
 
 .. list-table:: Counters
    :header-rows: 1
