@@ -112,6 +112,14 @@ define seed_run
 	@touch $(1).ok
 endef
 
+# Tests of the same top, files and parameters run one Verilator build: the one that NAME_VL_BUILD
+# names, else that of the first such test
+vl_empty :=
+vl_space := $(vl_empty) $(vl_empty)
+vl_key = $(subst $(vl_space),:,$(strip $($(1)_TOP) $($(1)_FILES) $($(1)_PARAMS)))
+vl_first = $(firstword $(foreach u,$(TESTS),$(if $(filter $(call vl_key,$(1)),$(call vl_key,$(u))),$(u))))
+vl_owner = $(or $($(1)_VL_BUILD),$($(call vl_first,$(1))_VL_BUILD),$(call vl_first,$(1)))
+
 # Rules of one test of dv/tests.mk
 # $(1): test name
 define test_rules
@@ -120,7 +128,7 @@ $(1)_sources = $$(call src_args,$$($(1)_FILES))
 $(1)_gen = $$(addprefix -G,$$($(1)_PARAMS))
 $(1)_sim = $(POPPY) sim $(POPPY_FLAGS) $$($(1)_SIM_FLAGS) --top $$($(1)_TOP) $$($(1)_gen) $$($(1)_sources)
 $(1)_vdir = $(BUILD)/test/verilator/$(1)
-$(1)_vbin = $(BUILD)/test/verilator/$$(or $$($(1)_VL_BUILD),$(1))/sim
+$(1)_vbin = $(BUILD)/test/verilator/$$(call vl_owner,$(1))/sim
 
 $(BUILD)/test/sim/$(1)/s%.ok: $(RTL_FILES) $(DV_FILES) $$($(1)_DEPS)
 	$$(call seed_run,$(BUILD)/test/sim/$(1)/s$$*,test $(1) sim seed $$*,$$($(1)_sim) --seed $$* +seed=$$* $$($(1)_ARGS),$$($(1)_sim) --lint-only)
