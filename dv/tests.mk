@@ -10,7 +10,8 @@
 #   NAME_DEPS    files that the runs read, such as vectors made by a rule of this file
 #   NAME_SIM_FLAGS  further options of the simulator (not of Verilator), such as a random start state
 #   NAME_VL_BUILD   another test whose Verilator build this test runs; it must have the same top,
-#                files and parameters
+#                files and parameters. Without it a test runs the build of the first test of the
+#                same top, files and parameters.
 # A run passes when it exits 0 within the time limit and prints a line "PASS: N checks" with N above 0.
 # Failed assertions and $error end a run with a nonzero exit in both simulators.
 

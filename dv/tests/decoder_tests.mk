@@ -89,7 +89,7 @@ $(eval $(call decoder_merge_set,7,XX,0.006,702))
 $(eval $(call decoder_merge_set,13,ZZ,0.003,1301))
 $(eval $(call decoder_merge_set,13,XX,0.005,1302))
 
-# Each test has a build of its own, so windows of every kind share one test
+# Random windows, faults and merged tiles, one test of each
 DECODER_COVER := low high timelike crossing erasure erased final readout
 DECODER_MERGE_COVER := low high timelike time_boundary crossing erased final readout
 $(eval $(call decoder_test,decoder_windows,$(DECODER_RANDOM_SETS) erasure_d5 erasure_d13 erased_d5 erased_d13 readout_d3 readout_d7 readout_d13,+require_cover=$(subst $(decoder_space),$(decoder_comma),$(DECODER_COVER)),1 2))
