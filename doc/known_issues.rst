@@ -308,9 +308,9 @@ Weaknesses found by tests and reasoning
        writes in each, none of which had to wait, so the wait has not run in
        those tests either, and the other tests were not probed.
    * - Single faults near a seam
-     - ``test_seam_replay`` (run by ``make test`` as part of the model test)
-       replays every single fault in rounds S - 1 to E + 1 of a ZZ and an XX
-       merge at d = 3 and 5 on the two logical qubits. Every determined
+     - ``test_seam_replay`` replays every single fault in rounds S - 1 to
+       E + 1 of a ZZ and an XX merge on the two logical qubits, at d = 3 in
+       ``make test`` and also at d = 5 in ``make model-full``. Every determined
        outcome is right, and every frame outside the merge agrees with the
        tableau simulation up to a stabilizer of the logical state. Only one
        geometry per edge kind exists, because the seam owner is always the

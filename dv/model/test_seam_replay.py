@@ -22,11 +22,14 @@ ALLOC = 10
 # Logical operators of the two tiles (owner, partner) that are pure X or pure Z
 PRODUCTS = [(kind, bits) for kind in "XZ" for bits in ((1, 0), (0, 1), (1, 1))]
 
-# Edge kind, owner, partner, allocation and readout bases, distances
+# Edge kind, owner, partner, allocation and readout bases, distances. The sweeps at d = 5 take
+# about four processor minutes, so they run only with PSC_MODEL_FULL=1 (make model-full).
+FULL = os.environ.get("PSC_MODEL_FULL") == "1"
+FULL_DISTANCES = (3, 5) if FULL else (3,)
 CASES = (
-    ("ZZ", 0, 1, "XX", (3, 5)),
+    ("ZZ", 0, 1, "XX", FULL_DISTANCES),
     ("ZZ", 0, 1, "ZZ", (3,)),
-    ("XX", 1, 5, "ZZ", (3, 5)),
+    ("XX", 1, 5, "ZZ", FULL_DISTANCES),
     ("XX", 1, 5, "XX", (3,)),
 )
 
