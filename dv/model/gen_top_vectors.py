@@ -23,6 +23,9 @@
 #   merge id owner partner vertical S E: one per merge of the run
 #   seam_deadline owner first_round layer: one per seam window, the last layer of the later
 #     tile window that commits its last round, which its deadlines count from
+#   deadline tile|seam tile first_round late_round end_round aborted: one per window when the
+#     model plans every deadline; late_round is L + SOFT, end_round the round of the abort,
+#     or of the commit that the model expects. The bench then checks hold in every round
 #   byproduct owner E z x: what the split at E folds into the owner's frame; a frame
 #     state with through >= E lists it folded in, and a FRAME reply sent before the seam
 #     record of that merge has been seen may still lack it
@@ -106,6 +109,7 @@ class Scenario:
         self.check_faults = False
         self.rebuilds = []
         self.window_aborts = []
+        self.window_deadlines = None
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -1849,6 +1853,80 @@ SCENARIOS["park_ring_abort"] = lambda seed: park_ring_abort_scenario("park_ring_
 DEFAULT_SEEDS["park_ring_abort"] = 224
 
 
+# Windows behind an undecided window
+
+SOFT_DEADLINE_MASK = 0xFF
+
+
+def window_deadlines(scenario, soft, hard, replay_deadline=6):
+    """DEADLINES from round 0 on, whose late and abort rounds the model's deadline plan
+    gives for every window; the bench checks hold against them for the whole run."""
+    scenario.csrs.append((0, CSR_DEADLINES, soft | hard << HARD_DEADLINE_LSB))
+    if replay_deadline != 6:
+        scenario.csrs.append((0, CSR_LINK_TIMING, 2 | 2 << 4 | replay_deadline << 8 | 2 << 16))
+    scenario.window_deadlines = (soft, hard, replay_deadline)
+    scenario.expect_hold = True
+    scenario.check_faults = True
+
+
+def undecided_hold_scenario(name, seed):
+    """Tiles 0 and 1 at d = 3 from A = 6 in variant B, both read out at M = 34 by MEASUREs
+    sent at 28, with HARD_DEADLINE 6 and SOFT at its default of 3. Tile 0's rounds 17 and
+    20 are dropped and erased at 23 and 26, so its window 12..17 is late from 20 and aborted
+    at 23, 15..20 late from 23 and aborted at 26, and 18..23 late from 26 until it commits.
+    Hold is high from 20 until then. Tile 1 keeps the round timer anchored."""
+    scenario = Scenario(name, "B", seed)
+    scenario.patch(0, 6, 3, "Z", 34, 0.003, alloc_send=0, measure_send=28)
+    scenario.patch(1, 6, 3, "X", 34, 0.003, alloc_send=0, measure_send=28)
+    scenario.dropped += [(0, 17), (0, 20)]
+    window_deadlines(scenario, 0, 6)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(8, run_rounds - 4, 3, [0, 1, 0], [1])
+    return scenario, run_rounds
+
+
+def undecided_abort_scenario(name, seed):
+    """Tile 0 at d = 3 from A = 6 to M = 30 in variant B, whose packets from round 8 on are
+    all dropped, with SOFT 1 and HARD 2. Window 6..11 is aborted at 13, long before its
+    rounds are erased from 14 to 17, and each later window at L + 2, so a FRAME of tile 0
+    from 14 on reads through round 8 or later and untrusted. Tile 2 from A = 6 to M = 34
+    keeps the round timer anchored, its windows committing in the round after their last
+    layer."""
+    scenario = Scenario(name, "B", seed)
+    scenario.patch(0, 6, 3, "Z", 30, 0.003, alloc_send=0, measure_send=24)
+    scenario.patch(2, 6, 3, "X", 34, 0.003, alloc_send=0, measure_send=28)
+    scenario.dropped += [(0, r) for r in range(8, 31)]
+    window_deadlines(scenario, 1, 2)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(14, run_rounds - 4, 3, [0, 2, 0], [2])
+    return scenario, run_rounds
+
+
+def undecided_seam_scenario(name, seed):
+    """Tiles 0 and 1 at d = 3 from A = 6, merged ZZ from S = 20 to E = 29 in variant A, with
+    SOFT 1, HARD 5 and REPLAY_DEADLINE 12. Tile 1's round 25 is dropped and erased at 37, so
+    its windows 21..26, 24..29 and 27..32 are aborted at 31, 34 and 37, before the merge's
+    seam windows can read that round. Seam window 20..25, whose deadlines count from L = 29,
+    is aborted at 34, while seam window 23..28 (L = 32) has been late since 33 and is
+    aborted at 37 with the final seam window 26..29. Hold must stay high from 30 until tile
+    1's window 30..35, late from 36, commits at 37."""
+    scenario = Scenario(name, "A", seed)
+    scenario.patch(0, 6, 3, "Z", 44, 0.003, alloc_send=0, measure_send=34)
+    scenario.patch(1, 6, 3, "Z", 45, 0.003, alloc_send=0, measure_send=35)
+    scenario.merge(0, 1, 20, 9)
+    scenario.dropped.append((1, 25))
+    window_deadlines(scenario, 1, 5, replay_deadline=12)
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(10, run_rounds - 4, 3, [0, 1], [0, 1])
+    return scenario, run_rounds
+
+
+SCENARIOS["undecided_hold"] = lambda seed: undecided_hold_scenario("undecided_hold", seed)
+SCENARIOS["undecided_abort"] = lambda seed: undecided_abort_scenario("undecided_abort", seed)
+SCENARIOS["undecided_seam"] = lambda seed: undecided_seam_scenario("undecided_seam", seed)
+DEFAULT_SEEDS.update({"undecided_hold": 231, "undecided_abort": 232, "undecided_seam": 233})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1994,6 +2072,10 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         for (key, first), layer in sorted(model.surgery.seam_deadline_layer.items()):
             owner = [m.owner for m in model.merges if m.key == key][0]
             lines.append(f"seam_deadline {owner} {first} {layer}")
+    if model.deadline_plan is not None:
+        for (kind, tile, first), verdict in sorted(model.deadline_plan.windows.items()):
+            lines.append(f"deadline {kind} {tile} {first} {verdict.late_round} {verdict.end} "
+                         f"{int(verdict.aborted)}")
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "
@@ -2049,7 +2131,8 @@ def generate(name, folder, seed=None):
                      erased=scenario.corrupted_all + scenario.upset_erased,
                      seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds,
                      read_erased=scenario.upset_erased,
-                     window_aborts=scenario.window_aborts)
+                     window_aborts=scenario.window_aborts,
+                     deadlines=scenario.window_deadlines)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

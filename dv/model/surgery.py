@@ -1176,7 +1176,8 @@ class SurgeryRun:
     every other window at least two rounds away from a span's ends.
 
     seam_aborts lists seam windows (owner, S, first round) that are aborted for a cause other
-    than a deadline, such as an uncorrectable seam store word.
+    than a deadline, such as an uncorrectable seam store word, or (owner, S, first round,
+    round) for a seam window aborted at its hard deadline in that round.
 
     read_erased lists the tile-rounds of dropped that arrive and are erased when the builder
     reads their raw row, which is lost to an uncorrectable word. A split round among them marks
@@ -1200,7 +1201,9 @@ class SurgeryRun:
         self.merges = sorted(merges, key=lambda m: (m.start, m.owner))
         self._assign_slots()
         self.deadline_pulses = list(deadline_pulses)
-        self.seam_aborts = set(seam_aborts)
+        self.seam_aborts = {tuple(entry[:3]) for entry in seam_aborts}
+        self.seam_abort_rounds = {tuple(entry[:3]): entry[3] for entry in seam_aborts
+                                  if len(entry) > 3}
         self.history = RunHistory(self.patches, self.merges, seed, planted, dropped)
         self.rows = {}
         self.windows = {}
@@ -1507,8 +1510,9 @@ class SurgeryRun:
             # Seam windows aborted, and the split round erased in the owner's stream
             for record in self.seam_records[merge.key]:
                 if record.aborted:
-                    rounds.append((self.seam_deadline_layer[(merge.key, record.first_round)],
-                                   None))
+                    layer = self.seam_deadline_layer[(merge.key, record.first_round)]
+                    rounds.append((self.seam_abort_rounds.get(
+                        (merge.owner, merge.start, record.first_round), layer), None))
             if self.rows[keys[0]].erased(merge.end):
                 rounds.append((merge.end + self.split_erasure_delay(merge), None))
             for key in keys:

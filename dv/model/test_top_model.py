@@ -20,10 +20,11 @@ from decoder import decode_tile
 from lattice import GRAPH_X, GRAPH_Z, NUM_GRAPHS, Lattice
 from gen_top_vectors import later_split_lost_scenario, merge_no_split_scenario
 from noise import NoiseSample, sample
+from deadlines import deadline_rounds
 from top_model import (ERR_BAD_BASIS, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_OPCODE,
                        ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED, ERR_NOT_MERGED,
                        ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY, ERR_UNSUPPORTED,
-                       OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT,
+                       FAULT_SEAM_ABORT, OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT,
                        PKT_READOUT, PKT_SYNDROME, ROUND_HORIZON, ROUND_MASK, Command,
                        CommandChecker, FrameState, Patch, PatchResult, TopModel,
                        decode_result, error_word, fence_word, make_packet, packet_beats,
@@ -740,6 +741,55 @@ class LaterPatchMergeTest(unittest.TestCase):
         self.assertEqual(run.merge_results[(0, 40)].untrusted, 1)
 
 
+class DeadlinePlanTest(unittest.TestCase):
+
+    def plan(self, name):
+        import gen_top_vectors
+        scenario, rounds = gen_top_vectors.SCENARIOS[name](gen_top_vectors.DEFAULT_SEEDS[name])
+        model = TopModel(scenario.variant, rounds, scenario.ordered(), scenario.noise,
+                         seed=scenario.seed, dropped=scenario.dropped,
+                         deadlines=scenario.window_deadlines)
+        return model, model.deadline_plan.windows
+
+    def verdict(self, windows, kind, tile, first):
+        item = windows[(kind, tile, first)]
+        return item.late_round, item.end, item.aborted
+
+    def test_defaults(self):
+        self.assertEqual(deadline_rounds(0, 0, 3), (3, 8))
+        self.assertEqual(deadline_rounds(0, 0, 7), (7, 14))
+        self.assertEqual(deadline_rounds(1, 2, 13), (1, 2))
+        self.assertEqual(deadline_rounds(0, 0, 3, replay_deadline=12), (3, 14))
+
+    def test_windows_behind_a_lost_round(self):
+        model, windows = self.plan("undecided_hold")
+        self.assertEqual(self.verdict(windows, "tile", 0, 12), (20, 23, True))
+        self.assertEqual(self.verdict(windows, "tile", 0, 15), (23, 26, True))
+        self.assertEqual(self.verdict(windows, "tile", 0, 18), (26, 26, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 21), (29, 27, False))
+        self.assertFalse(any(item.late for key, item in windows.items() if key[1] == 1))
+        self.assertEqual(sorted(model.window_aborts), [(0, 12, 23), (0, 15, 26)])
+
+    def test_windows_whose_packets_stop(self):
+        model, windows = self.plan("undecided_abort")
+        self.assertEqual(self.verdict(windows, "tile", 0, 6), (12, 13, True))
+        self.assertEqual(self.verdict(windows, "tile", 0, 27), (31, 32, True))
+        self.assertEqual(self.verdict(windows, "tile", 2, 6), (12, 12, False))
+
+        # FRAME from round 14 on: through the end of window 6..11's commit region, untrusted
+        states = [(state.through, state.live, state.untrusted) for state in model.frame_states(0)]
+        self.assertEqual(states[:3], [(0, 0, 0), (5, 1, 0), (8, 1, 1)])
+
+    def test_seam_window_behind_an_aborted_one(self):
+        model, windows = self.plan("undecided_seam")
+        self.assertEqual(self.verdict(windows, "seam", 0, 20), (30, 34, True))
+        self.assertEqual(self.verdict(windows, "seam", 0, 23), (33, 37, True))
+        self.assertEqual(self.verdict(windows, "seam", 0, 26), (33, 37, True))
+        self.assertEqual(sorted(model.seam_aborts),
+                         [(0, 20, 20, 34), (0, 20, 23, 37), (0, 20, 26, 37)])
+        self.assertEqual(sorted(model.faults()).count((FAULT_SEAM_ABORT, 0, 20)), 3)
+
+
 class GeneratorTest(unittest.TestCase):
 
     def test_every_scenario(self):
@@ -768,7 +818,8 @@ class GeneratorTest(unittest.TestCase):
                 "rebuild_alloc_erased", "seam_tie_d3", "park_end",
                 "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
                 "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b", "split_erased_pair", "later_split_lost",
-                "kept_range_tail", "park_backlog", "park_ring_abort") + tuple(
+                "kept_range_tail", "park_backlog", "park_ring_abort",
+                "undecided_hold", "undecided_abort", "undecided_seam") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",
@@ -852,6 +903,10 @@ class GeneratorTest(unittest.TestCase):
                 self.assertEqual(len(fields), 7)
             elif kind == "seam_deadline":
                 self.assertEqual(len(fields), 4)
+            elif kind == "deadline":
+                self.assertEqual(len(fields), 7)
+                self.assertIn(fields[1], ("tile", "seam"))
+                self.assertIn(fields[6], ("0", "1"))
             elif kind == "merge":
                 self.assertEqual(len(fields), 7)
                 self.assertEqual(int(fields[3]) - int(fields[2]), 4 if fields[4] == "1" else 1)

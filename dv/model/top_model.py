@@ -9,7 +9,8 @@ from builder import build, tag_bottom
 from decoder import Window, decode_window, plan_windows
 from lattice import EDGE_TD, GRAPH_X, GRAPH_Z, HCOL_BITS, NUM_GRAPHS, ROW_BITS, Lattice
 from noise import sample
-from surgery import MergeSpec, PatchSpec, SurgeryRun
+from deadlines import DeadlinePlan
+from surgery import MergeSpec, PatchSpec, SurgeryRun, plan_patch_windows, seam_plan
 
 # Grid and rounds
 NUM_TILES = 8
@@ -632,6 +633,11 @@ class TopModel:
     (tile, first round, round) aborted at their hard deadline in that round, which the
     scenario arranges, while every other window commits. cmd_lead is the command lead in
     rounds that the block applies, which is at least AHEAD_ROUNDS + 2.
+
+    deadlines is (SOFT_DEADLINE, HARD_DEADLINE, REPLAY_DEADLINE) of the whole run, in
+    place of hard_deadline. The deadline plan (deadlines.DeadlinePlan) then gives every tile
+    and seam window's late and abort rounds from the dropped and erased rounds, and the
+    windows that it aborts are added to window_aborts and seam_aborts.
     """
 
     # Hard deadline above the largest default, 2 d at d = 13
@@ -643,8 +649,11 @@ class TopModel:
 
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
                  planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
-                 rebuilds=(), read_erased=(), window_aborts=(), cmd_lead=CMD_LEAD):
+                 rebuilds=(), read_erased=(), window_aborts=(), cmd_lead=CMD_LEAD,
+                 deadlines=None):
         self.seed = seed
+        self.deadlines = deadlines
+        self.deadline_plan = None
         self.read_erased = tuple(read_erased)
         self.window_aborts = tuple(window_aborts)
         self.rebuilds = tuple(rebuilds)
@@ -669,6 +678,8 @@ class TopModel:
         self.patches = []
         self._open_allocs = {}
         self._check_all(commands)
+        if deadlines is not None:
+            self._plan_deadlines()
         self._run_patches()
         self._form_results()
 
@@ -752,6 +763,35 @@ class TopModel:
             raise ValueError(f"the merge of tiles {pair} does not end within the run")
         self.merges.append(MergeSpec(pair[0], pair[1], command.round, command.length,
                                      command.id, command.tile_a, command.tile_b))
+
+    # Deadlines
+
+    def _plan_deadlines(self):
+        if self.hard_deadline or self.deadline_pulses or self.window_aborts or self.seam_aborts:
+            raise ValueError("a deadline plan replaces hard_deadline, pulses and named aborts")
+        if self.read_erased or self.rebuilds:
+            raise NotImplementedError("the deadline plan takes dropped and erased rounds only")
+        soft, hard, replay_deadline = self.deadlines
+        patches = []
+        for patch in self.patches:
+            splits = [m.end for m in self.merges if patch.tile in (m.owner, m.partner)
+                      and patch.alloc_round <= m.start <= patch.measure_round]
+            patches.append((patch.tile, patch.alloc_round, patch.measure_round, patch.distance,
+                            plan_patch_windows(patch.alloc_round, patch.distance, splits,
+                                               patch.measure_round)))
+        distance = {(p.tile, p.alloc_round): p.distance for p in self.patches}
+        seams = []
+        starts = {}
+        for merge in self.merges:
+            d = [distance[key] for key in distance if key[0] == merge.owner
+                 and key[1] <= merge.start][-1]
+            windows = seam_plan(merge, d)
+            seams.append((merge.owner, merge.partner, merge.start, d, windows))
+            starts.update({(merge.owner, first): merge.start for first, _, _, _ in windows})
+        self.deadline_plan = DeadlinePlan(patches, seams, self.dropped + self.erased, soft,
+                                          hard, replay_deadline)
+        self.window_aborts = tuple(self.deadline_plan.tile_aborts())
+        self.seam_aborts = tuple(self.deadline_plan.seam_aborts(starts))
 
     # Patches
 
@@ -901,8 +941,8 @@ class TopModel:
                 records.append((FAULT_ALLOC_ERASED, tile, alloc_round))
         for merge in self.merges:
             result = self.surgery.merge_results[merge.key]
-            if result.seam_aborted:
-                records.append((FAULT_SEAM_ABORT, merge.owner, merge.start))
+            records += [(FAULT_SEAM_ABORT, merge.owner, merge.start)
+                        for record in result.seam_records if record.aborted]
             if result.split_erased:
                 records.append((FAULT_SPLIT_ERASED, merge.owner, merge.end))
         return records
