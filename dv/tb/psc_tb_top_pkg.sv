@@ -117,6 +117,17 @@ package psc_tb_top_pkg;
     round_t deadline_layer;
   } seam_deadline_t;
 
+  // Late and end rounds of a tile or seam window from the model's deadline plan; end_round is
+  // the abort round of an aborted window and the expected commit round of any other
+  typedef struct {
+    bit seam;
+    int unsigned tile;
+    round_t first_round;
+    round_t late_round;
+    round_t end_round;
+    bit aborted;
+  } window_deadline_t;
+
   // Seam window commit record: owner, rounds, and the two parities that the frame unit takes
   typedef struct {
     int unsigned owner;
@@ -351,6 +362,7 @@ package psc_tb_top_pkg;
     longint counters_min[int];
     window_rec_t window_plan[NUM_TILES][$];
     seam_deadline_t seam_deadlines[NUM_TILES][$];
+    window_deadline_t window_deadlines[$];
     int unsigned windows;
     csr_rec_t csrs[$];
     int expect_aborts;
@@ -796,6 +808,22 @@ package psc_tb_top_pkg;
           record.deadline_layer = round_t'(value[2]);
           seam_deadlines[value[0]].push_back(record);
         end
+        "deadline": begin
+          window_deadline_t record;
+          if (fields.size() != 7 || !(fields[1] inside {"tile", "seam"}) ||
+              !read_decimals(fields, 2, 5, value) || value[0] >= NUM_TILES || value[4] > 1) begin
+            bad_line(number, line,
+                     "expected 'deadline tile|seam tile first_round late_round end_round aborted'");
+            return;
+          end
+          record.seam = fields[1] == "seam";
+          record.tile = value[0];
+          record.first_round = round_t'(value[1]);
+          record.late_round = round_t'(value[2]);
+          record.end_round = round_t'(value[3]);
+          record.aborted = value[4][0];
+          window_deadlines.push_back(record);
+        end
         default: bad_line(number, line, "unknown record");
       endcase
     endfunction
@@ -865,6 +893,12 @@ package psc_tb_top_pkg;
     logic [RESULT_W-1:0] exact_frames[int];
     int unsigned exact_checked;
     bit tokens_seen[int];
+
+    // Frame state that each tile window abort of the deadline plan reaches, and the first and
+    // last cycles in which the block can abort it
+    int abort_state[NUM_TILES][$];
+    longint abort_first_cycle[NUM_TILES][$];
+    longint abort_last_cycle[NUM_TILES][$];
 
     function new(scenario_c sc);
       result_word_t reply;
@@ -945,6 +979,76 @@ package psc_tb_top_pkg;
       end
     endfunction
 
+    // Map the tile window aborts of the deadline plan to frame states and cycles; the block's
+    // round boundary comes up to spread cycles after the bench's
+    function void plan_aborts(longint start_cycle, longint spread);
+      window_deadline_t item;
+      longint through;
+      int index;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        abort_state[t].delete();
+        abort_first_cycle[t].delete();
+        abort_last_cycle[t].delete();
+      end
+      foreach (sc.window_deadlines[i]) begin
+        item = sc.window_deadlines[i];
+        if (item.seam || !item.aborted) begin
+          continue;
+        end
+
+        // Find the state through the end of the window's commit region
+        through = -1;
+        foreach (sc.window_plan[item.tile][j]) begin
+          if (sc.window_plan[item.tile][j].first_round == item.first_round) begin
+            through = longint'(item.first_round) +
+                longint'(sc.window_plan[item.tile][j].commit_layers) - 1;
+          end
+        end
+        index = -1;
+        foreach (sc.frames[item.tile][s]) begin
+          if (index < 0 && sc.frames[item.tile][s].live && sc.frames[item.tile][s].untrusted &&
+              longint'(sc.frames[item.tile][s].through) == through) begin
+            index = s;
+          end
+        end
+        if (index < 0) begin
+          report_c::fail($sformatf("%s: tile %0d: no frame state for the abort of window %0d",
+                                   sc.path, item.tile, item.first_round));
+          continue;
+        end
+        abort_state[item.tile].push_back(index);
+        abort_first_cycle[item.tile].push_back(start_cycle +
+                                               longint'(item.end_round) * RoundCycles);
+        abort_last_cycle[item.tile].push_back(start_cycle +
+                                              longint'(item.end_round) * RoundCycles + spread);
+      end
+    endfunction
+
+    // Lowest frame state of a FRAME sent at a cycle: every abort before it has taken effect
+    function int abort_index_low(int t, longint cycle);
+      int low;
+      low = 0;
+      foreach (abort_state[t][k]) begin
+        if (abort_last_cycle[t][k] + FrameCommitMargin <= cycle && abort_state[t][k] > low) begin
+          low = abort_state[t][k];
+        end
+      end
+      return low;
+    endfunction
+
+    // Highest frame state of a FRAME sent at a cycle: none of the aborts after it
+    function int abort_index_high(int t, longint cycle);
+      int high;
+      high = sc.frames[t].size() - 1;
+      foreach (abort_state[t][k]) begin
+        if (abort_first_cycle[t][k] > cycle + FrameCommitMargin && abort_state[t][k] - 1 < high)
+        begin
+          high = abort_state[t][k] - 1;
+        end
+      end
+      return high;
+    endfunction
+
     // Expected reply of a command word, from the expected ERROR words and the opcode
     function int reply_of(logic [CMD_W-1:0] word);
       cmd_word_t command;
@@ -1010,6 +1114,9 @@ package psc_tb_top_pkg;
           report_c::fail($sformatf("FRAME command %016h names a tile without frame states", word));
         end else begin
           entry.frame_low = frame_index_low(command.tile_a, cycle);
+          if (abort_index_low(command.tile_a, cycle) > entry.frame_low) begin
+            entry.frame_low = abort_index_low(command.tile_a, cycle);
+          end
         end
       end
       cmds.push_back(entry);
@@ -1089,6 +1196,9 @@ package psc_tb_top_pkg;
       end
       low = cmds[index].frame_low;
       high = frame_index_high(t);
+      if (abort_index_high(t, cmds[index].sent_cycle) < high) begin
+        high = abort_index_high(t, cmds[index].sent_cycle);
+      end
       found = 1'b0;
       for (int s = low; s <= high; s++) begin
         pending_byproducts(t, sc.frames[t][s].through, cmds[index].sent_cycle, pending);

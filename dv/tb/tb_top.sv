@@ -255,6 +255,101 @@ module tb_top;
     end
   end
 
+  // Hold against the deadline plan of the model, in every round of a scenario that has one
+  longint plan_late_checked;
+  longint plan_idle_checked;
+  longint plan_hold_errors;
+  longint plan_commit_errors;
+
+  function automatic void plan_deadline_checks(scenario_c sc);
+    plan_late_checked = 0;
+    plan_idle_checked = 0;
+    plan_hold_errors = 0;
+    plan_commit_errors = 0;
+    sb.plan_aborts(start_cycle, BoundarySpread);
+  endfunction
+
+  // Hold must be high while a window of the plan is surely late and low while none can be. A
+  // window is late from the boundary of its late round until its commit record, or until the
+  // boundary of its abort round.
+  always @(posedge clk) begin
+    window_deadline_t item;
+    longint late_at;
+    longint end_at;
+    longint committed;
+    bit sure_late;
+    bit maybe_late;
+    if (rst_n && started && sb != null && sb.sc.window_deadlines.size() != 0 &&
+        round_at(cycle) < longint'(sb.sc.rounds)) begin
+      sure_late = 1'b0;
+      maybe_late = 1'b0;
+      foreach (sb.sc.window_deadlines[i]) begin
+        item = sb.sc.window_deadlines[i];
+        late_at = start_cycle + longint'(item.late_round) * RoundCycles;
+        if (item.aborted) begin
+          end_at = start_cycle + longint'(item.end_round) * RoundCycles;
+          if (cycle >= late_at + BoundarySpread + HoldDelay && cycle < end_at) begin
+            sure_late = 1'b1;
+          end
+          if (cycle >= late_at && cycle < end_at + BoundarySpread + HoldDelay) begin
+            maybe_late = 1'b1;
+          end
+          continue;
+        end
+        committed = item.seam ? seam_commit_cycle(item.tile, item.first_round) :
+            window_commit_cycle(item.tile, item.first_round);
+        if (cycle >= late_at + BoundarySpread + HoldDelay &&
+            (committed < 0 || committed > cycle + CommitSpread)) begin
+          sure_late = 1'b1;
+        end
+        if (cycle >= late_at && (committed < 0 || committed + CommitSpread + HoldDelay > cycle))
+        begin
+          maybe_late = 1'b1;
+        end
+
+        // Check that the window commits within the round that the model expects
+        end_at = start_cycle + (longint'(item.end_round) + 1) * RoundCycles + BoundarySpread;
+        if (cycle == end_at && (committed < 0 || committed > end_at)) begin
+          plan_commit_errors++;
+          report_c::fail($sformatf("%s window %0d of tile %0d: no commit record by the end of round %0d",
+                                   item.seam ? "seam" : "tile", item.first_round, item.tile,
+                                   item.end_round));
+        end
+      end
+      if (sure_late) begin
+        plan_late_checked++;
+        if (hold !== 1'b1) begin
+          plan_hold_errors++;
+          if (plan_hold_errors <= 5) begin
+            report_c::fail($sformatf("hold_logical_clock_o is low in round %0d while a window is late",
+                                     round_at(cycle)));
+          end
+        end
+      end else if (!maybe_late) begin
+        plan_idle_checked++;
+        if (hold !== 1'b0) begin
+          plan_hold_errors++;
+          if (plan_hold_errors <= 5) begin
+            report_c::fail($sformatf("hold_logical_clock_o is high in round %0d while no window can be late",
+                                     round_at(cycle)));
+          end
+        end
+      end
+    end
+  end
+
+  // Report the hold checks against the deadline plan
+  function automatic void report_deadline_hold(scenario_c sc);
+    if (sc.window_deadlines.size() == 0) begin
+      return;
+    end
+    $display("hold against the deadline plan of %0d windows: %0d cycles checked high, %0d low, %0d wrong, %0d late commits",
+             sc.window_deadlines.size(), plan_late_checked, plan_idle_checked, plan_hold_errors,
+             plan_commit_errors);
+    report_c::check(plan_late_checked != 0 && plan_idle_checked != 0,
+                    "deadline plan: no cycle had a surely late window, or none had no late one");
+  endfunction
+
   // First cycle in which each result word was offered, and the OUTCOME offers of merges
   longint res_offer_cycle;
   bit res_offered;
@@ -904,6 +999,7 @@ module tb_top;
     hold_cycles = 0;
     hold_last = 1'b0;
     plan_hold_timing(sc);
+    plan_deadline_checks(sc);
     merge_outcome_cycle.delete();
     foreach (sc.merges[i]) begin
       merge_outcome_cycle.push_back(-1);
@@ -978,6 +1074,7 @@ module tb_top;
     check_status();
     check_round_advanced();
     check_counters();
+    report_deadline_hold(sc);
     report_c::check_equal("scenario register writes made", u_harness.u_cpu.csr_writes,
                           sc.csrs.size());
     if (sc.expect_aborts >= 0) begin
