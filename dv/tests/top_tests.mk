@@ -398,6 +398,24 @@ $(foreach t,$(filter %_a top_upset_seam top_seam_double top_split_erased top_res
   top_restart_peel,$(TOP_RECOVERY_TESTS)),$(eval $(t)_VL_BUILD := top_static_a))
 $(foreach t,$(filter %_b,$(TOP_RECOVERY_TESTS)),$(eval $(t)_VL_BUILD := top_static_b))
 
+# Windows behind an undecided window, against the model's plan of every window's late and
+# abort rounds. Tile 0's rounds 17 and 20 dropped with HARD_DEADLINE 6: hold high from round 20
+# until window 18..23 commits after round 26, window 12..17 aborted at 23. Every packet of tile
+# 0 from round 8 on dropped with SOFT 1 and HARD 2: window 6..11 aborted at 13 and FRAME replies
+# from round 14 on untrusted through 8. A ZZ merge from S = 20 to E = 29 with tile 1's round 25
+# dropped, SOFT 1, HARD 5 and REPLAY_DEADLINE 12: seam window 20..25 aborted at 34 while seam
+# window 23..28 has been late since 33
+TOP_UNDECIDED_SCENARIOS := undecided_hold undecided_abort undecided_seam
+TOP_SCENARIOS += $(TOP_UNDECIDED_SCENARIOS)
+$(foreach s,$(TOP_UNDECIDED_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
+$(eval $(call top_test,top_undecided_hold,0,$(call top_vec,undecided_hold),,1))
+$(eval $(call top_test,top_undecided_abort,0,$(call top_vec,undecided_abort),,1))
+$(eval $(call top_test,top_undecided_seam,1,$(call top_vec,undecided_seam),,1))
+TOP_UNDECIDED_TESTS := top_undecided_hold top_undecided_abort top_undecided_seam
+top_undecided_hold_VL_BUILD := top_static_b
+top_undecided_abort_VL_BUILD := top_static_b
+top_undecided_seam_VL_BUILD := top_static_a
+
 TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top_merge_edges_d13 \
   top_merge_replay top_merge_erased_first top_split_at_d top_merge_back_to_back \
   top_chain_commit_seam top_review_r2 top_review_r3 top_review_r4 top_review_r5 top_review_r7 \
@@ -417,6 +435,7 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
 
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING := top_park_ring_abort
+TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
