@@ -89,6 +89,9 @@ module psc_tb_top_harness
   scoreboard_c sb = null;
   longint last_commit_cycle = -1;
 
+  // First cycle in which the block's current round had each value, since the bench cleared it
+  longint round_cycle[longint];
+
   psc_top #(`PSC_TB_TOP_PARAMS) dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -234,6 +237,13 @@ module psc_tb_top_harness
   else $error("register port: RVALID dropped or RDATA changed before the transfer");
 
 `ifndef PSC_TB_NETLIST
+  // Record the block's round boundaries, which the ports do not show
+  always @(posedge clk_i) begin
+    if (rst_ni && !round_cycle.exists(longint'(dut.link_round))) begin
+      round_cycle[longint'(dut.link_round)] = cycle_i;
+    end
+  end
+
   // Commit records of every tile decoder
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_tap
     always @(posedge clk_i) begin

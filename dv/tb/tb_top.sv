@@ -266,12 +266,21 @@ module tb_top;
     plan_idle_checked = 0;
     plan_hold_errors = 0;
     plan_commit_errors = 0;
+    u_harness.round_cycle.delete();
     sb.plan_aborts(start_cycle, BoundarySpread);
   endfunction
 
+  // Cycle at which the block's current round reached a round, or far ahead if not yet
+  function automatic longint block_boundary(round_t round);
+    if (u_harness.round_cycle.exists(longint'(round))) begin
+      return u_harness.round_cycle[longint'(round)];
+    end
+    return longint'(1) << 62;
+  endfunction
+
   // Hold must be high while a window of the plan is surely late and low while none can be. A
-  // window is late from the boundary of its late round until its commit record, or until the
-  // boundary of its abort round.
+  // window is late from the block's boundary of its late round until its commit record, or
+  // until the boundary of its abort round.
   always @(posedge clk) begin
     window_deadline_t item;
     longint late_at;
@@ -285,21 +294,21 @@ module tb_top;
       maybe_late = 1'b0;
       foreach (sb.sc.window_deadlines[i]) begin
         item = sb.sc.window_deadlines[i];
-        late_at = start_cycle + longint'(item.late_round) * RoundCycles;
+        late_at = block_boundary(item.late_round);
         if (item.aborted) begin
-          end_at = start_cycle + longint'(item.end_round) * RoundCycles;
-          if (cycle >= late_at + BoundarySpread + HoldDelay && cycle < end_at) begin
+          end_at = block_boundary(item.end_round);
+          if (cycle >= late_at + HoldDelay && cycle < end_at) begin
             sure_late = 1'b1;
           end
-          if (cycle >= late_at && cycle < end_at + BoundarySpread + HoldDelay) begin
+          if (cycle >= late_at && cycle < end_at + HoldDelay) begin
             maybe_late = 1'b1;
           end
           continue;
         end
         committed = item.seam ? seam_commit_cycle(item.tile, item.first_round) :
             window_commit_cycle(item.tile, item.first_round);
-        if (cycle >= late_at + BoundarySpread + HoldDelay &&
-            (committed < 0 || committed > cycle + CommitSpread)) begin
+        if (cycle >= late_at + HoldDelay && (committed < 0 || committed > cycle + CommitSpread))
+        begin
           sure_late = 1'b1;
         end
         if (cycle >= late_at && (committed < 0 || committed + CommitSpread + HoldDelay > cycle))
@@ -308,7 +317,7 @@ module tb_top;
         end
 
         // Check that the window commits within the round that the model expects
-        end_at = start_cycle + (longint'(item.end_round) + 1) * RoundCycles + BoundarySpread;
+        end_at = block_boundary(item.end_round + 1);
         if (cycle == end_at && (committed < 0 || committed > end_at)) begin
           plan_commit_errors++;
           report_c::fail($sformatf("%s window %0d of tile %0d: no commit record by the end of round %0d",
