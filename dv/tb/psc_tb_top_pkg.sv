@@ -998,14 +998,14 @@ package psc_tb_top_pkg;
 
         // Find the state through the end of the window's commit region
         through = -1;
-        foreach (sc.window_plan[item.tile][j]) begin
+        for (int j = 0; j < sc.window_plan[item.tile].size(); j++) begin
           if (sc.window_plan[item.tile][j].first_round == item.first_round) begin
             through = longint'(item.first_round) +
                 longint'(sc.window_plan[item.tile][j].commit_layers) - 1;
           end
         end
         index = -1;
-        foreach (sc.frames[item.tile][s]) begin
+        for (int s = 0; s < sc.frames[item.tile].size(); s++) begin
           if (index < 0 && sc.frames[item.tile][s].live && sc.frames[item.tile][s].untrusted &&
               longint'(sc.frames[item.tile][s].through) == through) begin
             index = s;
@@ -1028,7 +1028,7 @@ package psc_tb_top_pkg;
     function int abort_index_low(int t, longint cycle);
       int low;
       low = 0;
-      foreach (abort_state[t][k]) begin
+      for (int k = 0; k < abort_state[t].size(); k++) begin
         if (abort_last_cycle[t][k] + FrameCommitMargin <= cycle && abort_state[t][k] > low) begin
           low = abort_state[t][k];
         end
@@ -1040,7 +1040,7 @@ package psc_tb_top_pkg;
     function int abort_index_high(int t, longint cycle);
       int high;
       high = sc.frames[t].size() - 1;
-      foreach (abort_state[t][k]) begin
+      for (int k = 0; k < abort_state[t].size(); k++) begin
         if (abort_first_cycle[t][k] > cycle + FrameCommitMargin && abort_state[t][k] - 1 < high)
         begin
           high = abort_state[t][k] - 1;
