@@ -41,6 +41,25 @@ here, stays out of the test gate, and runs in ``make known``.
        HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
+   * - ``top_undecided_hold``
+     - Windows not yet planned (below). At the boundary to round 23, where
+       tile 0's window 12..17 is aborted and window 15..20 has turned late,
+       hold falls for about 90 cycles (seen in the simulator). Window 15..20
+       is not tracked until window 12..17 has been aborted, after round 17
+       has been erased and built.
+   * - ``top_undecided_abort``
+     - Windows not yet planned (below). Tile 0's window 6..11, whose rounds
+       stop arriving, is aborted only after its rounds have been erased and
+       built, not at L + HARD = 13. FRAME replies of tile 0 at rounds 14, 20
+       and 23 give rounds 5, 8 and 11, the first with UNTRUSTED 0, where the
+       model gives 8, 14 and 17, all untrusted. Hold is low in round 15
+       while window 9..14 is late.
+   * - ``top_undecided_seam``
+     - Windows not yet planned (below). Hold is low in round 31 while tile
+       1's window 24..29 is late behind its window 21..26, which has passed
+       its hard deadline at 31. A FRAME reply of tile 0 at round 34 gives
+       round 29 with UNTRUSTED 0, because the abort of tile 1's window
+       21..26, due at 31, has not marked it yet.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -234,8 +253,27 @@ Weaknesses found by tests and reasoning
        planned. For example at d = 3 with SOFT_DEADLINE 3 and HARD_DEADLINE
        6, a planned window that passes its hard deadline at the boundary at
        which the next window becomes late lets hold fall and rise again about
-       three rounds later. Found by the reviewer of the scheduler redesign,
-       not reached by a test.
+       three rounds later. Found by the reviewer of the scheduler redesign.
+       ``top_undecided_hold``, ``top_undecided_abort`` and
+       ``top_undecided_seam`` fail for it.
+   * - Seam window behind an aborted one
+     - ``top_undecided_seam`` aborts seam window 20..25 at 34 while seam
+       window 23..28 has been late since 33, but tile 1's windows that wait
+       for the same dropped round are late then too, so hold stays high
+       through them even if the seam scheduler lets its own late flag drop.
+       By reasoning from the deadline rules, a single merge cannot isolate
+       this. A seam window that waits past its hard deadline for a tile's
+       rows holds every later window of that tile back, and one of those is
+       late at that boundary whenever the next seam window is. Only seam
+       windows that wait for a seam decoder, behind other merges, could show
+       it, and the model does not time the decoders. No test checks the seam
+       scheduler's late flag alone.
+   * - Deadline plan assumptions
+     - The model's deadline plan assumes that a tile or seam window decodes
+       within the round in which its last layer is built, and that a seam
+       window waits for both tiles' rows of its last layer. The bench fails
+       a run in which a window that the plan lets commit gives no commit
+       record within that round, so a slower decode shows as a failure.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small

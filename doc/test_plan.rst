@@ -300,3 +300,51 @@ A chain that crosses a commit boundary and a seam at once has no cover point,
 because no signal at the top level or in a bound checker marks it. The test
 ``top_chain_commit_seam`` plants such a chain, and its commit records and
 outcomes are checked against the reference model.
+
+Window deadlines
+~~~~~~~~~~~~~~~~
+
+In a scenario whose deadlines the reference model plans, the scenario file
+lists every tile and seam window with the round in which it turns late
+(L + SOFT) and the round in which it is aborted, or in which the model expects
+its commit. The model takes a tile-round as present in the round after its
+own, or at its replay deadline when its packet never arrives. It builds the
+rounds of a tile in order and ends the windows of a tile in order. A seam
+window also waits for the tile windows that commit its rounds, for both
+tiles' rows of its last layer and for the seam window before it. A window
+that is ready only at L + HARD or later is aborted at L + HARD.
+
+The testbench then checks ``hold_logical_clock_o`` in every cycle of the run,
+against the cycles at which the block's current round changes, which the
+harness takes from the round timer because the ports do not show them. Hold
+must be high from 4 cycles after the boundary of a window's late round until
+its commit record, or until the boundary of its abort round, and low wherever
+no window can be late. A FRAME reply must show every abort whose round
+boundary in the bench came at least 96 cycles before the FRAME, and none whose
+boundary comes more than 32 cycles after it. Each window that the model expects to commit must
+give its commit record within the round that the model names. The fault log
+and the ``WINDOW_ABORT`` counter are compared with the model at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - stimulus and expected deadlines
+   * - ``top_undecided_hold``
+     - Variant B, d = 3, HARD 6, tiles 0 and 1 read out at 34 by MEASUREs
+       sent at 28. Tile 0's rounds 17 and 20 are never sent. Windows 12..17
+       and 15..20 are late from 20 and 23 and aborted at 23 and 26, and
+       window 18..23 is late from 26 until it commits, so hold is high
+       from round 20 until then.
+   * - ``top_undecided_abort``
+     - Variant B, d = 3, SOFT 1, HARD 2. Tile 0 sends no packet from round 8
+       on. Window 6..11 is aborted at 13, before its rounds are erased, and
+       each later window at L + 2. FRAME replies of tile 0 from round 14 on
+       show round 8 or later and UNTRUSTED.
+   * - ``top_undecided_seam``
+     - Variant A, d = 3, SOFT 1, HARD 5, REPLAY_DEADLINE 12, a ZZ merge from
+       S = 20 to E = 29 with tile 1's round 25 never sent. Seam window
+       20..25 (L = 29) is aborted at 34 while seam window 23..28 (L = 32) has
+       been late since 33. Both are aborted, with the final seam window, and
+       hold stays high from 30 to 37.
