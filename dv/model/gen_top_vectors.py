@@ -1855,9 +1855,6 @@ DEFAULT_SEEDS["park_ring_abort"] = 224
 
 # Windows behind an undecided window
 
-SOFT_DEADLINE_MASK = 0xFF
-
-
 def window_deadlines(scenario, soft, hard, replay_deadline=6):
     """DEADLINES from round 0 on, whose late and abort rounds the model's deadline plan
     gives for every window; the bench checks hold against them for the whole run."""
