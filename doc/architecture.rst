@@ -1555,21 +1555,45 @@ round is at least two rounds later, and the checker asserts that its record
 has been logged by then.
 
 No record of a patch is applied before the patch's ALLOC, which would clear
-it. A tile takes commit records only while its ALLOC has been applied and its
-final window has not ended, so the commit records of a new patch wait in the
-tile decoder while the old patch waits for its readout outcome and while the
-new ALLOC is still parked or not yet sent. A window end that comes in either
-gap belongs to the new patch. It is not held in the shared end register, where
-it would stop the ends of other tiles, but parked in the tile's end record,
-which keeps the last round of the newest parked end and whether any parked
-end was the final window. The record is applied once the patch has started,
-after the commit records of earlier windows and before those of later ones,
-which the rounds tell apart, and it marks the frame untrusted then. The merge
-unit sees a parked end when it arrives; an aborted window's frame sample is
-lost and its merge outcome untrusted in any case. One end record per tile is
-enough, because a window reaches its hard deadline only after the patch
-before its own has formed its readout outcome, so every parked end belongs to
-the tile's next patch.
+it. A tile applies commit records only while its ALLOC has been applied and
+its final window has not ended. A record of the new patch that comes while the
+old patch waits for its readout outcome, or while the new ALLOC is still parked
+or not yet sent, is taken into the tile's hold instead, so the tile decoder
+can start the next window at once. When the first rounds of a patch are
+erased, the builder sends the allocation event only when it builds the first
+round that arrived (chapter "Lattice and decoding rules", section Offsets),
+and any number of windows can end before that, so the hold keeps no records.
+It keeps the XOR of their cut, high cut and offset parities, the last round of
+the newest and an untrusted flag, 32 flops a tile. The frame and offset
+updates are linear, so an ALLOC starts the frame bits from the held parities,
+adds the held offset parity of its own offset graph to the offset from its
+products and sets the committed-through round to the newest held round. This
+gives the frame that the same records would give if they were applied after
+the ALLOC.
+
+A record that holds a merge start or ends the patch is not held. It waits in
+the tile decoder, as do the records behind it, so the hold only ever holds
+windows of one patch. Such a record belongs to a window that holds S or M, and
+the builder sends the allocation event when it builds S or M at the latest, so
+the record waits only for the old patch's outcome or for the fault register.
+The hold takes no record in a cycle where the tile's ALLOC may take effect
+(the ALLOC is in the event register, or at the head of a free tile's park
+queue), so the frame stage applies settled parities, nor while a window end of
+the tile is in the end register.
+
+A window end that comes while the new patch has not started belongs to the new
+patch. It is not held in the shared end register, where it would stop the ends
+of other tiles, but parked in the tile's end record, which keeps the last
+round of the newest parked end and whether any parked end was the final
+window. The record is applied once the patch has started, after the commit
+records of earlier windows and before those of later ones, which the rounds
+tell apart, and it marks the frame untrusted then. The merge unit sees a
+parked end when it arrives; an aborted window's frame sample is lost and its
+merge outcome untrusted in any case. A held record that comes after a parked
+end takes the end into the hold, which then marks the frame untrusted when the
+ALLOC takes effect. One end record per tile is enough, because a window
+reaches its hard deadline only after the patch before its own has formed its
+readout outcome, so every parked end belongs to the tile's next patch.
 
 The allocation event names round A, and it carries the stabilizer products of
 round A, or of the first later round that arrived when A is erased (chapter
@@ -1802,9 +1826,9 @@ the units' own checkers, so every simulation test checks them too.
      - k-induction with yices, proved at depth 6
      - ``formal-layout``
    * - frame updates are neither lost nor duplicated: each commit record
-       that the unit takes is applied once, none is taken over a record not
-       yet applied, and each frame bit is the XOR of the cut parities of the
-       records applied since the tile's ALLOC
+       that the unit takes is applied or held once, none is taken over a
+       record not yet applied, and each frame bit is the XOR of the cut
+       parities of the records held before the tile's ALLOC and applied since
      - ``psc_frame_out`` in variant B, both tiles
      - k-induction with yices, proved at depth 4
      - ``formal-frame``

@@ -499,7 +499,9 @@ that graph's offset bit, which makes the offset the corrected product of the
 graph's stabilizers in round A. When rounds A to F - 1 are erased, the
 builder sends the allocation event when it builds round F, with the
 stabilizer products of round F, whose detectors the bottom boundary at F + 1
-then corrects. The event always names round A.
+then corrects. The event always names round A. The windows that end before
+round F is built commit without waiting for the event, and the frame unit
+applies their parities after it.
 
 When every round of the patch up to its first merge start S or its readout
 round M is erased, no product of the other type is known. The builder then

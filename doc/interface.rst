@@ -1479,20 +1479,23 @@ merge start or readout round if that comes first (chapter "Lattice and
 decoding rules", section Offsets). If the readout outcome of the tile's
 previous patch has not been formed by then, the ALLOC takes effect as soon as
 it has. It then clears the tile's frame bits, offsets and untrusted flag and
-sets the committed-through round to A - 1. The allocation event always names
-round A. When its erased flag is set, no stabilizer product of the other graph
-is known, so the offset stays 0, the frame is marked untrusted and
-``FAULT_ALLOC_ERASED`` is logged with the tile and A. A FRAME reply gives the
-frame bits through the committed-through round c in its ROUND field, which is
-the last round of the commit region of the tile's last committed or aborted
-window, or A - 1 while
-no window of the patch has ended. The frame bits include the byproduct of a
-split at E of c or earlier only once its seam window has finished. To read a
-frame that a test can predict exactly, wait for the token of a FENCE on the
-tile, sent after the SPLIT, before you send FRAME. LIVE is 1 from the moment
-the ALLOC takes effect until the readout outcome of the tile has been
-produced. While LIVE is 0 the frame bits and the round keep the values of the
-last patch, or 0 after reset.
+sets the committed-through round to A - 1. The windows of the patch that
+commit before the ALLOC takes effect, as when its first rounds are erased, do
+not wait for it: the frame unit holds their parities and applies them, in
+order, as the ALLOC takes effect, so the frame bits, offsets and
+committed-through round are those that the windows would give if they had
+committed after it. The allocation event always names round A. When its erased
+flag is set, no stabilizer product of the other graph is known, so the offset
+stays 0, the frame is marked untrusted and ``FAULT_ALLOC_ERASED`` is logged
+with the tile and A. A FRAME reply gives the frame bits through the
+committed-through round c in its ROUND field, which is the last round of the
+commit region of the tile's last committed or aborted window, or A - 1 while no
+window of the patch has ended. The frame bits include the byproduct of a split at E of c or
+earlier only once its seam window has finished. To read a frame that a test
+can predict exactly, wait for the token of a FENCE on the tile, sent after the
+SPLIT, before you send FRAME. LIVE is 1 from the moment the ALLOC takes effect
+until the readout outcome of the tile has been produced. While LIVE is 0 the
+frame bits and the round keep the values of the last patch, or 0 after reset.
 
 Merge outcomes
 ~~~~~~~~~~~~~~

@@ -60,6 +60,9 @@ module psc_frame_intake
     output round_t       [NUM_TILES-1:0] intake_outcome_alloc_fault_round_o,
     input  logic         [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_i,
 
+    // Records of each tile's next patch, applied with its ALLOC
+    output frame_hold_t [NUM_TILES-1:0] intake_state_hold_o,
+
     // Patch state
     output logic           [NUM_TILES-1:0] intake_frame_live_o,
     output round_t         [NUM_TILES-1:0] intake_frame_alloc_round_o,
@@ -110,14 +113,18 @@ module psc_frame_intake
 
   assign form = outcome_intake_form_i;
 
-  // Take the commit records of a tile whose ALLOC has been applied and whose last outcome is
+  // Apply the commit records of a tile whose ALLOC has been applied and whose last outcome is
   // formed; the next window of a tile that waits for its readout outcome belongs to the next
   // patch, and so does a window of a free tile whose ALLOC is still parked or not yet sent. A
-  // record that holds a merge start waits in its register until the merge unit has matched it
+  // record that holds a merge start waits in its register until the merge unit has matched it.
+  // The hold stage takes the records of the next patch
   logic [NUM_TILES-1:0] live_q;
+  logic [NUM_TILES-1:0] commit_ready;
+  logic [NUM_TILES-1:0] hold_ready;
 
-  assign frame_dec_commit_ready_o = {NUM_TILES{run_q}} & live_q & ~outcome_wait & ~commit_hold;
-  assign commit_take = dec_frame_commit_valid_i & frame_dec_commit_ready_o;
+  assign commit_ready = {NUM_TILES{run_q}} & live_q & ~outcome_wait & ~commit_hold;
+  assign commit_take = dec_frame_commit_valid_i & commit_ready;
+  assign frame_dec_commit_ready_o = commit_ready | hold_ready;
 
   // Take every window end; one that meets a held commit record of its tile is the later window
   assign end_hold = end_valid_q && commit_hold[end_q.tile];
@@ -332,6 +339,56 @@ module psc_frame_intake
         (end_hit[t] && end_final[t]);
   end
 
+  // Take a record of the tile's next patch while that patch waits for its ALLOC, and fold it.
+  // A record that holds a merge start or ends the patch waits in the decoder instead, so every
+  // held record belongs to the same patch. Nothing is taken while the ALLOC may take effect,
+  // because the state stage then applies the fold, nor beside a window end of the tile, whose
+  // order against the record is settled once the end is parked
+  logic [NUM_TILES-1:0] hold_take;
+  logic [NUM_TILES-1:0] hold_absorb;
+  frame_hold_t [NUM_TILES-1:0] hold_q;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold
+    logic plain;
+    logic next_patch;
+    logic alloc_near;
+    logic end_near;
+
+    assign plain = !dec_frame_commit_i[t].final_window && !dec_frame_commit_i[t].segment_valid;
+    assign next_patch = !live_q[t] || final_done_q[t];
+    assign alloc_near = (event_alloc && event_tile[t]) || (head_alloc[t] && !live_q[t]);
+    assign end_near = end_valid_q && (end_q.tile == tile_t'(t));
+
+    assign hold_ready[t] = run_q && next_patch && plain && !alloc_near && !end_near &&
+        !end_pending_final_q[t];
+    assign hold_take[t] = dec_frame_commit_valid_i[t] && hold_ready[t];
+
+    // Take a parked end into the fold when the record comes after it. The end then only marks
+    // the frame untrusted, and the record's last round is the committed-through round
+    assign hold_absorb[t] = hold_take[t] && end_pending_q[t] && round_after(
+        dec_frame_commit_i[t].first_round, end_pending_round_q[t]
+    );
+
+    // Fold the record's frame, high frame and offset parities
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[t] <= '0;
+      end else if (alloc_hit[t]) begin
+        hold_q[t] <= '0;
+      end else if (hold_take[t]) begin
+        hold_q[t].valid <= 1'b1;
+        hold_q[t].untrusted <= hold_q[t].untrusted || hold_absorb[t];
+        hold_q[t].last_round <= dec_frame_commit_i[t].first_round +
+            round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
+        hold_q[t].cut <= hold_q[t].cut ^ dec_frame_commit_i[t].cut_parity ^
+            dec_frame_commit_i[t].cut_parity_late;
+        hold_q[t].cut_high <= hold_q[t].cut_high ^ dec_frame_commit_i[t].cut_high ^
+            dec_frame_commit_i[t].cut_high_late;
+        hold_q[t].offset <= hold_q[t].offset ^ dec_frame_commit_i[t].offset_parity;
+      end
+    end
+  end
+
   // Update the patch state; a window end in the same cycle as a commit is the later window
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     frame_alloc_t alloc_info;
@@ -377,10 +434,11 @@ module psc_frame_intake
         committed_q[t] <= '0;
         final_done_q[t] <= 1'b0;
       end else begin
-        // Start a patch; the event names round A even when A is erased
+        // Start a patch, with the records that it has held; the event names round A even when
+        // A is erased
         if (alloc_hit[t]) begin
           live_q[t] <= 1'b1;
-          committed_q[t] <= alloc_before;
+          committed_q[t] <= hold_q[t].valid ? hold_q[t].last_round : alloc_before;
           final_done_q[t] <= 1'b0;
         end
 
@@ -439,7 +497,7 @@ module psc_frame_intake
           end_pending_q[t] <= 1'b1;
           end_pending_final_q[t] <= end_pending_final_q[t] || end_q.final_window;
           end_pending_round_q[t] <= end_q.last_round;
-        end else if (end_resume[t]) begin
+        end else if (end_resume[t] || hold_absorb[t]) begin
           end_pending_q[t] <= 1'b0;
           end_pending_final_q[t] <= 1'b0;
         end
@@ -517,6 +575,7 @@ module psc_frame_intake
           parity: event_q.parity
       };
   assign intake_outcome_alloc_fault_request_o = alloc_fault_request;
+  assign intake_state_hold_o = hold_q;
   assign intake_frame_live_o = live_q;
   assign intake_frame_alloc_round_o = alloc_round_q;
   assign intake_outcome_final_done_o = final_done_q;

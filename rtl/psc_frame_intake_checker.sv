@@ -23,6 +23,7 @@ module psc_frame_intake_checker
     input logic [NUM_TILES-1:0] live_q,
     input logic [NUM_TILES-1:0] readout_valid_q,
     input logic [NUM_TILES-1:0] form,
+    input logic [NUM_TILES-1:0] commit_take,
     input logic [NUM_TILES-1:0] commit_valid_q,
     input logic [NUM_TILES-1:0] commit_hold,
     input logic [NUM_TILES-1:0] commit_apply,
@@ -33,6 +34,7 @@ module psc_frame_intake_checker
     input logic [NUM_TILES-1:0] end_hit,
     input logic [NUM_TILES-1:0] end_park,
     input logic [NUM_TILES-1:0] end_pending_q,
+    input round_t [NUM_TILES-1:0] end_pending_round_q,
     input logic [NUM_TILES-1:0] final_done_q,
     input logic [NUM_TILES-1:0] alloc_hit,
     input frame_park_t [NUM_TILES-1:0] park_head,
@@ -50,6 +52,11 @@ module psc_frame_intake_checker
     input logic split_fault,
     input logic [NUM_TILES-1:0] split_fault_q,
     input logic [NUM_TILES-1:0] outcome_intake_split_fault_grant_i,
+
+    // Records of the next patch
+    input logic        [NUM_TILES-1:0] hold_take,
+    input logic        [NUM_TILES-1:0] hold_absorb,
+    input frame_hold_t [NUM_TILES-1:0] hold_q,
 
     // Repeated events
     input logic                         event_valid_q,
@@ -129,13 +136,13 @@ module psc_frame_intake_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       commit_apply[t] |-> commit_valid_q[t] && !commit_hold[t]);
 
-    // Track a taken record until it is applied
+    // Track a record taken into the register until it is applied
     logic record_taken_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         record_taken_q <= 1'b0;
-      end else if (dec_frame_commit_valid_i[t] && frame_dec_commit_ready_o[t]) begin
+      end else if (commit_take[t]) begin
         record_taken_q <= 1'b1;
       end else if (commit_apply[t]) begin
         record_taken_q <= 1'b0;
@@ -147,8 +154,12 @@ module psc_frame_intake_checker
 
     assert_commit_not_lost :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      dec_frame_commit_valid_i[t] && frame_dec_commit_ready_o[t]
-        |-> !record_taken_q || commit_apply[t]);
+      commit_take[t] |-> !record_taken_q || commit_apply[t]);
+
+    // Every taken record goes to the register or to the hold, never to both
+    assert_commit_one_path :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      dec_frame_commit_valid_i[t] && frame_dec_commit_ready_o[t] |-> commit_take[t] ^ hold_take[t]);
   end
 
   assert_end_held :
@@ -267,6 +278,49 @@ module psc_frame_intake_checker
 
   cover_end_park :
   cover property (@(posedge clk_i) disable iff (checks_off) end_park != '0);
+
+  // Held records: only plain windows of the tile's next patch, in order, applied with its ALLOC
+  // and never taken in the cycle of that ALLOC
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold
+    assert_hold_plain :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      hold_take[t] |-> !dec_frame_commit_i[t].final_window && !dec_frame_commit_i[t].segment_valid);
+
+    assert_hold_next_patch :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      hold_take[t] || hold_q[t].valid |-> !live_q[t] || final_done_q[t]);
+
+    assert_hold_not_alloc :
+    assert property (@(posedge clk_i) disable iff (checks_off) hold_take[t] |-> !alloc_hit[t]);
+
+    assert_hold_cleared :
+    assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |=> (hold_q[t] == '0));
+
+    assert_hold_empty :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      !hold_q[t].valid |-> (hold_q[t] == '0));
+
+    assert_hold_in_order :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      hold_take[t] && hold_q[t].valid && !end_pending_q[t] |->
+          (dec_frame_commit_i[t].first_round == hold_q[t].last_round + round_t'(1)));
+
+    assert_hold_after_end :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      hold_absorb[t] |-> (dec_frame_commit_i[t].first_round ==
+          end_pending_round_q[t] + round_t'(1)));
+  end
+
+  cover_hold_take :
+  cover property (@(posedge clk_i) disable iff (checks_off) hold_take != '0);
+
+  cover_hold_absorb :
+  cover property (@(posedge clk_i) disable iff (checks_off) hold_absorb != '0);
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold_cover
+    cover_hold_applied :
+    cover property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] && hold_q[t].valid);
+  end
 
   // The event port never waits after the sweep
   assert_event_ready :
@@ -415,6 +469,7 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .live_q(live_q),
     .readout_valid_q(readout_valid_q),
     .form(form),
+    .commit_take(commit_take),
     .commit_valid_q(commit_valid_q),
     .commit_hold(commit_hold),
     .commit_apply(commit_apply),
@@ -425,6 +480,7 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .end_hit(end_hit),
     .end_park(end_park),
     .end_pending_q(end_pending_q),
+    .end_pending_round_q(end_pending_round_q),
     .final_done_q(final_done_q),
     .alloc_hit(alloc_hit),
     .park_head(park_head),
@@ -442,6 +498,9 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .split_fault(split_fault),
     .split_fault_q(split_fault_q),
     .outcome_intake_split_fault_grant_i(outcome_intake_split_fault_grant_i),
+    .hold_take(hold_take),
+    .hold_absorb(hold_absorb),
+    .hold_q(hold_q),
     .event_valid_q(event_valid_q),
     .event_repeat(event_repeat),
     .park_hold(park_hold),

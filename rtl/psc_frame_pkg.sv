@@ -37,6 +37,18 @@ package psc_frame_pkg;
     logic [NUM_GRAPHS-1:0] parity;
   } frame_park_entry_t;
 
+  // Commit records of a tile's next patch that finish before its ALLOC takes effect. They are
+  // folded into one set of parities, because the frame and offset updates are linear and any
+  // number of windows can finish while the first rounds of the patch are erased
+  typedef struct packed {
+    logic valid;
+    logic untrusted;
+    round_t last_round;
+    logic [NUM_GRAPHS-1:0] cut;
+    logic [NUM_GRAPHS-1:0] cut_high;
+    logic [NUM_GRAPHS-1:0] offset;
+  } frame_hold_t;
+
   // Readout event held for the tile's next outcome
   typedef struct packed {
     logic   valid;
