@@ -107,8 +107,25 @@ Weaknesses found by tests and reasoning
        longest engine time was 3,151 cycles per graph, against 762 in
        ``top_rebuild_pair``. The reference model does not predict aborts
        that depend on decode time, so ``top_rebuild_alloc_erased`` sets
-       ``HARD_DEADLINE`` to 32 rounds. Whether the default deadline should
-       hold such a window was not examined further.
+       ``HARD_DEADLINE`` to 32 rounds. These aborts do not come from the frame
+       unit's wait for the allocation event. The window 12..25 holds round
+       25, so the builder sends that event when it builds round 25, before
+       any window of the tile can end, and the same probe in the simulator
+       gives the same two aborts with and without the frame unit's hold of
+       early commit records. Whether the default deadline should hold such
+       a window was not examined further.
+   * - Commit records that the frame unit does not hold
+     - The frame unit holds the commit records of a patch that has not
+       started, but not one that holds a merge start or ends the patch, nor
+       any record after an aborted final window of that patch. Such a record
+       waits in the tile decoder, which then dispatches no further window of
+       the tile. It belongs to a window that holds S or M, so the allocation
+       event has been sent, and it waits only while that ALLOC is parked
+       behind the readout outcome of the tile's previous patch or waits for
+       the fault register. By reasoning, a previous outcome that waits long
+       for a seam window of a pending split could hold it past the next
+       window's hard deadline. No test or proof shows such a wait or rules it
+       out.
    * - Erased readout round in the reference model
      - When the readout packet of round M never arrives, the model still
        builds the readout layer from the readouts that the front end measured,
