@@ -781,6 +781,18 @@ still need before the link replaces its rows. An entry whose tile has not yet
 queued that window asks again in its next turn, and its deadlines start once
 both tiles have answered.
 
+Any free seam decoder takes the oldest waiting seam window of any merge. The
+seam job queue entry keeps the merge's carry row, one bit per seam node and
+graph, in flops without ECC like the tile decoders' carry rows, and the job
+brings it along. The seam decoder starts every job from a zero carry row of
+its own (``clear_carry`` is set), and its row reader XORs the job's carry row
+into layer 0 of the virtual rows. When the window ends, the entry takes the
+decoder's new carry row, which the decoder holds until the scheduler takes its
+done record, or a zero row after an abort. A restart keeps the entry's carry
+row. The windows of one merge still decode in order, because each takes the
+carry of the one before, so at most one window of a merge is in a seam decoder
+at a time.
+
 The seam decoder's row reader builds one virtual row per layer. For each layer
 it reads both tiles' row headers and the seam store word, and then only those
 of the two seam words and two facing words that the headers' summary bits mark

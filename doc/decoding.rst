@@ -444,9 +444,9 @@ rules of this chapter and these graphs:
 
 A node's detector is its detector bit XOR the artificial defect in the seam
 store, and in layer 0 also the carry bit of the previous seam window of the
-merge. In round E, the detector of chain node k' is the facing detector of
-its tile XOR the seam readouts k' and k' + 1, which close the weight-4 facing
-stabilizers. A timelike edge weighs zero when one of its rounds is erased in
+merge, whichever seam decoder ran it. In round E, the detector of chain node
+k' is the facing detector of its tile XOR the seam readouts k' and k' + 1,
+which close the weight-4 facing stabilizers. A timelike edge weighs zero when one of its rounds is erased in
 the stream of either tile of the merge.
 
 The canonical edge order of a seam node or chain node k is TD, the low

@@ -1050,7 +1050,8 @@ clears its tile's carry row and marks the frame of its tile untrusted, or of
 both tiles for a seam window. Its rounds still count as committed, so every
 tile-round commits once and in order. The seam windows of two merges, also of
 two merges with the same seam owner, can commit in either order, because the
-two seam decoders run them independently.
+two seam decoders run them independently. Either seam decoder can run any
+seam window, and the windows of one merge commit in order.
 
 The 64-round rings of the window store must hold a window of up to 32 layers,
 the round before it, the hard deadline after it and the rounds ahead of the

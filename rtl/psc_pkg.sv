@@ -437,9 +437,14 @@ package psc_pkg;
     logic [SEAM_DEFECT_W-1:0] defects;
   } seam_xor_t;
 
-  // Seam window job from the scheduler to a seam decoder; window.tile is the seam owner
+  // Carry bits of a seam window, one per node {row k, h 0} of each seam graph
+  typedef logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] seam_carry_t;
+
+  // Seam window job from the scheduler to a seam decoder; window.tile is the seam owner, and
+  // carry is the carry row of the merge's last window, which the row reader applies to layer 0
   typedef struct packed {
     dec_job_t window;
+    seam_carry_t carry;
     tile_t partner;
     logic vertical;
     logic [1:0] merge_slot;

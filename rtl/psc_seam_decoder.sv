@@ -30,7 +30,7 @@ module psc_seam_decoder
     output logic        seam_trace_valid_o,
     input  logic        trace_seam_ready_i,
     output correction_t seam_trace_o,
-    output carry_row_t  seam_carry_o,
+    output seam_carry_t seam_sched_carry_o,
 
     // ECC events of the decoder's RAMs
     output logic [psc_uf_pkg::DEC_ECC_SOURCES-1:0] seam_health_ecc_corrected_o,
@@ -51,6 +51,7 @@ module psc_seam_decoder
   row_rsp_t row_rsp;
   logic seam_xor_valid;
   seam_xor_t seam_xor;
+  carry_row_t carry;
 
   // Take a job once the reader has no read of the last one in flight and the decoder is idle or
   // has released its last commit record. The decoder then only clears its tables and reads no
@@ -136,7 +137,7 @@ module psc_seam_decoder
       .dec_trace_valid_o     (seam_trace_valid_o),
       .trace_dec_ready_i     (trace_seam_ready_i),
       .dec_trace_o           (seam_trace_o),
-      .dec_carry_o           (seam_carry_o),
+      .dec_carry_o           (carry),
       .dec_seam_xor_valid_o  (seam_xor_valid),
       .seam_dec_xor_ready_i  (1'b1),
       .dec_seam_xor_o        (seam_xor),
@@ -144,7 +145,20 @@ module psc_seam_decoder
       .dec_ecc_uncorrectable_o(seam_health_ecc_uncorrectable_o)
   );
 
+  // Pass on the carry bits of the seam nodes, which all sit at h = 0; the scheduler keeps them
+  // with the merge, so that any seam decoder can run the merge's next window
+  logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0][DET_STRIDE-2:0] carry_unused;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GRAPHS; g++) begin
+      for (int k = 0; k < MAX_ROWS; k++) begin
+        seam_sched_carry_o[g][k] = carry[g][k][0];
+        carry_unused[g][k] = carry[g][k][DET_STRIDE-1:1];
+      end
+    end
+  end
+
   logic unused_seam_xor;
-  assign unused_seam_xor = ^{seam_xor_valid, seam_xor, peer_req_valid, peer_req};
+  assign unused_seam_xor = ^{seam_xor_valid, seam_xor, peer_req_valid, peer_req, carry_unused};
 
 endmodule

@@ -446,6 +446,7 @@ module psc_seam_reader
     logic round_after_start;
     logic round_split;
     logic round_before_split;
+    logic carry_layer;
     virtual_row_t row;
 
     owner_seam = word_data[WORD_OWNER_SEAM];
@@ -459,6 +460,7 @@ module psc_seam_reader
     round_split = job_q.window.final_window && (layer == job_q.window.num_layers - 1'b1);
     round_before_split = job_q.window.final_window
         && (layer == job_q.window.num_layers - LAYER_COUNT_W'(2));
+    carry_layer = (layer == '0);
 
     // Layer tag: the merged side names the measured graph, east for ZZ and south for XX
     row = '0;
@@ -472,11 +474,12 @@ module psc_seam_reader
     row.tag.seam_slot = job_q.merge_slot;
     row.tag.seam_owner = 1'b1;
 
-    // Seam nodes k = 0 to d of rounds S + 1 to E - 1, with their artificial defects
+    // Seam nodes k = 0 to d of rounds S + 1 to E - 1, with their artificial defects and in layer
+    // 0 the carry of the merge's last window
     if (!round_start && !round_split) begin
       for (int k = 0; k < SEAM_STAB_BITS; k++) begin
-        row.measured[k] = (owner_seam[SEAM_ROW_DET+k] ^ build_info.store[SEAM_FIELD_MEASURED+k])
-            && (DIST_W'(k) <= distance);
+        row.measured[k] = (owner_seam[SEAM_ROW_DET+k] ^ build_info.store[SEAM_FIELD_MEASURED+k]
+            ^ (carry_layer && job_q.carry[measured_graph][k])) && (DIST_W'(k) <= distance);
       end
     end
 
@@ -498,6 +501,7 @@ module psc_seam_reader
       if (round_split) begin
         node = node ^ owner_seam[SEAM_ROW_DET+k] ^ owner_seam[SEAM_ROW_DET+k+1];
       end
+      node = node ^ (carry_layer && job_q.carry[other_graph][k]);
       row.chain[k] = node && (DIST_W'(k + 2) <= distance);
     end
 
@@ -637,6 +641,7 @@ module psc_seam_reader
   assign idle_o = !active_q && (outstanding_q == '0);
 
   logic unused_job;
-  assign unused_job = ^{job_q.merge_start, job_q.window.clear_carry, job_q.window.commit_layers};
+  assign unused_job = ^{job_q.merge_start, job_q.window.clear_carry, job_q.window.commit_layers,
+                       job_q.carry[other_graph][MAX_ROWS-1:ChainNodes]};
 
 endmodule

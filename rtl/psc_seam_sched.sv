@@ -40,6 +40,7 @@ module psc_seam_sched
     output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
     input  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
     input  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_sched_row_error_i,
+    input  seam_carry_t     [NUM_SEAM_ENGINES-1:0] seam_sched_carry_i,
 
     // Rebuilds of tile rows that a seam window read uncorrectable, one port per tile
     output logic         [NUM_TILES-1:0] seam_arb_rebuild_valid_o,
@@ -194,7 +195,7 @@ module psc_seam_sched
   logic [ENTRIES-1:0] split_known_q;
   round_t [ENTRIES-1:0] split_q;
   round_t [ENTRIES-1:0] first_q;
-  logic [ENTRIES-1:0] clear_q;
+  seam_carry_t [ENTRIES-1:0] carry_q;
   logic [ENTRIES-1:0] sent_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][NUM_TILES-1:0] tiles_q;
@@ -237,6 +238,7 @@ module psc_seam_sched
   logic [ENTRIES-1:0] dispatch;
   logic [ENTRIES-1:0] window_ok;
   logic [ENTRIES-1:0] window_ended;
+  engine_t end_engine;
   logic [ENTRIES-1:0] cover_open;
   logic [ENTRIES-1:0] cover_answer;
 
@@ -298,12 +300,10 @@ module psc_seam_sched
       if (!rst_ni) begin
         valid_q[i] <= 1'b0;
         split_known_q[i] <= 1'b0;
-        clear_q[i] <= 1'b0;
         sent_q[i] <= 1'b0;
       end else if (alloc[i]) begin
         valid_q[i] <= 1'b1;
         split_known_q[i] <= 1'b0;
-        clear_q[i] <= 1'b1;
         sent_q[i] <= 1'b0;
       end else if (retire[i]) begin
         valid_q[i] <= 1'b0;
@@ -317,9 +317,18 @@ module psc_seam_sched
         end else if (advance[i] || restart[i]) begin
           sent_q[i] <= 1'b0;
         end
-        if (advance[i]) begin
-          clear_q[i] <= !window_ok[i];
-        end
+      end
+    end
+
+    // Keep the merge's carry row: the engine's carry of a committed window, zero after an abort.
+    // The engine holds its carry until the scheduler takes its done, and a restart keeps the row.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        carry_q[i] <= '0;
+      end else if (alloc[i]) begin
+        carry_q[i] <= '0;
+      end else if (window_ended[i]) begin
+        carry_q[i] <= window_ok[i] ? seam_sched_carry_i[end_engine] : '0;
       end
     end
 
@@ -501,8 +510,9 @@ module psc_seam_sched
               commit_layers: commit_q[i],
               distance: merge_q[i].distance,
               final_window: final_q[i],
-              clear_carry: clear_q[i]
+              clear_carry: 1'b1
           },
+          carry: carry_q[i],
           partner: merge_q[i].partner,
           vertical: merge_q[i].vertical,
           merge_slot: merge_q[i].merge_slot,
@@ -518,10 +528,7 @@ module psc_seam_sched
       .rst_ni                     (rst_ni),
       .seam_dispatch_waiting_i    (waiting),
       .seam_dispatch_older_i      (older_q),
-      .seam_dispatch_clear_i      (clear_q),
-      .seam_dispatch_final_i      (final_q),
       .seam_dispatch_job_i        (entry_job),
-      .seam_dispatch_retire_i     (retire),
       .seam_dispatch_abort_i      (flight_abort),
       .seam_dispatch_end_i        (engine_end),
       .sched_seam_job_valid_o     (sched_seam_job_valid_o),
@@ -564,7 +571,6 @@ module psc_seam_sched
 
   // Outcome of the granted end
   logic end_from_engine;
-  engine_t end_engine;
   entry_t end_entry;
   dec_status_e end_status;
   logic end_ok;

@@ -11,13 +11,14 @@ module psc_seam_sched_checker
     input logic rst_ni,
 
     // Seam decoder handshakes
-    input logic      [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
-    input logic      [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
-    input seam_job_t [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
-    input logic      [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
-    input logic      [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
-    input logic      [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
-    input logic      [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    input logic        [NUM_SEAM_ENGINES-1:0] sched_seam_job_valid_o,
+    input logic        [NUM_SEAM_ENGINES-1:0] seam_sched_job_ready_i,
+    input seam_job_t   [NUM_SEAM_ENGINES-1:0] sched_seam_job_o,
+    input logic        [NUM_SEAM_ENGINES-1:0] sched_seam_abort_o,
+    input logic        [NUM_SEAM_ENGINES-1:0] seam_sched_done_valid_i,
+    input logic        [NUM_SEAM_ENGINES-1:0] sched_seam_done_ready_o,
+    input logic        [NUM_SEAM_ENGINES-1:0] seam_sched_commit_valid_i,
+    input seam_carry_t [NUM_SEAM_ENGINES-1:0] seam_sched_carry_i,
 
     // Result stream
     input logic         sched_frame_seam_valid_o,
@@ -54,8 +55,21 @@ module psc_seam_sched_checker
     input logic [ENTRIES-1:0][1:0] rebuild_need_q,
     input logic [ENTRIES-1:0] change,
     input logic [NUM_TILES-1:0][$clog2(ENTRIES)-1:0] request_entry,
-    input logic [NUM_TILES-1:0] request_side
+    input logic [NUM_TILES-1:0] request_side,
+
+    // Window ends and carry rows
+    input logic [ENTRIES-1:0] alloc,
+    input logic [ENTRIES-1:0] window_ended,
+    input logic [ENTRIES-1:0] window_ok,
+    input logic end_valid,
+    input logic end_from_engine,
+    input logic [$clog2(NUM_SEAM_ENGINES)-1:0] end_engine,
+    input logic [$clog2(ENTRIES)-1:0] end_entry,
+    input seam_carry_t [ENTRIES-1:0] carry_q
 );
+
+  localparam int unsigned EntryW = $clog2(ENTRIES);
+  localparam int unsigned EngineW = $clog2(NUM_SEAM_ENGINES);
 
   logic checks_on;
   logic checks_off;
@@ -214,6 +228,66 @@ module psc_seam_sched_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     (arb_seam_rebuild_grant_i & ~seam_arb_rebuild_valid_o) == '0);
 
+  // Carry rows: each engine's carry as its commit record leaves, and each merge's carry from the
+  // window of it that ended last
+  seam_carry_t [NUM_SEAM_ENGINES-1:0] engine_carry_q;
+  seam_carry_t [ENTRIES-1:0] merge_carry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_carry_q <= '0;
+      merge_carry_q  <= '0;
+    end else begin
+      for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
+        if (seam_sched_commit_valid_i[e]) begin
+          engine_carry_q[e] <= seam_sched_carry_i[e];
+        end
+      end
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (alloc[i]) begin
+          merge_carry_q[i] <= '0;
+        end else if (window_ended[i]) begin
+          merge_carry_q[i] <= window_ok[i] ? engine_carry_q[end_engine] : '0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_carry_engine
+    // Every seam job starts its engine from a zero carry row and brings its merge's carry along
+    a_job_clears_engine :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seam_job_valid_o[e] |-> sched_seam_job_o[e].window.clear_carry);
+
+    a_job_merge_carry :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seam_job_valid_o[e] |-> sched_seam_job_o[e].carry == merge_carry_q[flight_entry_q[e]]);
+
+    // The engine keeps its carry from its commit record until its window end is taken
+    a_engine_carry_held :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      end_valid && end_from_engine && (end_engine == EngineW'(e)) &&
+          window_ok[end_entry] |-> seam_sched_carry_i[e] == engine_carry_q[e]);
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_carry_entry
+    // A merge takes a carry row only from the engine that ran its window, and keeps it otherwise
+    a_carry_from_own_window :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      window_ended[i] && window_ok[i] |-> end_from_engine &&
+          (flight_entry_q[end_engine] == EntryW'(i)) && busy_q[end_engine]);
+
+    a_carry_kept :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      valid_q[i] && !alloc[i] && !window_ended[i] |=> $stable(
+        carry_q[i]
+    ));
+
+    a_carry_model :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      valid_q[i] |-> carry_q[i] == merge_carry_q[i]);
+  end
+
   logic unused_ready;
   assign unused_ready = ^sched_seam_done_ready_o;
 
@@ -264,5 +338,14 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .rebuild_need_q           (u_rebuild.need_q),
     .change                   (change),
     .request_entry            (u_rebuild.request_entry),
-    .request_side             (u_rebuild.request_side)
+    .request_side             (u_rebuild.request_side),
+    .seam_sched_carry_i       (seam_sched_carry_i),
+    .alloc                    (alloc),
+    .window_ended             (window_ended),
+    .window_ok                (window_ok),
+    .end_valid                (end_valid),
+    .end_from_engine          (end_from_engine),
+    .end_engine               (end_engine),
+    .end_entry                (end_entry),
+    .carry_q                  (carry_q)
 );

@@ -9,15 +9,12 @@ module psc_seam_sched_dispatch
     input logic clk_i,
     input logic rst_ni,
 
-    // Entries that wait for an engine, their age order, carry, final flag and job
+    // Entries that wait for an engine, their age order and job
     input logic      [ENTRIES-1:0]              seam_dispatch_waiting_i,
     input logic      [ENTRIES-1:0][ENTRIES-1:0] seam_dispatch_older_i,
-    input logic      [ENTRIES-1:0]              seam_dispatch_clear_i,
-    input logic      [ENTRIES-1:0]              seam_dispatch_final_i,
     input seam_job_t [ENTRIES-1:0]              seam_dispatch_job_i,
 
-    // Entries that retire now, and those whose window in flight must be aborted
-    input logic [ENTRIES-1:0] seam_dispatch_retire_i,
+    // Entries whose window in flight must be aborted
     input logic [ENTRIES-1:0] seam_dispatch_abort_i,
 
     // Engines whose window end is granted now
@@ -42,16 +39,11 @@ module psc_seam_sched_dispatch
     output logic [NUM_SEAM_ENGINES-1:0][1:0] dispatch_seam_closure_o
 );
 
-  localparam int unsigned EngineW = $clog2(NUM_SEAM_ENGINES);
-
   typedef logic [EntryW-1:0] entry_t;
-  typedef logic [EngineW-1:0] engine_t;
 
   logic [NUM_SEAM_ENGINES-1:0] busy_q;
   logic [NUM_SEAM_ENGINES-1:0] offer_q;
   logic [NUM_SEAM_ENGINES-1:0] dec_ready_q;
-  logic [NUM_SEAM_ENGINES-1:0] lock_q;
-  entry_t [NUM_SEAM_ENGINES-1:0] lock_entry_q;
   entry_t [NUM_SEAM_ENGINES-1:0] flight_entry_q;
   seam_job_t [NUM_SEAM_ENGINES-1:0] job_q;
   logic [NUM_SEAM_ENGINES-1:0] pick_valid;
@@ -59,34 +51,18 @@ module psc_seam_sched_dispatch
   entry_t [NUM_SEAM_ENGINES-1:0] pick_entry;
   logic [NUM_SEAM_ENGINES-1:0] engine_free;
   logic [ENTRIES-1:0] dispatch;
-  engine_t [ENTRIES-1:0] dispatch_engine;
 
-  // Find the merges whose carry waits in a held engine
-  logic [ENTRIES-1:0][NUM_SEAM_ENGINES-1:0] holds;
-  logic [ENTRIES-1:0] needs_engine;
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
-        holds[i][e] = lock_q[e] && (lock_entry_q[e] == entry_t'(i));
-      end
-      needs_engine[i] = (|holds[i]) && !seam_dispatch_clear_i[i];
-    end
-  end
-
-  // Pick the oldest waiting window that the engine may take: the engine is held for its merge,
-  // or the engine is not held and the merge's carry waits in no other engine. The grants stay
-  // one-hot, so that neither the second engine nor the job fields wait for an encoded entry number.
+  // Give each free engine the oldest waiting window that the engine before it did not take. The
+  // job carries its merge's carry row, so any engine can run any merge's next window. The grants
+  // stay one-hot, so that neither the second engine nor the job fields wait for an encoded entry
+  // number.
   always_comb begin
     logic [ENTRIES-1:0] taken;
     taken = '0;
     for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
       logic [ENTRIES-1:0] allowed;
       engine_free[e] = !busy_q[e] && dec_ready_q[e];
-      for (int i = 0; i < ENTRIES; i++) begin
-        allowed[i] = seam_dispatch_waiting_i[i] && !taken[i] &&
-            (holds[i][e] || (!lock_q[e] && !needs_engine[i]));
-      end
+      allowed = seam_dispatch_waiting_i & ~taken;
       for (int i = 0; i < ENTRIES; i++) begin
         pick_grant[e][i] = engine_free[e] && allowed[i] &&
             ((seam_dispatch_older_i[i] & allowed) == '0);
@@ -98,15 +74,13 @@ module psc_seam_sched_dispatch
   // Encode the grants
   always_comb begin
     dispatch = '0;
-    dispatch_engine = '0;
     for (int e = 0; e < NUM_SEAM_ENGINES; e++) begin
       pick_valid[e] = pick_grant[e] != '0;
       pick_entry[e] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         if (pick_grant[e][i]) begin
           pick_entry[e] = pick_entry[e] | entry_t'(i);
-          dispatch[i] = 1'b1;
-          dispatch_engine[i] = dispatch_engine[i] | engine_t'(e);
+          dispatch[i]   = 1'b1;
         end
       end
     end
@@ -116,7 +90,6 @@ module psc_seam_sched_dispatch
     entry_t pick;
     entry_t flight;
     logic job_taken;
-    logic pick_final;
     seam_job_t job_next;
 
     assign pick = pick_entry[e];
@@ -147,39 +120,17 @@ module psc_seam_sched_dispatch
       end
     end
 
-    // Select the granted entry's job and its final flag
+    // Select the granted entry's job
     always_comb begin
-      job_next   = '0;
-      pick_final = 1'b0;
+      job_next = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        job_next   = job_next | ({$bits(seam_job_t) {pick_grant[e][i]}} & seam_dispatch_job_i[i]);
-        pick_final = pick_final | (pick_grant[e][i] && seam_dispatch_final_i[i]);
+        job_next = job_next | ({$bits(seam_job_t) {pick_grant[e][i]}} & seam_dispatch_job_i[i]);
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (pick_valid[e]) begin
         job_q[e] <= job_next;
-      end
-    end
-
-    // Hold the engine for a merge whose carry continues into its next window, until the merge
-    // retires or moves to the other engine with a cleared carry
-    entry_t held;
-    logic   held_moved;
-
-    assign held = lock_entry_q[e];
-    assign held_moved = dispatch[held] && (dispatch_engine[held] != engine_t'(e));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lock_q[e] <= 1'b0;
-        lock_entry_q[e] <= '0;
-      end else if (pick_valid[e] && !pick_final) begin
-        lock_q[e] <= 1'b1;
-        lock_entry_q[e] <= pick;
-      end else if (lock_q[e] && (seam_dispatch_retire_i[held] || held_moved)) begin
-        lock_q[e] <= 1'b0;
       end
     end
 

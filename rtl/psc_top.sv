@@ -446,13 +446,13 @@ module psc_top
   logic            [NUM_SEAM_ENGINES-1:0] seam_commit_ready;
   commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_commit;
   seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_row_error;
+  seam_carry_t     [NUM_SEAM_ENGINES-1:0] seam_carry;
 
   // Seam decoders; the correction trace is for checking only and is always taken
   if (SURGERY_EN) begin : g_seam
     for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
       logic        trace_valid;
       correction_t trace;
-      carry_row_t  carry;
 
       psc_seam_decoder u_seam_decoder (
           .clk_i                          (clk_i),
@@ -476,13 +476,13 @@ module psc_top
           .seam_trace_valid_o             (trace_valid),
           .trace_seam_ready_i             (1'b1),
           .seam_trace_o                   (trace),
-          .seam_carry_o                   (carry),
+          .seam_sched_carry_o             (seam_carry[e]),
           .seam_health_ecc_corrected_o    (seam_ecc_corrected[e]),
           .seam_health_ecc_uncorrectable_o(seam_ecc_uncorrectable[e])
       );
 
       logic unused_seam_decoder;
-      assign unused_seam_decoder = ^{trace_valid, trace, carry};
+      assign unused_seam_decoder = ^{trace_valid, trace};
     end
   end else begin : g_no_seam
     // Variant B has no seam decoder
@@ -492,6 +492,7 @@ module psc_top
     assign seam_commit_valid = '0;
     assign seam_commit = '0;
     assign seam_row_error = '0;
+    assign seam_carry = '0;
     assign seam_req_valid = '0;
     assign seam_req = '0;
     assign seam_ecc_corrected = '0;
@@ -539,6 +540,7 @@ module psc_top
       .sched_seam_commit_ready_o      (seam_commit_ready),
       .seam_sched_commit_i            (seam_commit),
       .seam_sched_row_error_i         (seam_row_error),
+      .seam_sched_carry_i             (seam_carry),
       .sched_build_rebuild_valid_o    (rebuild_valid),
       .sched_build_rebuild_o          (rebuild),
       .build_sched_rebuilt_valid_i    (rebuilt_valid),

@@ -50,6 +50,7 @@ module psc_win_sched
     output logic            [NUM_SEAM_ENGINES-1:0] sched_seam_commit_ready_o,
     input  commit_rec_t     [NUM_SEAM_ENGINES-1:0] seam_sched_commit_i,
     input  seam_row_error_t [NUM_SEAM_ENGINES-1:0] seam_sched_row_error_i,
+    input  seam_carry_t     [NUM_SEAM_ENGINES-1:0] seam_sched_carry_i,
 
     // Rebuilds of the rows of a tile or seam window that met an uncorrectable detector word
     output logic         [NUM_TILES-1:0] sched_build_rebuild_valid_o,
@@ -532,6 +533,7 @@ module psc_win_sched
         .sched_seam_commit_ready_o  (sched_seam_commit_ready_o),
         .seam_sched_commit_i        (seam_sched_commit_i),
         .seam_sched_row_error_i     (seam_sched_row_error_i),
+        .seam_sched_carry_i         (seam_sched_carry_i),
         .seam_arb_rebuild_valid_o   (seam_rebuild_valid),
         .seam_arb_rebuild_o         (seam_rebuild),
         .arb_seam_rebuild_grant_i   (seam_rebuild_grant),
@@ -570,7 +572,7 @@ module psc_win_sched
     assign cover_round = '0;
     assign seam_rebuild_valid = '0;
     assign seam_rebuild = '0;
-    assign unused_seam = ^{seam_sched_row_error_i, seam_rebuild_grant, seam_rebuilt_valid,
+    assign unused_seam = ^{seam_sched_row_error_i, seam_sched_carry_i, seam_rebuild_grant, seam_rebuilt_valid,
         seam_rebuild_busy, seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
         health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last};
