@@ -772,14 +772,30 @@ found on both tiles: on each, the tile window whose commit region holds the
 seam window's last layer, and L is the later of those two windows' last
 layers (interface specification, section Window deadlines).
 
-The seam scheduler finds these windows by asking the tile schedulers, one
-seam job queue entry per cycle, for the window that commits a given round.
-A tile keeps the first round, commit length and last layer of its last 32
-queued windows, also after they have left the queue, and answers two cycles
-later. Those 32 windows reach back past every round that a seam window can
-still need before the link replaces its rows. An entry whose tile has not yet
-queued that window asks again in its next turn, and its deadlines start once
-both tiles have answered.
+The seam scheduler finds these windows by asking the tile schedulers for the
+window that commits a given round. It asks one question per cycle, in turn
+for the current seam window of each seam job queue entry and for the merge's
+next window, whose last layer is d rounds later or E. A tile keeps the first
+round, commit length and last layer of its last 32 queued windows, also after
+they have left the queue, and answers two cycles later. Those 32 windows reach
+back past every round that a seam window can still need before the link
+replaces its rows. An entry whose tile has not yet queued that window asks
+again in its next turn, at most 18 cycles later, and the window's deadlines
+start once both tiles have answered.
+
+Each entry tracks the deadlines of its current window and of the merge's next
+window, so the next window is late from its own L + SOFT while the current one
+still waits or runs. The next window's deadlines start once the current window
+is decided, that is once the split round is known or the owner has committed
+past the current window's full 2d layers, because only then is it sure that
+the merge has a next window. When the merge moves on, the next window's late
+flag and lookups become the current window's, and hold does not fall between
+the two. A window that has passed its hard deadline is aborted only once the
+tiles have answered for the merge's next window, if it has one. L does not
+decrease from one seam window of a merge to the next, so a window further back
+is late only while the next window is late too, and it is tracked before the
+next window can end. A window that passes its hard deadline before it is
+decided stays late until it is decided, and is then aborted.
 
 Any free seam decoder takes the oldest waiting seam window of any merge. The
 seam job queue entry keeps the merge's carry row, one bit per seam node and

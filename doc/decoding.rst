@@ -472,7 +472,8 @@ The seam windows of a merge report:
   edges, over every seam window of the merge.
 
 An aborted seam window reports both as 0 and marks both tiles' frames
-untrusted. A seam window is late and aborted by the deadline rules, counted
+untrusted. Every seam window of a merge is late and aborted by the deadline
+rules, also while an earlier window of the merge still waits, counted
 from the later of two rounds: on each tile, the last layer of the tile window
 whose commit region holds the seam window's last layer. It cannot be ready
 before those windows. It is also aborted when

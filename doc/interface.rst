@@ -1040,7 +1040,8 @@ so a window whose rounds never arrive still times out. A seam window cannot
 be ready before both tiles have committed its rounds, so its L is taken from
 the tiles. For each tile of the merge, take the tile window whose commit
 region holds the seam window's last layer. L is the later of the last layers
-of these two tile windows.
+of these two tile windows. Each seam window of a merge has its own L, also
+one that waits for an earlier window of the same merge.
 
 ``hold_logical_clock_o`` and ``STATUS.HOLD`` are high while at least one
 window is late. The output rises at most 4 cycles after the round boundary at

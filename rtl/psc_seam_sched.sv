@@ -6,7 +6,7 @@ module psc_seam_sched
     parameter  int unsigned ENTRIES      = 8,
     parameter  int unsigned RESULT_DEPTH = 4,
     parameter  int unsigned FAULT_DEPTH  = 4,
-    localparam int unsigned LateEventsW  = $clog2(ENTRIES + 1)
+    localparam int unsigned LateEventsW  = $clog2(2 * ENTRIES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -242,34 +242,49 @@ module psc_seam_sched
   logic [ENTRIES-1:0] cover_open;
   logic [ENTRIES-1:0] cover_answer;
 
-  // Ask the tiles for the window that commits each entry's last layer, one entry per cycle. An
-  // answer counts only if its entry did not change since the question.
-  localparam int unsigned CoverLatency = 2;
+  // Next window of each merge, d rounds after the current one
+  round_t [ENTRIES-1:0] next_last_q;
+  logic [ENTRIES-1:0] next_open;
+  logic [ENTRIES-1:0] next_answer;
+  logic [ENTRIES-1:0] next_tracked;
+  logic [ENTRIES-1:0] next_late;
+  logic [ENTRIES-1:0] next_late_rise;
+  logic [ENTRIES-1:0] next_late_now;
 
-  entry_t cover_pointer_q;
+  // Ask the tiles for the window that commits each entry's last layer, and that of its next
+  // window, one question per cycle. An answer counts only if its entry did not change since the
+  // question.
+  localparam int unsigned CoverLatency = 2;
+  localparam int unsigned CoverSlotW = EntryW + 1;
+
+  logic [CoverSlotW-1:0] cover_pointer_q;
+  entry_t cover_entry;
+  logic cover_next;
   logic cover_ask;
   logic [ENTRIES-1:0] cover_stale_q;
   logic [CoverLatency-1:0] cover_wait_q;
-  entry_t [CoverLatency-1:0] cover_entry_q;
+  logic [CoverLatency-1:0][CoverSlotW-1:0] cover_slot_q;
 
-  assign cover_ask = settled[cover_pointer_q] && !change[cover_pointer_q] &&
-      cover_open[cover_pointer_q];
-  assign seam_tile_cover_round_o = last_q[cover_pointer_q];
+  assign cover_entry = cover_pointer_q[CoverSlotW-1:1];
+  assign cover_next = cover_pointer_q[0];
+  assign cover_ask = settled[cover_entry] && !change[cover_entry] &&
+      (cover_next ? next_open[cover_entry] : cover_open[cover_entry]);
+  assign seam_tile_cover_round_o = cover_next ? next_last_q[cover_entry] : last_q[cover_entry];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cover_pointer_q <= '0;
       cover_stale_q <= '0;
       cover_wait_q <= '0;
-      cover_entry_q <= '0;
+      cover_slot_q <= '0;
     end else begin
-      cover_pointer_q <= cover_pointer_q + entry_t'(1);
+      cover_pointer_q <= cover_pointer_q + CoverSlotW'(1);
       cover_wait_q <= {cover_wait_q[CoverLatency-2:0], cover_ask};
-      cover_entry_q <= {cover_entry_q[CoverLatency-2:0], cover_pointer_q};
+      cover_slot_q <= {cover_slot_q[CoverLatency-2:0], cover_pointer_q};
       for (int i = 0; i < ENTRIES; i++) begin
         if (change[i]) begin
           cover_stale_q[i] <= 1'b1;
-        end else if (cover_ask && (cover_pointer_q == entry_t'(i))) begin
+        end else if (cover_ask && (cover_entry == entry_t'(i))) begin
           cover_stale_q[i] <= 1'b0;
         end
       end
@@ -278,8 +293,12 @@ module psc_seam_sched
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      cover_answer[i] = cover_wait_q[CoverLatency-1] &&
-          (cover_entry_q[CoverLatency-1] == entry_t'(i)) && !cover_stale_q[i] && !change[i];
+      logic fresh;
+      fresh = cover_wait_q[CoverLatency-1] &&
+          (cover_slot_q[CoverLatency-1][CoverSlotW-1:1] == entry_t'(i)) && !cover_stale_q[i] &&
+          !change[i];
+      cover_answer[i] = fresh && !cover_slot_q[CoverLatency-1][0];
+      next_answer[i] = fresh && cover_slot_q[CoverLatency-1][0];
     end
   end
 
@@ -287,8 +306,11 @@ module psc_seam_sched
     logic [SettleCycles-1:0] change_q;
     round_t split_ahead;
     round_t full_last;
+    round_t next_full_last;
     layers_t twice_distance;
+    layers_t three_distance;
     logic final_d;
+    logic next_final_d;
     logic learn_split;
 
     assign alloc[i] = start_take && (free_entry == entry_t'(i));
@@ -363,9 +385,16 @@ module psc_seam_sched
     assign final_d = split_known_q[i] && !split_ahead[ROUND_W-1] &&
         (split_ahead < round_t'(twice_distance));
 
+    // The next window starts d rounds later and is final when the split falls before its end
+    assign three_distance = twice_distance + layers_t'(merge_q[i].distance);
+    assign next_full_last = first_q[i] + round_t'(three_distance) - round_t'(1);
+    assign next_final_d = split_known_q[i] && !split_ahead[ROUND_W-1] &&
+        (split_ahead < round_t'(three_distance));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         last_q[i] <= '0;
+        next_last_q[i] <= '0;
         full_last_q[i] <= '0;
         limit_q[i] <= '0;
         layers_q[i] <= '0;
@@ -373,6 +402,7 @@ module psc_seam_sched
         final_q[i] <= 1'b0;
       end else begin
         last_q[i] <= final_d ? split_q[i] : full_last;
+        next_last_q[i] <= next_final_d ? split_q[i] : next_full_last;
         full_last_q[i] <= full_last;
         limit_q[i] <= first_q[i] + round_t'(RING_SLOTS - 1) - round_t'(sched_ahead_rounds_i);
         layers_q[i] <= final_d ? layers_t'(split_ahead) + layers_t'(1) : twice_distance;
@@ -406,25 +436,83 @@ module psc_seam_sched
     end
 
     // Stage 3: the last layer of each tile's window that commits the seam window's last round,
-    // from the lookups of both tiles
-    logic   [1:0] cover_known_q;
-    round_t [1:0] cover_last_q;
-    tile_t  [1:0] cover_tile;
+    // from the lookups of both tiles. Two banks hold the lookups of the current and the next
+    // window, and the next window's bank becomes the current one when the merge advances, so
+    // that no lookup is copied on the end path.
+    logic              bank_q;
+    logic   [1:0][1:0] bank_known_q;
+    round_t [1:0][1:0] bank_last_q;
+    logic   [1:0]      bank_answer;
+    logic   [1:0]      cover_known;
+    round_t [1:0]      cover_last;
+    logic   [1:0]      next_known;
+    round_t [1:0]      next_cover_last;
+    tile_t  [1:0]      cover_tile;
+    logic              next_seen_q;
+    logic              next_due_valid_q;
+    round_t            next_due_q;
 
     assign cover_tile = {merge_q[i].partner, merge_q[i].owner};
-    assign cover_open[i] = !(&cover_known_q);
+    assign cover_known = bank_known_q[bank_q];
+    assign cover_last = bank_last_q[bank_q];
+    assign next_known = bank_known_q[!bank_q];
+    assign next_cover_last = bank_last_q[!bank_q];
+    assign cover_open[i] = !(&cover_known);
+    assign next_open[i] = !final_q[i] && !(&next_known);
 
-    for (genvar side = 0; side < 2; side++) begin : g_side
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cover_known_q[side] <= 1'b0;
-          cover_last_q[side]  <= '0;
-        end else if (change[i]) begin
-          cover_known_q[side] <= 1'b0;
-        end else if (cover_answer[i] && tile_seam_cover_found_i[cover_tile[side]]) begin
-          cover_known_q[side] <= 1'b1;
-          cover_last_q[side]  <= tile_seam_cover_last_i[cover_tile[side]];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_q <= 1'b0;
+      end else if (advance[i]) begin
+        bank_q <= !bank_q;
+      end
+    end
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic forget;
+
+      // Forget both banks when the windows change, and only the current one when it moves on
+      assign forget = advance[i] ? (bank_q == 1'(bank)) : change[i];
+      assign bank_answer[bank] = (bank_q == 1'(bank)) ? cover_answer[i] : next_answer[i];
+
+      for (genvar side = 0; side < 2; side++) begin : g_side
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            bank_known_q[bank][side] <= 1'b0;
+            bank_last_q[bank][side]  <= '0;
+          end else if (forget) begin
+            bank_known_q[bank][side] <= 1'b0;
+          end else if (bank_answer[bank] && tile_seam_cover_found_i[cover_tile[side]]) begin
+            bank_known_q[bank][side] <= 1'b1;
+            bank_last_q[bank][side]  <= tile_seam_cover_last_i[cover_tile[side]];
+          end
         end
+      end
+    end
+
+    // Mark the next window tracked once the tiles have answered for it. A tile that has not yet
+    // queued the window that commits it has its own window late whenever the seam window is.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_seen_q <= 1'b0;
+      end else if (change[i]) begin
+        next_seen_q <= 1'b0;
+      end else if (next_answer[i]) begin
+        next_seen_q <= 1'b1;
+      end
+    end
+
+    assign next_tracked[i] = final_q[i] || next_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_due_valid_q <= 1'b0;
+        next_due_q <= '0;
+      end else begin
+        next_due_valid_q <= &next_known;
+        next_due_q <= reached(
+            next_cover_last[1], next_cover_last[0]
+        ) ? next_cover_last[0] : next_cover_last[1];
       end
     end
 
@@ -434,8 +522,8 @@ module psc_seam_sched
         due_valid_q[i] <= 1'b0;
         due_q[i] <= '0;
       end else begin
-        due_valid_q[i] <= &cover_known_q;
-        due_q[i] <= reached(cover_last_q[1], cover_last_q[0]) ? cover_last_q[0] : cover_last_q[1];
+        due_valid_q[i] <= &cover_known;
+        due_q[i] <= reached(cover_last[1], cover_last[0]) ? cover_last[0] : cover_last[1];
       end
     end
 
@@ -461,7 +549,7 @@ module psc_seam_sched
         .tile_deadline_stable_i      (settled[i] && due_valid_q[i]),
         .tile_deadline_load_i        (alloc[i] || advance[i]),
         .tile_deadline_load_fresh_i  (1'b0),
-        .tile_deadline_late_preset_i (1'b0),
+        .tile_deadline_late_preset_i (advance[i] && next_late_now[i]),
         .tile_deadline_aborted_i     (abort_due[i]),
         .tile_deadline_last_round_i  (due_q[i]),
         .tile_deadline_load_elapsed_i('0),
@@ -473,10 +561,44 @@ module psc_seam_sched
         .deadline_tile_hard_next_o   (hard_next[i])
     );
 
+    // Track the next window's deadlines too, so that it is late from its own soft deadline while
+    // the current window still runs, and passes its flag on when the merge advances. Start only
+    // once the current window is decided, because only then is the next window sure to exist.
+    logic next_hard;
+    logic next_hard_next;
+
+    psc_sched_deadline u_deadline_next (
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .link_sched_round_i          (link_sched_round_i),
+        .sched_soft_field_i          (sched_soft_field_i),
+        .sched_hard_field_i          (sched_hard_field_i),
+        .sched_hard_floor_i          (sched_hard_floor_i),
+        .tile_deadline_valid_i       (valid_q[i] && !final_q[i]),
+        .tile_deadline_stable_i      (settled[i] && decided_q[i] && next_due_valid_q),
+        .tile_deadline_load_i        (change[i]),
+        .tile_deadline_load_fresh_i  (1'b0),
+        .tile_deadline_late_preset_i (learn_split && next_late[i]),
+        .tile_deadline_aborted_i     (1'b0),
+        .tile_deadline_last_round_i  (next_due_q),
+        .tile_deadline_load_elapsed_i('0),
+        .tile_deadline_distance_i    (merge_q[i].distance),
+        .deadline_tile_late_o        (next_late[i]),
+        .deadline_tile_late_rise_o   (next_late_rise[i]),
+        .deadline_tile_hard_o        (next_hard),
+        .deadline_tile_late_next_o   (next_late_now[i]),
+        .deadline_tile_hard_next_o   (next_hard_next)
+    );
+
+    logic unused_next_hard;
+    assign unused_next_hard = ^{next_hard, next_hard_next};
+
     // Abort a decided window at its hard deadline or before the link can overwrite its first row,
-    // a window whose rows could not be rebuilt, and one whose rebuild would now start too late
-    assign abort_due[i] = settled[i] && ((decided_q[i] && (hard[i] || ring_q[i])) ||
-        rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
+    // a window whose rows could not be rebuilt, and one whose rebuild would now start too late.
+    // End such a window here only once the next window is tracked, so that the next window's
+    // late flag is known when it takes over.
+    assign abort_due[i] = settled[i] && next_tracked[i] && ((decided_q[i] && (hard[i] ||
+        ring_q[i])) || rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
     assign tile_busy[i] = (arb_seam_busy_i & tiles_q[i]) != '0;
     assign end_here[i] = abort_due[i] && !sent_q[i];
   end
@@ -494,9 +616,11 @@ module psc_seam_sched
   logic [NUM_SEAM_ENGINES-1:0] engine_byproduct;
   logic [NUM_SEAM_ENGINES-1:0][1:0] engine_closure;
 
-  // Flag the windows that wait for an engine, and those to abort once in flight
-  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due & ~rebuild_busy &
-      ~tile_busy;
+  // Flag the windows that wait for an engine, and those to abort once in flight. A window past
+  // its hard deadline or ring limit is no longer dispatched, also while its end waits for the
+  // next window's lookup, and one in flight is aborted at once.
+  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due & ~hard & ~ring_q &
+      ~rebuild_busy & ~tile_busy;
   assign flight_abort = settled & decided_q & (hard | ring_q);
 
   // Form each entry's job from its registered state
@@ -700,7 +824,7 @@ module psc_seam_sched
   always_comb begin
     late_events = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      late_events = late_events + LateEventsW'(late_rise[i]);
+      late_events = late_events + LateEventsW'(late_rise[i]) + LateEventsW'(next_late_rise[i]);
     end
   end
 
@@ -713,7 +837,10 @@ module psc_seam_sched
   end
 
   assign seam_sched_late_events_o = late_events_q;
-  assign seam_sched_late_o = valid_q & late & ~hard & ~abort_due;
+  // A window that has passed its hard deadline counts as ended once it can be aborted, and an
+  // undecided one stays late until it is decided and aborted
+  assign seam_sched_late_o = valid_q & ((late & ~(hard & decided_q & next_tracked) & ~abort_due) |
+      (next_late & ~final_q));
 
   logic unused_signals;
   assign unused_signals = ^{seam_sched_done_i, seam_sched_row_error_i, late_next, hard_next};

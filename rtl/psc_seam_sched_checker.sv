@@ -65,7 +65,14 @@ module psc_seam_sched_checker
     input logic end_from_engine,
     input logic [$clog2(NUM_SEAM_ENGINES)-1:0] end_engine,
     input logic [$clog2(ENTRIES)-1:0] end_entry,
-    input seam_carry_t [ENTRIES-1:0] carry_q
+    input seam_carry_t [ENTRIES-1:0] carry_q,
+
+    // Deadlines of the current and next window of each entry
+    input logic [ENTRIES-1:0] advance,
+    input logic [ENTRIES-1:0] abort_due,
+    input logic [ENTRIES-1:0] next_tracked,
+    input logic [ENTRIES-1:0] late,
+    input logic [ENTRIES-1:0] next_late
 );
 
   localparam int unsigned EntryW = $clog2(ENTRIES);
@@ -286,6 +293,15 @@ module psc_seam_sched_checker
     a_carry_model :
     assert property (@(posedge clk_i) disable iff (checks_off)
       valid_q[i] |-> carry_q[i] == merge_carry_q[i]);
+
+    // No window of a merge ends untracked: an abort waits until the next window is tracked, and
+    // a window that advances hands its late flag on
+    a_abort_next_tracked :
+    assert property (@(posedge clk_i) disable iff (checks_off) abort_due[i] |-> next_tracked[i]);
+
+    a_late_handed_on :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      advance[i] && next_late[i] |=> late[i]);
   end
 
   logic unused_ready;
@@ -347,5 +363,10 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .end_from_engine          (end_from_engine),
     .end_engine               (end_engine),
     .end_entry                (end_entry),
-    .carry_q                  (carry_q)
+    .carry_q                  (carry_q),
+    .advance                  (advance),
+    .abort_due                (abort_due),
+    .next_tracked             (next_tracked),
+    .late                     (late),
+    .next_late                (next_late)
 );

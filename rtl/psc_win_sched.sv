@@ -99,9 +99,9 @@ module psc_win_sched
   localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
   localparam int unsigned SeamEntries = NUM_LATE_SOURCES - NUM_TILES;
-  localparam int unsigned SeamLateW = $clog2(SeamEntries + 1);
+  localparam int unsigned SeamLateW = $clog2(2 * SeamEntries + 1);
   localparam int unsigned DoneCountW = $clog2(NUM_TILES + 2);
-  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + SeamEntries + 1);
+  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + 2 * SeamEntries + 1);
   localparam int unsigned PendingW = 10;
   localparam int unsigned FaultW = $bits(fault_record_t);
   localparam int unsigned EndW = $bits(window_end_t);
