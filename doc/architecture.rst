@@ -779,9 +779,10 @@ next window, whose last layer is d rounds later or E. A tile keeps the first
 round, commit length and last layer of its last 32 queued windows, also after
 they have left the queue, and answers two cycles later. Those 32 windows reach
 back past every round that a seam window can still need before the link
-replaces its rows. An entry whose tile has not yet queued that window asks
-again in its next turn, at most 18 cycles later, and the window's deadlines
-start once both tiles have answered.
+replaces its rows. The question leaves the seam scheduler from a flop. An
+entry whose tile has not yet queued that window asks again in its next turn,
+16 cycles later, and the window's deadlines start once both tiles have
+answered.
 
 Each entry tracks the deadlines of its current window and of the merge's next
 window, so the next window is late from its own L + SOFT while the current one

@@ -286,7 +286,7 @@ Weaknesses found by tests and reasoning
        no deadline of its own, and hold then relies on the tile scheduler's
        deadline of that tile window. A window in a seam decoder is aborted at once at its
        hard deadline, and if its abort comes back before the tiles have
-       answered for the next window (up to 18 cycles), the next window's late
+       answered for the next window (up to 19 cycles), the next window's late
        flag is found afresh. Found by reasoning, not tested.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32

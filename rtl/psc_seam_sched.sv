@@ -252,9 +252,9 @@ module psc_seam_sched
   logic [ENTRIES-1:0] next_late_now;
 
   // Ask the tiles for the window that commits each entry's last layer, and that of its next
-  // window, one question per cycle. An answer counts only if its entry did not change since the
-  // question.
-  localparam int unsigned CoverLatency = 2;
+  // window, one question per cycle. The question leaves from a flop and the tiles answer two
+  // cycles later. An answer counts only if its entry did not change since the question.
+  localparam int unsigned CoverLatency = 3;
   localparam int unsigned CoverSlotW = EntryW + 1;
 
   logic [CoverSlotW-1:0] cover_pointer_q;
@@ -264,12 +264,22 @@ module psc_seam_sched
   logic [ENTRIES-1:0] cover_stale_q;
   logic [CoverLatency-1:0] cover_wait_q;
   logic [CoverLatency-1:0][CoverSlotW-1:0] cover_slot_q;
+  round_t cover_round_q;
 
   assign cover_entry = cover_pointer_q[CoverSlotW-1:1];
   assign cover_next = cover_pointer_q[0];
   assign cover_ask = settled[cover_entry] && !change[cover_entry] &&
       (cover_next ? next_open[cover_entry] : cover_open[cover_entry]);
-  assign seam_tile_cover_round_o = cover_next ? next_last_q[cover_entry] : last_q[cover_entry];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_round_q <= '0;
+    end else begin
+      cover_round_q <= cover_next ? next_last_q[cover_entry] : last_q[cover_entry];
+    end
+  end
+
+  assign seam_tile_cover_round_o = cover_round_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
