@@ -867,6 +867,8 @@ class SeamCommit:
         self.closure = [0, 0]
         self.aborted = False
         self.corrections = []
+        self.carry_in = None
+        self.carry_out = None
 
     @property
     def last_round(self):
@@ -1082,13 +1084,16 @@ def decode_seam(context, aborted=frozenset()):
     for start, layers, commit, final in seam_plan(merge, d):
         record = SeamCommit(merge.owner, start, layers, commit, final)
         records.append(record)
+        record.carry_in = dict(carry)
         if start in aborted:
             record.aborted = True
             carry = dict(zero)
+            record.carry_out = dict(zero)
             continue
         for g in (GRAPH_Z, GRAPH_X):
             decoder = SeamGraphDecoder(context, g, start, layers, commit, final, carry[g])
             carry[g] = decoder.decode_commit(record)
+        record.carry_out = dict(carry)
         record.corrections.sort()
     return records
 

@@ -831,5 +831,29 @@ class SingleFaultTest(unittest.TestCase):
                     self.assertFalse(any("outcome" in p for p in found.values()))
 
 
+class SeamCarryTest(unittest.TestCase):
+    """Sliding seam windows of a ZZ merge of 20 rounds at d = 3 from S = 9."""
+
+    def test_measurement_error_at_commit_boundary_carries(self):
+        d = 3
+        patches = [PatchSpec(0, 6, d, "X", 31, "Z", 0.0, 1),
+                   PatchSpec(1, 6, d, "X", 31, "Z", 0.0, 2)]
+        merge = MergeSpec(0, 1, 9, 20)
+        run = SurgeryRun(patches, [merge], 5, planted=[Planted(0, 11, "SM", (1,))])
+        result = run.merge_results[merge.key]
+        records = result.seam_records
+        self.assertEqual([r.first_round for r in records], [9, 12, 15, 18, 21, 24])
+
+        # Check that the timelike flip of round 11 carries into window 12 only
+        carried = [[int(r.carry_out[g].any()) for g in (GRAPH_Z, GRAPH_X)] for r in records]
+        self.assertEqual(carried, [[1, 0]] + [[0, 0]] * 5)
+        self.assertEqual(list(records[0].carry_out[GRAPH_Z]), [0, 1, 0, 0])
+        for before, after in zip(records, records[1:]):
+            for g in (GRAPH_Z, GRAPH_X):
+                self.assertEqual(list(after.carry_in[g]), list(before.carry_out[g]))
+        self.assertEqual(records[1].corrections, [])
+        self.assertEqual(result.value, result.truth)
+
+
 if __name__ == "__main__":
     unittest.main(verbosity=2)
