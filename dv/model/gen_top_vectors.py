@@ -35,6 +35,11 @@
 #   fault kind tile round|any: one expected fault record; any is the first round of any
 #     window of the tile
 #   counter index value, counter_min index value: a counter's value at the end of the run
+#   seam_carry owner first_round in_z in_x out_z out_x: carry rows into and out of a
+#     committed seam window, bit k for node k of the seam graph
+#   seam_correction owner first_round graph node edge: one committed flip of a seam window
+#   seam_handover: some seam window with a nonzero carry row in runs on another seam decoder
+#     than the window of its merge before it
 
 import argparse
 import os
@@ -48,7 +53,7 @@ from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BA
                        OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT, RES_FRAME,
                        ROUND_HORIZON, SURGERY_OPCODES, Command, FrameState, TopModel,
                        packet_beats, result_word)
-from lattice import GRAPH_Z
+from lattice import GRAPH_X, GRAPH_Z
 from surgery import (REBUILD_BEFORE, REBUILD_HEADER, REBUILD_PAIR, REBUILD_PAYLOAD, Planted,
                      Rebuild)
 
@@ -1849,6 +1854,70 @@ SCENARIOS["park_ring_abort"] = lambda seed: park_ring_abort_scenario("park_ring_
 DEFAULT_SEEDS["park_ring_abort"] = 224
 
 
+# Concurrent long merges at d = 3
+
+CSR_ROUND_PERIOD = 0x010
+LONG_MERGE_PAIRS = ((0, 1), (2, 6), (4, 5), (3, 7))
+
+
+def long_merges_scenario(name, seed, pairs, p=0.0, handover=False):
+    """Eight d = 3 patches from A = 6, X on tiles 0, 1, 4 and 5 and Z on the others, and a
+    MERGE of 20 rounds from S = 9 for each pair, all sent in round 0 with ROUND_PERIOD at 520.
+    The SPLITs at E = 29 go out in round 23 and every tile is measured at 31 from round 25.
+    Each merge has six sliding seam windows, so the merges share the two seam decoders from
+    round 12 to 35. The file also lists every seam window's carry rows and corrections, which
+    the bench compares with the seam decoders' ports. With handover, the bench also requires
+    a seam window with a nonzero carry row in that ran on the other seam decoder than the
+    window before it.
+
+    With noise, hold is allowed, because at p = 2 % a seam window can pass its soft deadline
+    of 3 rounds. No window may be aborted, so the fault log must stay empty."""
+    scenario = Scenario(name, "A", seed)
+    scenario.next_id = 0
+    d, alloc, start, length = 3, 6, 9, 20
+    end = start + length
+    measure = end + 2
+    scenario.csr(0, CSR_ROUND_PERIOD, 520)
+    bases = {tile: "X" if tile % 4 < 2 else "Z" for tile in range(NUM_TILES)}
+    for tile in range(NUM_TILES):
+        scenario.noise[(tile, alloc)] = (p, seed * 1000 + tile * 100)
+        scenario.command(0, OP_ALLOC, tile_a=tile, basis=BASIS_VALUES[bases[tile]], distance=d,
+                         round=alloc)
+    for tile_a, tile_b in pairs:
+        vertical = abs(tile_a - tile_b) == NUM_TILES // 2
+        scenario.command(0, OP_MERGE, tile_a=tile_a, tile_b=tile_b,
+                         basis=BASIS_VALUES["X" if vertical else "Z"], length=length,
+                         round=start)
+    for tile_a, tile_b in pairs:
+        vertical = abs(tile_a - tile_b) == NUM_TILES // 2
+        scenario.command(end - 6, OP_SPLIT, tile_a=tile_a, tile_b=tile_b,
+                         basis=BASIS_VALUES["Z" if vertical else "X"], round=end)
+    for tile in range(NUM_TILES):
+        scenario.command(measure - 6, OP_MEASURE, tile_a=tile,
+                         basis=BASIS_VALUES["Z" if bases[tile] == "X" else "X"], round=measure)
+    scenario.last_round = measure
+    run_rounds = scenario.last_round + DRAIN_ROUNDS
+    scenario.frames_and_fences(12, measure, 6, list(range(NUM_TILES)), list(range(NUM_TILES)))
+    scenario.check_faults = True
+    scenario.expect_hold = p > 0
+    scenario.seam_detail = True
+    scenario.seam_handover = handover
+    return scenario, run_rounds
+
+
+LONG_MERGE_SCENARIOS = {
+    "long_merges_three": lambda seed: long_merges_scenario(
+        "long_merges_three", seed, LONG_MERGE_PAIRS[:3]),
+    "long_merges_four": lambda seed: long_merges_scenario(
+        "long_merges_four", seed, LONG_MERGE_PAIRS),
+    "long_merges_noise": lambda seed: long_merges_scenario(
+        "long_merges_noise", seed, LONG_MERGE_PAIRS, p=0.02, handover=True),
+}
+SCENARIOS.update(LONG_MERGE_SCENARIOS)
+DEFAULT_SEEDS.update({"long_merges_three": 290, "long_merges_four": 291,
+                      "long_merges_noise": 307})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -1926,6 +1995,31 @@ def measure_id(model, patch):
     raise ValueError(f"no MEASURE for the patch of tile {patch.tile} at {patch.alloc_round}")
 
 
+def bits_value(bits):
+    return sum(int(bit) << k for k, bit in enumerate(bits))
+
+
+def seam_detail_lines(scenario, model):
+    """Carry rows in and out and the committed corrections of every seam window that commits,
+    by owner and first round; a carry row is a number whose bit k is seam or chain node k."""
+    lines = []
+    for merge in model.merges:
+        for record in model.surgery.merge_results[merge.key].seam_records:
+            if record.aborted:
+                continue
+            carry = [bits_value(record.carry_in[GRAPH_Z]), bits_value(record.carry_in[GRAPH_X]),
+                     bits_value(record.carry_out[GRAPH_Z]),
+                     bits_value(record.carry_out[GRAPH_X])]
+            lines.append(f"seam_carry {record.tile} {record.first_round} "
+                         f"{' '.join(str(value) for value in carry)}")
+            for graph, node, edge in record.corrections:
+                lines.append(f"seam_correction {record.tile} {record.first_round} {graph} "
+                             f"{node} {edge}")
+    if getattr(scenario, "seam_handover", False):
+        lines.append("seam_handover")
+    return lines
+
+
 def write_scenario(path, scenario, model, run_rounds, frame_words):
     lines = [f"# Top-level scenario {scenario.name}, seed {scenario.seed}, written by "
              f"gen_top_vectors.py from the reference model",
@@ -1994,6 +2088,8 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
         for (key, first), layer in sorted(model.surgery.seam_deadline_layer.items()):
             owner = [m.owner for m in model.merges if m.key == key][0]
             lines.append(f"seam_deadline {owner} {first} {layer}")
+        if getattr(scenario, "seam_detail", False):
+            lines += seam_detail_lines(scenario, model)
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "
