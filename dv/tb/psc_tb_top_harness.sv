@@ -265,6 +265,28 @@ module psc_tb_top_harness
       end
     end
   end
+
+  // Jobs, committed flips and ends at the ports of both seam decoders
+  if (SURGERY_EN) begin : g_seam_port_tap
+    for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_engine
+      always @(posedge clk_i) begin
+        if (rst_ni && sb != null) begin
+          if (dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_job_valid_i &&
+              dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_job_ready_o) begin
+            sb.seam_job(e, dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_job_i);
+          end
+          if (dut.g_seam.g_engine[e].u_seam_decoder.seam_trace_valid_o &&
+              dut.g_seam.g_engine[e].u_seam_decoder.trace_seam_ready_i) begin
+            sb.seam_flip(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_trace_o);
+          end
+          if (dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_valid_o &&
+              dut.g_seam.g_engine[e].u_seam_decoder.sched_seam_done_ready_i) begin
+            sb.seam_done(e, dut.g_seam.g_engine[e].u_seam_decoder.seam_sched_done_o);
+          end
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

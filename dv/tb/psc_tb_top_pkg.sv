@@ -127,6 +127,14 @@ package psc_tb_top_pkg;
     bit byproduct;
   } seam_rec_t;
 
+  // Carry rows into and out of a committed seam window, bit k for seam or chain node k
+  typedef struct {
+    int unsigned owner;
+    round_t first_round;
+    logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] carry_in;
+    logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] carry_out;
+  } seam_carry_rec_t;
+
   // Merge of the plan; distance comes from the owner's last ALLOC at or before S
   typedef struct {
     int unsigned id;
@@ -314,6 +322,12 @@ package psc_tb_top_pkg;
     return (longint'(tile) << ROUND_W) | longint'(round);
   endfunction
 
+  // Key of one committed flip: graph, node address and edge index
+  function automatic int unsigned correction_key(int unsigned graph, int unsigned node,
+                                                 int unsigned edge_index);
+    return (graph << 20) | (node << 4) | edge_index;
+  endfunction
+
   // Every field of a tile window's commit record
   function automatic string commit_text(commit_rec_t record);
     return $sformatf(
@@ -354,6 +368,12 @@ package psc_tb_top_pkg;
     int unsigned windows;
     csr_rec_t csrs[$];
     int expect_aborts;
+
+    // Seam windows of the file's seam_carry and seam_correction records, by owner and first
+    // round, and whether a carried window must move to the other seam decoder
+    seam_carry_rec_t seam_carries[$];
+    bit seam_corrections[longint][int unsigned];
+    bit seam_handover = 1'b0;
 
     function new(string path);
       this.path = path;
@@ -795,6 +815,40 @@ package psc_tb_top_pkg;
           record.first_round = round_t'(value[1]);
           record.deadline_layer = round_t'(value[2]);
           seam_deadlines[value[0]].push_back(record);
+        end
+        "seam_carry": begin
+          seam_carry_rec_t record;
+          if (fields.size() != 7 || !read_decimals(fields, 1, 6, value) ||
+              value[0] >= NUM_TILES || value[2] >> MAX_ROWS != 0 || value[3] >> MAX_ROWS != 0 ||
+              value[4] >> MAX_ROWS != 0 || value[5] >> MAX_ROWS != 0) begin
+            bad_line(number, line, "expected 'seam_carry owner first_round in_z in_x out_z out_x'");
+            return;
+          end
+          record.owner = value[0];
+          record.first_round = round_t'(value[1]);
+          record.carry_in[GRAPH_Z] = MAX_ROWS'(value[2]);
+          record.carry_in[GRAPH_X] = MAX_ROWS'(value[3]);
+          record.carry_out[GRAPH_Z] = MAX_ROWS'(value[4]);
+          record.carry_out[GRAPH_X] = MAX_ROWS'(value[5]);
+          seam_carries.push_back(record);
+        end
+        "seam_correction": begin
+          if (fields.size() != 6 || !read_decimals(fields, 1, 5, value) ||
+              value[0] >= NUM_TILES || value[2] >= NUM_GRAPHS || value[3] >> NODE_ADDR_W != 0 ||
+              value[4] > EDGE_TU) begin
+            bad_line(number, line,
+                     "expected 'seam_correction owner first_round graph node edge'");
+            return;
+          end
+          seam_corrections[tile_round_key(value[0], round_t'(value[1]))][correction_key(
+              value[2], value[3], value[4])] = 1'b1;
+        end
+        "seam_handover": begin
+          if (fields.size() != 1) begin
+            bad_line(number, line, "expected 'seam_handover'");
+            return;
+          end
+          seam_handover = 1'b1;
         end
         default: bad_line(number, line, "unknown record");
       endcase
@@ -1328,6 +1382,211 @@ package psc_tb_top_pkg;
             end
           end
         end
+      end
+    endfunction
+
+    // Seam decoder ports in the scenarios with seam_carry records: per engine the jobs taken and
+    // not yet done, the flips of the running attempt, and the engine on which each listed window
+    // ended cleanly
+    seam_job_t seam_jobs[NUM_SEAM_ENGINES][$];
+    bit seam_flips[longint];
+    int seam_done_engine[longint];
+    int unsigned seam_detail_checked = 0;
+    int unsigned seam_carries_out = 0;
+
+    function int seam_carry_index(int unsigned owner, round_t first);
+      foreach (sc.seam_carries[i]) begin
+        if (sc.seam_carries[i].owner == owner && sc.seam_carries[i].first_round == first) begin
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
+    // Take a job at the job port of seam engine e
+    function void seam_job(int engine, seam_job_t job);
+      if (sc.seam_carries.size() == 0) begin
+        return;
+      end
+      if (seam_carry_index(int'(job.window.tile), job.window.first_round) < 0) begin
+        report_c::fail($sformatf("seam engine %0d: job of owner %0d at round %0d is no seam window of the scenario",
+                                 engine, job.window.tile, job.window.first_round));
+      end
+      seam_jobs[engine].push_back(job);
+    endfunction
+
+    // Take one committed flip from the trace port of seam engine e
+    function void seam_flip(int engine, correction_t flip);
+      longint key;
+      if (sc.seam_carries.size() == 0) begin
+        return;
+      end
+      if (seam_jobs[engine].size() == 0) begin
+        report_c::fail($sformatf("seam engine %0d: flip %h with no job taken", engine, flip));
+        return;
+      end
+      key = (longint'(engine) << 32) | longint'(correction_key(flip.graph, flip.node, flip.edge_idx));
+      if (seam_flips.exists(key)) begin
+        report_c::fail($sformatf("seam engine %0d: flip %h sent twice in one attempt", engine, flip));
+      end
+      seam_flips[key] = 1'b1;
+    endfunction
+
+    // End the oldest job of seam engine e. A clean end is checked against the model's flips,
+    // and the carry row out is taken from them: every committed TU flip of the last commit
+    // layer of a window that is not final. Any other end drops the attempt's flips.
+    function void seam_done(int engine, dec_done_t done);
+      seam_job_t job;
+      seam_carry_rec_t wanted;
+      logic [NUM_GRAPHS-1:0][MAX_ROWS-1:0] carried;
+      int index;
+      int unsigned flips;
+      int unsigned wanted_flips;
+      int unsigned flip_key;
+      int unsigned graph;
+      int unsigned node;
+      longint key;
+      bit extra;
+      if (sc.seam_carries.size() == 0) begin
+        return;
+      end
+      if (seam_jobs[engine].size() == 0) begin
+        report_c::fail($sformatf("seam engine %0d: done record with no job taken", engine));
+        return;
+      end
+      job = seam_jobs[engine].pop_front();
+      flips = 0;
+      extra = 1'b0;
+      carried = '0;
+      key = tile_round_key(int'(job.window.tile), job.window.first_round);
+      foreach (seam_flips[k]) begin
+        if (k >> 32 != longint'(engine)) begin
+          continue;
+        end
+        flips++;
+        flip_key = 32'(k);
+        if (!(sc.seam_corrections.exists(key) && sc.seam_corrections[key].exists(flip_key))) begin
+          extra = 1'b1;
+        end
+        graph = flip_key >> 20;
+        node = (flip_key >> 4) & ((1 << NODE_ADDR_W) - 1);
+        if ((flip_key & 4'hF) == EDGE_TU && !job.window.final_window &&
+            node >> (ROW_W + HCOL_W) == job.window.commit_layers - 1) begin
+          carried[graph][(node >> HCOL_W) & ((1 << ROW_W) - 1)] ^= 1'b1;
+        end
+        seam_flips.delete(k);
+      end
+      if (done.status != DEC_OK) begin
+        return;
+      end
+      index = seam_carry_index(int'(job.window.tile), job.window.first_round);
+      if (index < 0) begin
+        return;
+      end
+      wanted = sc.seam_carries[index];
+      if (seam_done_engine.exists(key)) begin
+        report_c::fail($sformatf("seam window of owner %0d at round %0d ended cleanly twice",
+                                 job.window.tile, job.window.first_round));
+      end
+      seam_done_engine[key] = engine;
+
+      // Compare the committed flips, and the carry row out that they make
+      wanted_flips = sc.seam_corrections.exists(key) ? sc.seam_corrections[key].num() : 0;
+      report_c::check(!extra && flips == wanted_flips, $sformatf(
+                      "seam engine %0d, owner %0d, window at %0d: %0d flips (%0s), expected %0d",
+                      engine, job.window.tile, job.window.first_round, flips,
+                      extra ? "some not the model's" : "all the model's", wanted_flips));
+      report_c::check(carried === wanted.carry_out, $sformatf(
+                      "seam engine %0d, owner %0d, window at %0d: carry row out Z %b X %b, expected Z %b X %b",
+                      engine, job.window.tile, job.window.first_round, carried[GRAPH_Z],
+                      carried[GRAPH_X], wanted.carry_out[GRAPH_Z], wanted.carry_out[GRAPH_X]));
+      if (carried != '0) begin
+        seam_carries_out++;
+      end
+      seam_detail_checked++;
+    endfunction
+
+    function int merge_of_carry(seam_carry_rec_t record);
+      seam_rec_t window;
+      window.owner = record.owner;
+      window.first_round = record.first_round;
+      return sc.merge_of_seam(window);
+    endfunction
+
+    // Check that every listed seam window ended cleanly once, and count the windows that moved
+    // to the other seam decoder than the window of their merge before them
+    function void check_seam_detail();
+      int unsigned moved;
+      int unsigned carried;
+      int unsigned carried_moved;
+      int previous;
+      longint key;
+      longint earlier;
+      string text;
+      if (sc.seam_carries.size() == 0) begin
+        return;
+      end
+      report_c::check_equal("seam_carry records against seam commit records",
+                            sc.seam_carries.size(), sc.seam_count());
+      report_c::check_equal("seam windows checked at the seam decoder ports",
+                            seam_detail_checked, sc.seam_carries.size());
+      moved = 0;
+      carried = 0;
+      carried_moved = 0;
+      foreach (sc.seam_carries[i]) begin
+        key = tile_round_key(sc.seam_carries[i].owner, sc.seam_carries[i].first_round);
+        if (sc.seam_carries[i].carry_in != '0) begin
+          carried++;
+        end
+
+        // Find the window of the same merge before it, which the file lists just before it
+        previous = -1;
+        if (i > 0 && sc.seam_carries[i-1].owner == sc.seam_carries[i].owner &&
+            sc.seam_carries[i-1].first_round < sc.seam_carries[i].first_round &&
+            merge_of_carry(sc.seam_carries[i-1]) == merge_of_carry(sc.seam_carries[i])) begin
+          previous = i - 1;
+        end
+        if (previous < 0) begin
+          continue;
+        end
+        earlier = tile_round_key(sc.seam_carries[previous].owner,
+                                 sc.seam_carries[previous].first_round);
+        if (!seam_done_engine.exists(key) || !seam_done_engine.exists(earlier)) begin
+          continue;
+        end
+        if (seam_done_engine[key] != seam_done_engine[earlier]) begin
+          moved++;
+          if (sc.seam_carries[i].carry_in != '0) begin
+            carried_moved++;
+          end
+        end
+      end
+
+      // Print the engine of each window, per owner
+      for (int t = 0; t < NUM_TILES; t++) begin
+        text = "";
+        foreach (sc.seam_carries[i]) begin
+          if (sc.seam_carries[i].owner != t) begin
+            continue;
+          end
+          key = tile_round_key(t, sc.seam_carries[i].first_round);
+          text = {text, $sformatf(" %0d:%s%s", sc.seam_carries[i].first_round,
+                                  seam_done_engine.exists(key) ?
+                                  $sformatf("%0d", seam_done_engine[key]) : "-",
+                                  sc.seam_carries[i].carry_in != '0 ? "c" : "")};
+        end
+        if (text != "") begin
+          $display("seam windows of owner %0d (first round:engine, c for a carry row in):%s", t,
+                   text);
+        end
+      end
+      $display("seam windows: %0d checked at the decoder ports, %0d with a carry row in, %0d with a carry row out in their flips, %0d moved to the other decoder, %0d of them with a carry row in",
+               seam_detail_checked, carried, seam_carries_out, moved, carried_moved);
+      if (sc.seam_handover) begin
+        report_c::check(seam_carries_out != 0,
+                        "no seam window's committed flips make a carry row out");
+        report_c::check(carried_moved != 0,
+                        "no seam window with a carry row in ran on the other decoder than the window before it");
       end
     endfunction
   endclass

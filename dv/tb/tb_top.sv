@@ -987,6 +987,7 @@ module tb_top;
     end
     u_harness.u_upset.report();
     check_slots_and_frames(sc);
+    sb.check_seam_detail();
     $display("hold_logical_clock_o: %0d rising edges, %0d cycles high, expect_hold %0d",
              hold_rises, hold_cycles, expect_hold);
     report_reaction(sc);
