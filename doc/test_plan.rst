@@ -300,3 +300,17 @@ A chain that crosses a commit boundary and a seam at once has no cover point,
 because no signal at the top level or in a bound checker marks it. The test
 ``top_chain_commit_seam`` plants such a chain, and its commit records and
 outcomes are checked against the reference model.
+
+Concurrent merges with sliding seam windows have no cover point either,
+because the seam window that a seam decoder takes is not visible at the top
+level. The tests ``top_long_merges_three`` and ``top_long_merges_four`` run
+eight d = 3 patches with three and four MERGEs of 20 rounds from the same
+round S = 9, noiseless, so that six seam windows of each merge share the two
+seam decoders. ``top_long_merges_noise`` runs the four merges with noise at
+2 %. In all three, the testbench follows the job, trace and done ports of both
+seam decoders and compares, for every seam window that ends cleanly, the carry
+row out and the committed flips with the reference model, besides the results,
+the commit records, the fault log and the hold output. In
+``top_long_merges_noise`` it also requires a seam window with a nonzero carry
+row in that runs on the other seam decoder than the window of its merge before
+it, and it prints which decoder ran each window.

@@ -28,6 +28,10 @@ TOP_SCENARIOS := static_mixed static_b eight_d13 reset_part1 reset_part2 short_d
   $(TOP_ALLOC_ERASED_SCENARIOS) $(TOP_LIVE_CHANGE_SCENARIOS) \
   $(TOP_BLOCKER_SCENARIOS) $(TOP_QUEUE_SCENARIOS) $(TOP_FRAME_SCENARIOS) recovery_a recovery_b
 
+# Concurrent long merges at d = 3
+TOP_LONG_MERGE_SCENARIOS := long_merges_three long_merges_four long_merges_noise
+TOP_SCENARIOS += $(TOP_LONG_MERGE_SCENARIOS)
+
 # Reaction-time requirement in cycles, checked in the d = 13 runs without planted faults
 TOP_REACTION := +reaction_limit=3840
 
@@ -415,8 +419,21 @@ TOP_TESTS := top_smoke top_static_a top_static_b top_eight_d13 top_reset top_ran
   $(TOP_MERGE_TESTS) $(TOP_RECOVERY_TESTS) $(TOP_ALLOC_ERASED_TESTS) $(TOP_LIVE_CHANGE_TESTS) \
   $(TOP_BLOCKER_TESTS) $(TOP_QUEUE_TESTS) $(TOP_FRAME_TESTS)
 
+# Eight d = 3 patches with three, then four MERGEs of 20 rounds from S = 9, sent together,
+# noiseless: every seam window decoded in time, no hold, an empty fault log and trusted
+# outcomes. The four merges again with noise at 2 %, where a seam window with a carry row in
+# must run on the other seam decoder than the window of its merge before it. All three compare
+# the seam decoders' carry rows out and committed flips of every seam window with the model
+$(eval $(call top_test,top_long_merges_three,1,$(call top_vec,long_merges_three),,1))
+$(eval $(call top_test,top_long_merges_four,1,$(call top_vec,long_merges_four),,1))
+$(eval $(call top_test,top_long_merges_noise,1,$(call top_vec,long_merges_noise),,1))
+TOP_LONG_MERGE_TESTS := top_long_merges_three top_long_merges_four top_long_merges_noise
+$(foreach t,$(TOP_LONG_MERGE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
+
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING := top_park_ring_abort
+TOP_KNOWN_FAILING += $(TOP_LONG_MERGE_TESTS)
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
