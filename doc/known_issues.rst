@@ -41,19 +41,6 @@ here, stays out of the test gate, and runs in ``make known``.
        HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
-   * - ``top_long_merges_three``, ``top_long_merges_four``,
-       ``top_long_merges_noise``
-     - A seam decoder stays locked to a merge while that merge has sliding
-       seam windows left, because the merge's carry row stays in the decoder
-       that ran its last window. Two merges of 20 rounds from S = 9 therefore
-       hold both seam decoders, and the seam windows of the other merges wait
-       past their deadlines. In each test, hold rises at round 20, the seam
-       windows of one or two merges are aborted, and those merges' outcomes
-       and their tiles' readouts arrive untrusted. In
-       ``top_long_merges_noise`` the windows of merge 3-7 that follow aborted
-       ones start from a cleared carry row, so their carry rows and flips
-       differ from the model's, and no window with a carry row in runs on the
-       other seam decoder.
    * - ``top_undecided_hold``
      - Windows not yet planned (below). At the boundary to round 23, where
        tile 0's window 12..17 is aborted and window 15..20 has turned late,

@@ -451,7 +451,6 @@ TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING := top_park_ring_abort
-TOP_KNOWN_FAILING += $(TOP_LONG_MERGE_TESTS)
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 TOP_KNOWN_FAILING += top_undecided_hold top_undecided_abort top_undecided_seam
 
