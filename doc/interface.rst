@@ -1055,7 +1055,8 @@ deadline after its last round is erased and be aborted. A seam window cannot
 be ready before both tiles have committed its rounds, so its L is taken from
 the tiles. For each tile of the merge, take the tile window whose commit
 region holds the seam window's last layer. L is the later of the last layers
-of these two tile windows.
+of these two tile windows. Each seam window of a merge has its own L, also
+one that waits for an earlier window of the same merge.
 
 ``hold_logical_clock_o`` and ``STATUS.HOLD`` are high while at least one
 window is late. The output rises at most 4 cycles after the round boundary at
@@ -1065,7 +1066,8 @@ clears its tile's carry row and marks the frame of its tile untrusted, or of
 both tiles for a seam window. Its rounds still count as committed, so every
 tile-round commits once and in order. The seam windows of two merges, also of
 two merges with the same seam owner, can commit in either order, because the
-two seam decoders run them independently.
+two seam decoders run them independently. Either seam decoder can run any
+seam window, and the windows of one merge commit in order.
 
 The 64-round rings of the window store must hold a window of up to 32 layers,
 the round before it, the hard deadline after it and the rounds ahead of the
