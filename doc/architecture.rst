@@ -703,8 +703,13 @@ smaller distance can fall due before an older window. The ring occupancy rule
 bounds the queue: the link receiver never lets the built rounds run more than
 62 rounds past the oldest window's first round, and the first rounds of one
 tile's windows lie at least two rounds apart. A window is added to the queue
-when its last layer has been built, and a window that could still be the final
-one of its patch stays in the plan until its readout round is known.
+when its last layer has been built or when it reaches its hard deadline. A
+window that could still be the final one of its patch stays in the plan until
+its readout round is known, the builder has built past its span or its hard
+deadline comes. At the hard deadline its last round is before the current
+round, and a MEASURE that the scheduler has not yet seen names a round after
+the current round plus ``CMD_LEAD``, so no readout round can fall into its
+span any more and it is queued as an aborted window.
 
 The planned window has a deadline compare of its own. The first window of a
 patch is planned from the accepted ALLOC command, with the round A and the
@@ -716,6 +721,17 @@ MEASURE of the layout table, and each goes to the patch whose ALLOC round it
 follows. Behind the planned patch, a tile holds one further patch and queues
 up to two more accepted ALLOCs, more than the layout table's four queued
 commands per tile can name.
+
+A second deadline compare tracks the window behind the planned one in its
+patch, whose last round follows from the plan: d rounds after the planned
+window's last round when both are full windows, the end of the span that a
+split shapes, or the readout round where that comes first. While the planned
+window waits for a missing round, this compare makes the window behind late
+on time, and the plan takes its late flag over when it steps on, so
+``hold_logical_clock_o`` does not drop in between. Its hard deadline comes
+after the planned window's, when the window has become the plan. Behind the
+last window of a span the compare runs only when no further split is queued,
+and behind the final window of a patch there is none.
 
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard

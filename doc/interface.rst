@@ -1036,9 +1036,17 @@ the distance of the tile or merge. The second term keeps a window whose last
 round waits out its whole replay deadline from being aborted in the round in
 which that round is erased. The
 deadlines count from L, not from the round in which the window became ready,
-so a window whose rounds never arrive still times out. A seam window cannot
-be ready before both tiles have committed its rounds, so its L is taken from
-the tiles. For each tile of the merge, take the tile window whose commit
+so a window whose rounds never arrive still times out. They also hold while
+the extent of a tile window is still open, because a readout round inside its
+span would make it the final window. Such a window is settled once no readout
+round can fall into its span, which is when no queued MEASURE names a round in
+it and its last round is not after current + ``CMD_LEAD``, so that every
+MEASURE accepted from then on names a later round. A window at its hard
+deadline is always settled, because L is then before the current round, so it
+is aborted at L + HARD whether or not its rounds have arrived. Each window
+keeps its own deadlines, also while a window ahead of it waits. A seam window
+cannot be ready before both tiles have committed its rounds, so its L is taken
+from the tiles. For each tile of the merge, take the tile window whose commit
 region holds the seam window's last layer. L is the later of the last layers
 of these two tile windows.
 

@@ -226,16 +226,6 @@ Weaknesses found by tests and reasoning
        not merged (design review, Review of a scheduler redesign). Offsets of
        a few bits in place of 24-bit rounds in the per-window compares were
        not tried.
-   * - Windows not yet planned
-     - Only the planned window and the queued windows of a tile have deadline
-       compares. A window behind an undecided window of its patch (its
-       readout round not known, or the builder stalled) is not planned yet,
-       so it can pass its soft and hard deadlines untracked until it is
-       planned. For example at d = 3 with SOFT_DEADLINE 3 and HARD_DEADLINE
-       6, a planned window that passes its hard deadline at the boundary at
-       which the next window becomes late lets hold fall and rise again about
-       three rounds later. Found by the reviewer of the scheduler redesign,
-       not reached by a test.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small

@@ -5,7 +5,7 @@ module psc_sched_tile
 #(
     parameter  tile_t       TILE        = '0,
     parameter  int unsigned SLOTS       = 32,
-    localparam int unsigned LateEventsW = $clog2(SLOTS + 2)
+    localparam int unsigned LateEventsW = $clog2(SLOTS + 3)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -159,6 +159,15 @@ module psc_sched_tile
   logic plan_late_next;
   logic plan_hard_next;
 
+  // Window behind the planned one
+  logic behind_valid_q;
+  round_t behind_last_q;
+  logic behind_late;
+  logic behind_late_rise;
+  logic behind_hard;
+  logic behind_late_next;
+  logic behind_hard_next;
+
   // Plan updates
   logic plan_link_abort;
   logic plan_due;
@@ -293,14 +302,26 @@ module psc_sched_tile
       .plan_span_readout_known_i(plan_readout_known_q),
       .plan_span_readout_i      (plan_readout_q),
       .plan_span_built_last_i   (built_last_q),
+      .next_span_valid_i        (next_valid_q),
+      .next_span_alloc_i        (next_alloc_q),
+      .next_span_distance_i     (next_distance_q),
+      .next_span_readout_known_i(next_readout_known_q),
+      .next_span_readout_i      (next_readout_q),
       .span_plan_valid_o        (plan_check_valid_q),
       .span_plan_commit_layers_o(plan_commit_q),
       .span_plan_num_layers_o   (plan_layers_q),
       .span_plan_last_round_o   (plan_last_q),
       .span_plan_final_o        (plan_final_q),
       .span_plan_past_o         (plan_past_q),
-      .span_plan_decided_o      (plan_decided_q)
+      .span_plan_decided_o      (plan_decided_q),
+      .span_plan_behind_valid_o (behind_valid_q),
+      .span_plan_behind_last_o  (behind_last_q)
   );
+
+  // Take the late flag of the window behind when the plan steps to it
+  logic behind_take;
+
+  assign behind_take = (plan_advance || open_from_next) && behind_valid_q;
 
   // Plan stage 2: the last layer has been built
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,12 +332,13 @@ module psc_sched_tile
     end
   end
 
-  // Queue the planned window once it is ready or due for an abort. A window whose span could
-  // still hold the readout round stays planned past its abort, so that the READOUT tag can still
-  // make it the final window; its deadline flags stay with it.
+  // Queue the planned window once it is ready or due for an abort. A window at its hard deadline
+  // is queued even when it is undecided. Its last round is then before the current round, and a
+  // MEASURE not yet seen names a round after the current round plus the command lead, so no
+  // readout round can still fall into its span.
   assign plan_link_abort = link_abort_q && queue_empty && plan_link_hit_q;
   assign plan_due = plan_check_valid_q && !plan_past_q &&
-      (plan_ready_q || (plan_decided_q && (plan_hard_next || plan_link_abort)));
+      (plan_ready_q || plan_hard_next || (plan_decided_q && plan_link_abort));
   assign push = plan_due && !queue_full;
 
   assign push_window = '{
@@ -415,7 +437,7 @@ module psc_sched_tile
       .tile_deadline_stable_i      (plan_check_valid_q && !plan_update),
       .tile_deadline_load_i        (plan_new || push),
       .tile_deadline_load_fresh_i  (1'b0),
-      .tile_deadline_late_preset_i (1'b0),
+      .tile_deadline_late_preset_i (behind_take && behind_late_next),
       .tile_deadline_aborted_i     (1'b0),
       .tile_deadline_last_round_i  (plan_last_q),
       .tile_deadline_load_elapsed_i('0),
@@ -425,6 +447,37 @@ module psc_sched_tile
       .deadline_tile_hard_o        (plan_hard),
       .deadline_tile_late_next_o   (plan_late_next),
       .deadline_tile_hard_next_o   (plan_hard_next)
+  );
+
+  // Track the window behind the planned one, so that it turns late on time while the planned
+  // window waits, and hand its late flag to the plan when the plan steps to it. Its hard deadline
+  // comes after the planned window's, which is queued by then. Behind the final window it is the
+  // first window of the held patch, with that patch's distance.
+  distance_t behind_distance;
+
+  assign behind_distance = plan_final_q ? next_distance_q : plan_distance_q;
+
+  psc_sched_deadline u_behind_deadline (
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .link_sched_round_i          (link_sched_round_i),
+      .sched_soft_field_i          (sched_soft_field_i),
+      .sched_hard_field_i          (sched_hard_field_i),
+      .sched_hard_floor_i          (sched_hard_floor_i),
+      .tile_deadline_valid_i       (plan_valid_q && behind_valid_q),
+      .tile_deadline_stable_i      (plan_check_valid_q && !plan_update),
+      .tile_deadline_load_i        (plan_new || push),
+      .tile_deadline_load_fresh_i  (1'b0),
+      .tile_deadline_late_preset_i (1'b0),
+      .tile_deadline_aborted_i     (1'b0),
+      .tile_deadline_last_round_i  (behind_last_q),
+      .tile_deadline_load_elapsed_i('0),
+      .tile_deadline_distance_i    (behind_distance),
+      .deadline_tile_late_o        (behind_late),
+      .deadline_tile_late_rise_o   (behind_late_rise),
+      .deadline_tile_hard_o        (behind_hard),
+      .deadline_tile_late_next_o   (behind_late_next),
+      .deadline_tile_hard_next_o   (behind_hard_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -793,9 +846,11 @@ module psc_sched_tile
   logic [LateEventsW-1:0] late_events;
   logic [LateEventsW-1:0] late_events_q;
 
-  // A rise of the planned window counts unless the window vanished past the readout round
+  // A rise of the planned window or the one behind counts unless the window vanished past the
+  // readout round
   always_comb begin
-    late_events = LateEventsW'(plan_late_rise && (push || !plan_new));
+    late_events = LateEventsW'(plan_late_rise && (push || !plan_new)) +
+        LateEventsW'(behind_late_rise && (!plan_close || open_from_next));
     for (int i = 0; i < SLOTS; i++) begin
       late_events = late_events + LateEventsW'(slot_late_rise[i]);
     end
@@ -810,11 +865,11 @@ module psc_sched_tile
   end
 
   assign tile_sched_late_o = (plan_valid_q && plan_late && !plan_hard) ||
-      |(slot_valid_q & slot_late & ~slot_aborted);
+      (plan_valid_q && behind_late) || |(slot_valid_q & slot_late & ~slot_aborted);
   assign tile_sched_late_events_o = late_events_q;
 
   logic unused_signals;
   assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late_next,
-      slot_hard_next, cover_match, alloc_count};
+      slot_hard_next, cover_match, alloc_count, behind_hard, behind_hard_next};
 
 endmodule

@@ -38,11 +38,17 @@ module psc_sched_tile_checker
     input round_t link_limit_q,
     input logic   plan_link_hit_q,
 
-    // Planned window and window queue
-    input logic plan_due,
-    input logic plan_decided_q,
-    input logic queue_full,
-    input logic push,
+    // Current round, planned window, the window behind it and the window queue
+    input round_t link_sched_round_i,
+    input logic   plan_due,
+    input logic   plan_decided_q,
+    input round_t plan_last_q,
+    input logic   behind_valid_q,
+    input round_t behind_last_q,
+    input logic   behind_take,
+    input logic   behind_late_next,
+    input logic   queue_full,
+    input logic   push,
 
     // Commit region lookup
     input logic [SLOTS-1:0] cover_match,
@@ -148,6 +154,13 @@ module psc_sched_tile_checker
   assign link_gap = plan_first_q - link_limit_q;
   assign commit_reference = head_first_round + round_t'(head_commit_layers) - round_t'(1);
 
+  // Distances from the planned window's last round to the current round and to the window behind
+  round_t plan_age;
+  round_t behind_gap;
+
+  assign plan_age = link_sched_round_i - plan_last_q;
+  assign behind_gap = behind_last_q - plan_last_q;
+
   // Jobs: held until taken, one in flight, shaped by the window rules
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -229,9 +242,38 @@ module psc_sched_tile_checker
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (checks_off) plan_due |-> !queue_full);
 
-  // A window is queued only once the readout round can no longer fall into its span
-  a_push_decided :
-  assert property (@(posedge clk_i) disable iff (checks_off) push |-> plan_decided_q);
+  // A window is queued only once the readout round can no longer fall into its span: it is
+  // decided, or its last round is before the current round, which no MEASURE still to come can
+  // name
+  a_push_settled :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    push |-> plan_decided_q || ((plan_age != '0) && !plan_age[ROUND_W-1]));
+
+  // Last round of a window that the plan took over as late, until the plan has checked it
+  logic   handoff_q;
+  round_t handoff_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handoff_q <= 1'b0;
+      handoff_last_q <= '0;
+    end else if (behind_take && behind_late_next) begin
+      handoff_q <= 1'b1;
+      handoff_last_q <= behind_last_q;
+    end else if (plan_check_valid_q) begin
+      handoff_q <= 1'b0;
+    end
+  end
+
+  // A window late behind the plan had the last round that the plan finds for it
+  a_behind_handoff :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    plan_check_valid_q && handoff_q |-> (plan_last_q == handoff_last_q));
+
+  // The window behind the planned one ends after it
+  a_behind_after_plan :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    plan_check_valid_q && behind_valid_q |-> (behind_gap != '0) && !behind_gap[ROUND_W-1]);
 
   // Windows end here only with the decoder idle and no job offered
   a_retire_idle :
@@ -305,8 +347,14 @@ bind psc_sched_tile psc_sched_tile_checker #(
     .plan_first_q               (plan_first_q),
     .link_limit_q               (link_limit_q),
     .plan_link_hit_q            (plan_link_hit_q),
+    .link_sched_round_i         (link_sched_round_i),
     .plan_due                   (plan_due),
     .plan_decided_q             (plan_decided_q),
+    .plan_last_q                (plan_last_q),
+    .behind_valid_q             (behind_valid_q),
+    .behind_last_q              (behind_last_q),
+    .behind_take                (behind_take),
+    .behind_late_next           (behind_late_next),
     .queue_full                 (queue_full),
     .push                       (push),
     .cover_match                (cover_match),

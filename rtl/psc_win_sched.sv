@@ -91,7 +91,7 @@ module psc_win_sched
   // the first rounds of one tile's windows are at least 2 rounds apart: at most 31 windows. The
   // checker asserts that a window due for the queue always finds room.
   localparam int unsigned WindowSlots = 32;
-  localparam int unsigned LateEventsW = $clog2(WindowSlots + 2);
+  localparam int unsigned LateEventsW = $clog2(WindowSlots + 3);
 
   localparam int unsigned FaultDepth = 4;
   localparam int unsigned EndDepth = 4;
@@ -100,7 +100,7 @@ module psc_win_sched
   localparam int unsigned SeamEntries = NUM_LATE_SOURCES - NUM_TILES;
   localparam int unsigned SeamLateW = $clog2(SeamEntries + 1);
   localparam int unsigned DoneCountW = $clog2(NUM_TILES + 2);
-  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + SeamEntries + 1);
+  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 2) + SeamEntries + 1);
   localparam int unsigned PendingW = 10;
   localparam int unsigned FaultW = $bits(fault_record_t);
   localparam int unsigned EndW = $bits(window_end_t);

@@ -41,7 +41,7 @@ module psc_formal_commit
 );
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned LateEventsW = $clog2(Slots + 2);
+  localparam int unsigned LateEventsW = $clog2(Slots + 3);
 
   logic                             sched_dec_job_valid;
   dec_job_t                         sched_dec_job;
