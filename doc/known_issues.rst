@@ -226,6 +226,17 @@ Weaknesses found by tests and reasoning
        not merged (design review, Review of a scheduler redesign). Offsets of
        a few bits in place of 24-bit rounds in the per-window compares were
        not tried.
+   * - Windows behind a span end
+     - Each tile tracks the deadlines of the one window behind its planned
+       window before that window is planned. It does not do so behind the
+       last window of a span while a further split of the tile is queued, or
+       behind the final window of a patch while any split is queued, and a
+       window further back is tracked only once it is next. If the planned
+       window is aborted at the boundary at which an untracked window behind
+       it turns late, hold can drop for a few cycles. A window of a later
+       patch with a smaller distance, and so a shorter default
+       SOFT_DEADLINE, can be late with hold low while it is untracked. Found
+       by reasoning, not reached by a test.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small
