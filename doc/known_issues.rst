@@ -262,17 +262,6 @@ Weaknesses found by tests and reasoning
        not merged (design review, Review of a scheduler redesign). Offsets of
        a few bits in place of 24-bit rounds in the per-window compares were
        not tried.
-   * - Windows not yet planned
-     - Only the planned window and the queued windows of a tile have deadline
-       compares. A window behind an undecided window of its patch (its
-       readout round not known, or the builder stalled) is not planned yet,
-       so it can pass its soft and hard deadlines untracked until it is
-       planned. For example at d = 3 with SOFT_DEADLINE 3 and HARD_DEADLINE
-       6, a planned window that passes its hard deadline at the boundary at
-       which the next window becomes late lets hold fall and rise again about
-       three rounds later. Found by the reviewer of the scheduler redesign.
-       ``top_undecided_hold``, ``top_undecided_abort`` and
-       ``top_undecided_seam`` fail for it.
    * - Seam window behind an aborted one
      - ``top_undecided_seam`` aborts seam window 20..25 at 34 while seam
        window 23..28 has been late since 33, but tile 1's windows that wait
@@ -291,6 +280,17 @@ Weaknesses found by tests and reasoning
        window waits for both tiles' rows of its last layer. The bench fails
        a run in which a window that the plan lets commit gives no commit
        record within that round, so a slower decode shows as a failure.
+   * - Windows behind a span end
+     - Each tile tracks the deadlines of the one window behind its planned
+       window before that window is planned. It does not do so behind the
+       last window of a span while a further split of the tile is queued, or
+       behind the final window of a patch while any split is queued, and a
+       window further back is tracked only once it is next. If the planned
+       window is aborted at the boundary at which an untracked window behind
+       it turns late, hold can drop for a few cycles. A window of a later
+       patch with a smaller distance, and so a shorter default
+       SOFT_DEADLINE, can be late with hold low while it is untracked. Found
+       by reasoning, not reached by a test.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small
