@@ -802,6 +802,7 @@ class GeneratorTest(unittest.TestCase):
             self.assertEqual(names, sorted(f"{name}.txt" for name in (
                 "static_mixed", "static_b", "eight_d13", "short_d3", "reset_part1",
                 "alloc_behind_wait",
+                "long_merges_three", "long_merges_four", "long_merges_noise",
                 "reset_part2", "mixed_short", "slots", "frame_exact", "realloc", "aborts",
                 "merge_noiseless", "merge_edges_d3", "merge_edges_d5", "merge_edges_d13",
                 "merge_replay", "merge_erased_first", "split_at_d", "merge_back_to_back",
@@ -928,6 +929,15 @@ class GeneratorTest(unittest.TestCase):
                 self.assertIn(int(fields[1]), range(16))
             elif kind == "frame":
                 frames.setdefault(fields[1], []).append([int(v) for v in fields[2:]])
+            elif kind == "seam_carry":
+                self.assertEqual(len(fields), 7)
+                self.assertTrue(all(0 <= int(v) < 1 << 14 for v in fields[3:]))
+            elif kind == "seam_correction":
+                self.assertEqual(len(fields), 6)
+                self.assertIn(int(fields[3]), (0, 1))
+                self.assertIn(int(fields[5]), range(6))
+            elif kind == "seam_handover":
+                self.assertEqual(len(fields), 1)
             else:
                 self.fail(f"unknown record {line}")
         self.assertEqual(counts["variant"], 1)
