@@ -41,25 +41,6 @@ here, stays out of the test gate, and runs in ``make known``.
        HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
-   * - ``top_undecided_hold``
-     - Windows not yet planned (below). At the boundary to round 23, where
-       tile 0's window 12..17 is aborted and window 15..20 has turned late,
-       hold falls for about 90 cycles (seen in the simulator). Window 15..20
-       is not tracked until window 12..17 has been aborted, after round 17
-       has been erased and built.
-   * - ``top_undecided_abort``
-     - Windows not yet planned (below). Tile 0's window 6..11, whose rounds
-       stop arriving, is aborted only after its rounds have been erased and
-       built, not at L + HARD = 13. FRAME replies of tile 0 at rounds 14, 20
-       and 23 give rounds 5, 8 and 11, the first with UNTRUSTED 0, where the
-       model gives 8, 14 and 17, all untrusted. Hold is low in round 15
-       while window 9..14 is late.
-   * - ``top_undecided_seam``
-     - Windows not yet planned (below). Hold is low in round 31 while tile
-       1's window 24..29 is late behind its window 21..26, which has passed
-       its hard deadline at 31. A FRAME reply of tile 0 at round 34 gives
-       round 29 with UNTRUSTED 0, because the abort of tile 1's window
-       21..26, due at 31, has not marked it yet.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------

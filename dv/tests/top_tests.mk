@@ -452,7 +452,6 @@ TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING := top_park_ring_abort
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
-TOP_KNOWN_FAILING += top_undecided_hold top_undecided_abort top_undecided_seam
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
