@@ -314,6 +314,7 @@ the commit records, the fault log and the hold output. In
 ``top_long_merges_noise`` it also requires a seam window with a nonzero carry
 row in that runs on the other seam decoder than the window of its merge before
 it, and it prints which decoder ran each window.
+
 Window deadlines
 ~~~~~~~~~~~~~~~~
 
@@ -337,6 +338,12 @@ boundary in the bench came at least 96 cycles before the FRAME, and none whose
 boundary comes more than 32 cycles after it. Each window that the model expects to commit must
 give its commit record within the round that the model names. The fault log
 and the ``WINDOW_ABORT`` counter are compared with the model at the end.
+
+A window that ends before the first round of its patch that is not erased can
+commit before the allocation event, which the builder sends only when it
+builds that round (decoding rules, section Offsets). The ALLOC takes effect
+only then, so after such a commit a FRAME reply may still show the state before
+the patch, with LIVE 0 (interface specification, section Frames).
 
 .. list-table::
    :header-rows: 1

@@ -940,6 +940,12 @@ package psc_tb_top_pkg;
     bit seam_tap;
     longint commit_cycles[NUM_TILES][$];
     int commit_state[NUM_TILES][$];
+
+    // Lowest frame state that each commit record of a tile guarantees once it has been seen. A
+    // window that ends before round F, the first round of its patch that is not erased, can
+    // commit before the allocation event of round F, and a FRAME may then still show the state
+    // before the patch.
+    int commit_low_state[NUM_TILES][$];
     int unsigned results_seen;
     int unsigned frames_checked;
 
@@ -1029,8 +1035,49 @@ package psc_tb_top_pkg;
           return;
         end
         commit_state[t].push_back(index);
+        commit_low_state[t].push_back(ends_before_alloc(t, record, index) ?
+                                      patch_start(t, index) - 1 : index);
         index++;
       end
+    endfunction
+
+    // Index of the first frame state of the patch that state index belongs to
+    function int patch_start(int t, int index);
+      for (int s = index; s > 0; s--) begin
+        if (sc.frames[t][s].live && !sc.frames[t][s-1].live) begin
+          return s;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Test whether a commit record's window ends before the first round of its patch that is
+    // not erased
+    function bit ends_before_alloc(int t, commit_rec_t record, int index);
+      round_t first_arrived;
+      round_t last_layer;
+      longint key;
+      bit found;
+      found = 1'b0;
+      foreach (sc.window_plan[t][j]) begin
+        if (sc.window_plan[t][j].first_round == record.first_round) begin
+          last_layer = record.first_round + round_t'(sc.window_plan[t][j].layers) - 1;
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        return 1'b0;
+      end
+      first_arrived = sc.frames[t][patch_start(t, index)].through + 1;
+      while (first_arrived <= last_layer) begin
+        key = tile_round_key(t, first_arrived);
+        if (!sc.drop_keys.exists(key) && !sc.corrupt_all_keys.exists(key) &&
+            !sc.erase_keys.exists(key)) begin
+          break;
+        end
+        first_arrived++;
+      end
+      return last_layer < first_arrived;
     endfunction
 
     // Map the tile window aborts of the deadline plan to frame states and cycles; the block's
@@ -1140,10 +1187,10 @@ package psc_tb_top_pkg;
           count = j + 1;
         end
       end
-      if (count == 0 || commit_state[t].size() < count) begin
+      if (count == 0 || commit_low_state[t].size() < count) begin
         return 0;
       end
-      return commit_state[t][count-1];
+      return commit_low_state[t][count-1];
     endfunction
 
     function int frame_index_high(int t);
