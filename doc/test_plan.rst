@@ -368,3 +368,15 @@ the patch, with LIVE 0 (interface specification, section Frames).
        20..25 (L = 29) is aborted at 34 while seam window 23..28 (L = 32) has
        been late since 33. Both are aborted, with the final seam window, and
        hold stays high from 30 to 37.
+   * - ``top_lost_start_d3``
+     - Variant B, d = 3, default deadlines (SOFT 3, HARD 8), noiseless, tile 0
+       read out at 40 and tile 1 at 44. Tile 0's rounds 6 to 16 are never
+       sent, so its allocation event goes out only at 22, when round 17 is
+       built. Windows 6..11 and 9..14 commit at 17 and 20, before their hard
+       deadlines of 19 and 22, and windows 12..17 and 15..20 at 22. No fault
+       is logged, and both readout outcomes are trusted.
+   * - ``top_lost_start_d5``, ``top_lost_start_d5_long``
+     - The same at d = 5 (SOFT 5, HARD 10) with tile 0's rounds 6 to 22, or
+       6 to 24, never sent. The allocation event goes out at 28, past the
+       hard deadline of window 6..15 (25), or at 30, the hard deadline of
+       window 11..20. These windows commit at 21 and 26.

@@ -49,6 +49,7 @@ import os
 import sys
 import time
 
+from deadlines import REPLAY_DEADLINE
 from top_model import (BASIS_VALUES, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_BASIS,
                        ERR_BAD_OPCODE, ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED,
                        ERR_NOT_MERGED, ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY,
@@ -1989,6 +1990,46 @@ SCENARIOS["undecided_hold"] = lambda seed: undecided_hold_scenario("undecided_ho
 SCENARIOS["undecided_abort"] = lambda seed: undecided_abort_scenario("undecided_abort", seed)
 SCENARIOS["undecided_seam"] = lambda seed: undecided_seam_scenario("undecided_seam", seed)
 DEFAULT_SEEDS.update({"undecided_hold": 231, "undecided_abort": 232, "undecided_seam": 233})
+
+
+# Patches whose first rounds are all lost
+
+LOST_START_ALLOC = 6
+
+
+def lost_start_scenario(name, seed, distance, lost):
+    """Two noiseless patches in variant B from A = 6 at the default deadlines, tile 0 in Z read
+    out at 40 and tile 1 in X at 44. Tile 0's packets of rounds 6 to 6 + lost - 1 are never
+    sent, so each is erased at its replay deadline, and the allocation event goes out only
+    when round 6 + lost is built after the erasure of the round before it. Those rounds only
+    move the Z graph's reference, so the deadline plan has every window commit once its last
+    layer is built, before its hard deadline, with no fault and both readout outcomes
+    trusted. Tile 1 keeps the round timer anchored."""
+    scenario = Scenario(name, "B", seed)
+    alloc = LOST_START_ALLOC
+    scenario.patch(0, alloc, distance, "Z", 40, 0.0, alloc_send=0)
+    scenario.patch(1, alloc, distance, "X", 44, 0.0, alloc_send=0)
+    scenario.dropped.extend((0, r) for r in range(alloc, alloc + lost))
+    window_deadlines(scenario, 0, 0)
+    scenario.notes.append(f"tile 0 loses rounds {alloc} to {alloc + lost - 1}; the allocation "
+                          f"event goes out at round {alloc + lost - 1 + REPLAY_DEADLINE}")
+    for send_round in range(alloc + 1, 40, 2):
+        scenario.command(send_round, OP_FRAME, tile_a=send_round % 4 // 2, round=send_round)
+
+    # Read both frames exactly once their readout outcomes are out
+    fence = scenario.command(45, OP_FENCE, tile_a=0, tile_b=1, round=45)
+    scenario.exact_frame(45, 0, after=fence)
+    scenario.exact_frame(45, 1, after=fence)
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+LOST_START_SCENARIOS = {
+    "lost_start_d3": lambda seed: lost_start_scenario("lost_start_d3", seed, 3, 11),
+    "lost_start_d5": lambda seed: lost_start_scenario("lost_start_d5", seed, 5, 17),
+    "lost_start_d5_long": lambda seed: lost_start_scenario("lost_start_d5_long", seed, 5, 19),
+}
+SCENARIOS.update(LOST_START_SCENARIOS)
+DEFAULT_SEEDS.update({"lost_start_d3": 300, "lost_start_d5": 301, "lost_start_d5_long": 302})
 
 
 # Checks and output

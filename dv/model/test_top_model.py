@@ -789,6 +789,21 @@ class DeadlinePlanTest(unittest.TestCase):
                          [(0, 20, 20, 34), (0, 20, 23, 37), (0, 20, 26, 37)])
         self.assertEqual(sorted(model.faults()).count((FAULT_SEAM_ABORT, 0, 20)), 3)
 
+    def test_windows_before_the_first_arriving_round(self):
+        # Expect each window to end once its last layer is built
+        model, windows = self.plan("lost_start_d3")
+        self.assertEqual(self.verdict(windows, "tile", 0, 6), (14, 17, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 9), (17, 20, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 12), (20, 22, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 15), (23, 22, False))
+        self.assertEqual(model.window_aborts, ())
+        for name in ("lost_start_d5", "lost_start_d5_long"):
+            model, windows = self.plan(name)
+            self.assertEqual(self.verdict(windows, "tile", 0, 6), (20, 21, False))
+            self.assertEqual(self.verdict(windows, "tile", 0, 11), (25, 26, False))
+            self.assertEqual(model.window_aborts, ())
+            self.assertEqual(model.faults(), [])
+
 
 class GeneratorTest(unittest.TestCase):
 
@@ -820,7 +835,8 @@ class GeneratorTest(unittest.TestCase):
                 "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
                 "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b", "split_erased_pair", "later_split_lost",
                 "kept_range_tail", "park_backlog", "park_ring_abort",
-                "undecided_hold", "undecided_abort", "undecided_seam") + tuple(
+                "undecided_hold", "undecided_abort", "undecided_seam",
+                "lost_start_d3", "lost_start_d5", "lost_start_d5_long") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

@@ -420,6 +420,19 @@ top_undecided_hold_VL_BUILD := top_static_b
 top_undecided_abort_VL_BUILD := top_static_b
 top_undecided_seam_VL_BUILD := top_static_a
 
+# Tile 0's first rounds from A = 6 never sent, in variant B at the default deadlines: 11 rounds
+# at d = 3, and 17 and 19 rounds at d = 5. The allocation event waits for the erasure of the
+# last lost round, and every window must still commit in the round of the model's deadline
+# plan, before its hard deadline, with no fault record and trusted outcomes
+TOP_LOST_START_SCENARIOS := lost_start_d3 lost_start_d5 lost_start_d5_long
+TOP_SCENARIOS += $(TOP_LOST_START_SCENARIOS)
+$(foreach s,$(TOP_LOST_START_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
+$(eval $(call top_test,top_lost_start_d3,0,$(call top_vec,lost_start_d3),,1))
+$(eval $(call top_test,top_lost_start_d5,0,$(call top_vec,lost_start_d5),,1))
+$(eval $(call top_test,top_lost_start_d5_long,0,$(call top_vec,lost_start_d5_long),,1))
+TOP_LOST_START_TESTS := top_lost_start_d3 top_lost_start_d5 top_lost_start_d5_long
+$(foreach t,$(TOP_LOST_START_TESTS),$(eval $(t)_VL_BUILD := top_static_b))
+
 TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top_merge_edges_d13 \
   top_merge_replay top_merge_erased_first top_split_at_d top_merge_back_to_back \
   top_chain_commit_seam top_review_r2 top_review_r3 top_review_r4 top_review_r5 top_review_r7 \
@@ -452,6 +465,7 @@ TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING := top_park_ring_abort
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
+TOP_TESTS += $(TOP_LOST_START_TESTS)
 TOP_KNOWN_FAILING += top_undecided_hold top_undecided_abort top_undecided_seam
 
 .PHONY: vectors-top test-top
