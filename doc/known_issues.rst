@@ -60,6 +60,24 @@ here, stays out of the test gate, and runs in ``make known``.
        its hard deadline at 31. A FRAME reply of tile 0 at round 34 gives
        round 29 with UNTRUSTED 0, because the abort of tile 1's window
        21..26, due at 31, has not marked it yet.
+   * - ``top_lost_start_d3``, ``top_lost_start_d5``,
+       ``top_lost_start_d5_long``
+     - The deadline plan lets each window commit in the round in which its
+       last layer is built (Deadline plan assumptions, below), and some of
+       these windows take longer. At d = 3, windows 12..17 and 15..20 are
+       both built in round 22, with the allocation event, and 15..20 commits
+       in round 24, window 18..23 (built in 24) in 25. At d = 5, where a
+       window of erased rounds takes up to 1,141 engine cycles per graph,
+       window 6..15 (built in 21) commits in 23 and window 11..20 in 28
+       instead of 26, and the later windows of tile 0 commit 2 to 6 rounds
+       after their planned round. Every window still commits before its hard
+       deadline (6..15 in 23 against 25, 11..20 in 28 against 30, 16..25 in
+       33 against 35), no window is aborted, the fault log is empty, and
+       hold, the FRAME replies and both readout outcomes match the model.
+       The interface specification leaves the decode time of a window with
+       erased rounds unbounded, so the plan may be what has to change. Seen
+       in Verilator, seed 1. The commit rounds were read from a run with a
+       print of each commit record added to the bench.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
