@@ -187,9 +187,12 @@ def parse_package(path):
     enums = {}
     structs = {}
 
-    for match in re.finditer(r"typedef\s+logic\s*\[([^\]]+)\]\s*(\w+)\s*;", text):
-        high, low = match.group(1).split(":")
-        widths[match.group(2)] = evaluate(high, params) - evaluate(low, params) + 1
+    for match in re.finditer(r"typedef\s+logic\s*((?:\[[^\]]+\]\s*)+)(\w+)\s*;", text):
+        width = 1
+        for dim in re.findall(r"\[([^\]]+)\]", match.group(1)):
+            high, low = dim.split(":")
+            width *= evaluate(high, params) - evaluate(low, params) + 1
+        widths[match.group(2)] = width
 
     for match in re.finditer(
         r"typedef\s+enum\s+logic\s*(?:\[([^\]]+)\])?\s*\{(.*?)\}\s*(\w+)\s*;", text, re.S
