@@ -435,6 +435,20 @@ Weaknesses found by tests and reasoning
        an erasure follows a round tick, so the link testbench accepts a
        window of up to 96 cycles and treats a request for a round whose
        packet is on the link near the tick as optional.
+   * - CI time
+     - The CI gate now shares one Verilator build among the tests of one
+       top, file list and parameters (15 builds in place of 27), and the
+       single-fault replays at d = 5 run only in ``make model-full``. Even so,
+       a ``bash .ci/run`` in a clean clone had used 249 CPU minutes after 37
+       minutes on 8 cores, with 15 of the top-level Verilator runs done, so
+       the run misses both the 30-minute aim and the 200-CPU-minute budget of
+       two cores. The top-level runs took several times longer per round
+       than the 58 CPU seconds that ``top_static_a`` took before (for example
+       323 s of wall time for ``top_static_b`` on the loaded machine). The
+       cause was not found. The suspects are the new per-cycle checks and
+       taps of the bench (the deadline plan's hold check, the round boundary
+       record and the seam decoder port taps) and the grown models. The
+       per-run processor time was not measured.
    * - Reset recovery and removal not timed
      - The constraints time the recovery and removal checks of the
        synchronized reset ``rst_n`` at every register, but synthesis treats
