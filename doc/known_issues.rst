@@ -221,8 +221,9 @@ Weaknesses found by tests and reasoning
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
    * - Timing at 480 MHz
-     - ``make synth`` of the final tree (slow corner, ideal clock, before
-       buffering) misses the clock by 185.7 ps in variant A and by 107.0 ps
+     - ``make synth`` of the tree before this release's changes to the tile
+       and seam schedulers, the seam decoder's row reader and the frame unit
+       (slow corner, ideal clock, before buffering; not run again since) misses the clock by 185.7 ps in variant A and by 107.0 ps
        in B; the README's synthesis section gives the worst path of each unit.
        Each unit's paths have had two attempts or more, measured by
        ``make synth-unit`` (the unit alone, with the top's clock and port

@@ -226,7 +226,8 @@ words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
 clock and before buffering; no placement has been run. The figures below are
-of the final tree.
+of the tree before this release's changes to the tile and seam schedulers, the
+seam decoder's row reader and the frame unit; not run again since.
 
 | variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack | layout estimate of the tool |
 |---|---|---|---|---|---|---|
@@ -287,12 +288,10 @@ not run on the netlist, and the bench refuses a case that needs them.
 | `gate-reset`, A | 1,129,662 | self-test passes; 54,096 checks pass, no assertion fails | 11 s, 2.5 GB |
 | `gate-top`, A, `smoke_a.vec` | 1,129,662 | 2,208 checks at the ports pass, as on the RTL, no assertion fails | 15 s, 2.4 GB |
 
-These runs used the netlists of `make synth` of the final tree, the runs of
-the synthesis section. An earlier netlist failed every run from X on the chip
-enables of the node-table macros, which turned X through the unreset fields of
-the union-find pipe's side-write entries; the pipe now drops only valid
-entries, and the runs pass. The cells run without delays, so no timing is
-checked.
+These runs used the netlists of the synthesis section's runs, of the tree
+before this release's changes to the schedulers, the seam decoder's row reader
+and the frame unit; not run again since. The cells run without delays, so no
+timing is checked.
 
 ## Documents
 
