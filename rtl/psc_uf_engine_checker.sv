@@ -302,8 +302,8 @@ module psc_uf_engine_checker
     else $error("graph %0d: %0d odd clusters, counter says %0d", g, odd, expected_odd);
   endfunction
 
-  // Chains within the bound, or with parity_check root parities equal to their members' defects
-  function automatic logic cluster_check(input logic g, input logic parity_check);
+  // Chains within the bound (bit 1) and root parities equal to their members' defects (bit 0)
+  function automatic logic [1:0] cluster_check(input logic g);
     logic [1:0] checks;
     bit parity[NODE_COUNT];
     int steps;
@@ -326,12 +326,13 @@ module psc_uf_engine_checker
         checks[0] = 1'b0;
       end
     end
-    return parity_check ? checks[0] : checks[1];
+    return checks;
   endfunction
 
   for (genvar g = 0; g < NUM_GRAPHS; g++) begin : g_shadow
-    phase_e phase_q;
-    logic   step_end;
+    phase_e     phase_q;
+    logic       step_end;
+    logic [1:0] cluster_ok;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -409,15 +410,20 @@ module psc_uf_engine_checker
     assign step_end = (phase_q == PH_SETTLE) && (phase[g] != PH_SETTLE)
         && (phase[g] != PH_STOPPED) && swept[g];
 
+    // Walk the table only at a step end. Verilator evaluates a function in a property's
+    // consequent before it tests the antecedent, so it walked all 4,096 chains in every cycle.
+    always_comb begin
+      cluster_ok = 2'b11;
+      if (step_end) begin
+        cluster_ok = cluster_check(1'(g));
+      end
+    end
+
     assert_chain_bound :
-    assert property (@(posedge clk_i) disable iff (!checks_on) step_end |-> cluster_check(
-        1'(g), 1'b0
-    ));
+    assert property (@(posedge clk_i) disable iff (!checks_on) step_end |-> cluster_ok[1]);
 
     assert_cluster_parity :
-    assert property (@(posedge clk_i) disable iff (!checks_on) step_end |-> cluster_check(
-        1'(g), 1'b1
-    ));
+    assert property (@(posedge clk_i) disable iff (!checks_on) step_end |-> cluster_ok[0]);
 
     // Finds end within the chain bound
     assert_find_chain :
