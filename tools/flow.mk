@@ -40,7 +40,7 @@ ELAB_FLAGS ?= --rules chip --no-latches --portable
 ELAB_RUN_FLAGS ?= --no-guess --allow GUESS-109
 
 RTL_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
-DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' 2> /dev/null)
+DV_FILES := $(shell find dv -type f -not -path 'dv/mutants/*' -not -path '*/__pycache__/*' 2> /dev/null)
 
 # Tool presence and versions
 .PHONY: tools
@@ -66,7 +66,7 @@ src_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-F $(f),$(f)))
 define logged
 	@mkdir -p $(dir $(2))
 	@if timeout -k 10 $(or $(4),$(TEST_TIMEOUT)) $(3) > $(2) 2>&1; then \
-	  echo "$(1): pass"; \
+	  times > $(2).times; echo "$(1): pass (processor $$(tail -n 1 $(2).times))"; \
 	else \
 	  rc=$$?; tail -n 40 $(2); echo "$(1): fail (exit $$rc, log $(2))"; exit 1; \
 	fi
@@ -94,7 +94,8 @@ LINT_STAMPS := $(call top_stamps,$(LINT_TOPS),lint,.verilator.ok) $(call top_sta
 ELAB_STAMPS := $(call top_stamps,$(ELAB_TOPS),elab,.ok)
 $(foreach t,$(sort $(LINT_TOPS) $(ELAB_TOPS)),$(foreach v,$(call top_variants,$(t)),$(eval $(call top_rules,$(t),$(v)))))
 
-# Run one seed: sort its end into pass, fail, nobuild or timeout
+# Run one seed: sort its end into pass, fail, nobuild or timeout. The processor time printed is
+# the user and system time of the run's processes.
 # $(1): run folder and seed stem, $(2): label, $(3): run command, $(4): build check
 define seed_run
 	@mkdir -p $(dir $(1))
@@ -106,8 +107,8 @@ define seed_run
 	elif grep -Eq '$(TEST_PASS_RE)' $(1).log; then status=pass; \
 	else status=fail; echo "no line matching '$(TEST_PASS_RE)'" >> $(1).log; fi; \
 	if [ $$status = fail ] && ! timeout -k 10 $(TEST_TIMEOUT) $(4) > $(1).build.log 2>&1; then status=nobuild; fi; \
-	echo $$status > $(1).status; \
-	echo "$(2): $$status ($$(( $$(date +%s) - start )) s)"; \
+	echo $$status > $(1).status; times > $(1).times; \
+	echo "$(2): $$status ($$(( $$(date +%s) - start )) s, processor $$(tail -n 1 $(1).times))"; \
 	if [ $$status != pass ]; then tail -n 20 $(1).log; echo "log $(1).log"; exit 1; fi
 	@touch $(1).ok
 endef
