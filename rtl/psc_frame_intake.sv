@@ -31,6 +31,7 @@ module psc_frame_intake
     // Commit records to apply, and those that wait for the merge unit
     output commit_rec_t [NUM_TILES-1:0] intake_state_commit_o,
     output logic        [NUM_TILES-1:0] intake_state_commit_apply_o,
+    output logic        [NUM_TILES-1:0] intake_state_commit_untrusted_o,
     output logic        [NUM_TILES-1:0] intake_merge_seg_request_o,
     output round_t      [NUM_TILES-1:0] intake_merge_seg_round_o,
     input  logic        [NUM_TILES-1:0] merge_intake_seg_apply_i,
@@ -59,9 +60,6 @@ module psc_frame_intake
     output logic         [NUM_TILES-1:0] intake_outcome_alloc_fault_request_o,
     output round_t       [NUM_TILES-1:0] intake_outcome_alloc_fault_round_o,
     input  logic         [NUM_TILES-1:0] outcome_intake_alloc_fault_grant_i,
-
-    // Records of each tile's next patch, applied with its ALLOC
-    output frame_hold_t [NUM_TILES-1:0] intake_state_hold_o,
 
     // Patch state
     output logic           [NUM_TILES-1:0] intake_frame_live_o,
@@ -94,10 +92,14 @@ module psc_frame_intake
 
   // Input registers
   logic [NUM_TILES-1:0] commit_take;
+  logic [NUM_TILES-1:0] commit_load;
   logic [NUM_TILES-1:0] commit_valid_q;
   logic [NUM_TILES-1:0] commit_apply;
   logic [NUM_TILES-1:0] commit_hold;
+  commit_rec_t [NUM_TILES-1:0] commit_in;
+  logic [NUM_TILES-1:0] commit_in_untrusted;
   commit_rec_t [NUM_TILES-1:0] commit_q;
+  logic [NUM_TILES-1:0] commit_untrusted_q;
   round_t [NUM_TILES-1:0] segment_round_q;
   round_t [NUM_TILES-1:0] commit_last_q;
   logic end_take;
@@ -108,26 +110,55 @@ module psc_frame_intake
   logic event_valid_q;
   raw_event_t event_q;
   round_t event_before_q;
-  logic [NUM_TILES-1:0] outcome_wait;
   logic [NUM_TILES-1:0] form;
 
   assign form = outcome_intake_form_i;
 
-  // Apply the commit records of a tile whose ALLOC has been applied and whose last outcome is
-  // formed; the next window of a tile that waits for its readout outcome belongs to the next
-  // patch, and so does a window of a free tile whose ALLOC is still parked or not yet sent. A
-  // record that holds a merge start waits in its register until the merge unit has matched it.
-  // The hold stage takes the records of the next patch
+  // Apply the commit records of a tile whose ALLOC has been applied and whose final window has
+  // not ended. A record of a later patch, and every record behind one that is held, goes to the
+  // tile's hold queue, which the tile's next patch drains once its ALLOC has taken effect. A
+  // record that holds a merge start waits in its register until the merge unit has matched it
   logic [NUM_TILES-1:0] live_q;
+  logic [NUM_TILES-1:0] final_done_q;
+  logic [NUM_TILES-1:0] next_patch;
+  logic [NUM_TILES-1:0] hold_busy;
+  logic [NUM_TILES-1:0] hold_empty;
+  logic [NUM_TILES-1:0] hold_full;
+  logic [NUM_TILES-1:0] end_hit;
+  logic [NUM_TILES-1:0] end_final;
+  logic [NUM_TILES-1:0] end_near;
   logic [NUM_TILES-1:0] commit_ready;
   logic [NUM_TILES-1:0] hold_ready;
+  logic [NUM_TILES-1:0] hold_take;
+  logic [NUM_TILES-1:0] record_plain;
+  frame_hold_t [NUM_TILES-1:0] open_q;
 
-  assign commit_ready = {NUM_TILES{run_q}} & live_q & ~outcome_wait & ~commit_hold;
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_ready
+    // The next window belongs to a later patch once the final window has been taken
+    assign next_patch[t] = !live_q[t] || final_done_q[t] ||
+        (commit_valid_q[t] && commit_q[t].final_window);
+    assign hold_busy[t] = !hold_empty[t] || open_q[t].valid;
+    assign end_near[t] = end_valid_q && (end_q.tile == tile_t'(t));
+    assign record_plain[t] = !dec_frame_commit_i[t].final_window &&
+        !dec_frame_commit_i[t].segment_valid;
+
+    assign commit_ready[t] = run_q && !next_patch[t] && !hold_busy[t] && !commit_hold[t] &&
+        !(end_hit[t] && end_final[t]);
+
+    // Hold a record after a window end of the tile in the end register, which goes first. A
+    // plain record only folds, so it needs no free entry
+    assign hold_ready[t] = run_q && (next_patch[t] || hold_busy[t]) && !end_near[t] &&
+        (record_plain[t] || !hold_full[t]);
+  end
+
   assign commit_take = dec_frame_commit_valid_i & commit_ready;
+  assign hold_take = dec_frame_commit_valid_i & hold_ready;
   assign frame_dec_commit_ready_o = commit_ready | hold_ready;
 
-  // Take every window end; one that meets a held commit record of its tile is the later window
-  assign end_hold = end_valid_q && commit_hold[end_q.tile];
+  // Take every window end; one that meets a held commit record of its tile is the later window,
+  // and a final one waits while its hold queue has no free entry
+  assign end_hold = end_valid_q && (commit_hold[end_q.tile] ||
+      (end_q.final_window && hold_full[end_q.tile]));
   assign frame_sched_end_ready_o = run_q && !end_hold;
   assign end_take = sched_frame_end_valid_i && frame_sched_end_ready_o;
 
@@ -139,12 +170,18 @@ module psc_frame_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_valid_q <= '0;
+      commit_untrusted_q <= '0;
       end_valid_q <= 1'b0;
       event_valid_q <= 1'b0;
     end else begin
-      commit_valid_q <= commit_take | commit_hold;
+      commit_valid_q <= commit_load | commit_hold;
       end_valid_q <= end_take || end_hold;
       event_valid_q <= event_take;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (commit_load[t]) begin
+          commit_untrusted_q[t] <= commit_in_untrusted[t];
+        end
+      end
     end
   end
 
@@ -153,12 +190,11 @@ module psc_frame_intake
   // arrives late in its cycle
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_in
     always_ff @(posedge clk_i) begin
-      if (commit_take[t]) begin
-        commit_q[t] <= dec_frame_commit_i[t];
-        segment_round_q[t] <= dec_frame_commit_i[t].first_round +
-            round_t'(dec_frame_commit_i[t].segment_layer);
-        commit_last_q[t] <= dec_frame_commit_i[t].first_round +
-            round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
+      if (commit_load[t]) begin
+        commit_q[t] <= commit_in[t];
+        segment_round_q[t] <= commit_in[t].first_round + round_t'(commit_in[t].segment_layer);
+        commit_last_q[t] <= commit_in[t].first_round + round_t'(commit_in[t].commit_layers) -
+            round_t'(1);
       end
     end
   end
@@ -175,7 +211,6 @@ module psc_frame_intake
 
   // Patch state
   round_t [NUM_TILES-1:0] committed_q;
-  logic [NUM_TILES-1:0] final_done_q;
   logic [NUM_TILES-1:0] readout_valid_q;
   logic [NUM_TILES-1:0] readout_parity_q;
   logic [NUM_TILES-1:0] readout_erased_q;
@@ -198,17 +233,6 @@ module psc_frame_intake
   round_t [NUM_TILES-1:0] alloc_round_q;
   logic [NUM_TILES-1:0] alloc_erased_q;
   logic [NUM_TILES-1:0] alloc_refault_q;
-
-  // Parked window ends: the aborted windows of a tile's next patch, gathered until that patch
-  // has started
-  logic [NUM_TILES-1:0] end_pending_q;
-  logic [NUM_TILES-1:0] end_pending_final_q;
-  round_t [NUM_TILES-1:0] end_pending_round_q;
-  logic [NUM_TILES-1:0] end_park;
-  logic [NUM_TILES-1:0] end_resume;
-  logic [NUM_TILES-1:0] end_final;
-  round_t [NUM_TILES-1:0] end_round;
-  logic [NUM_TILES-1:0] commit_behind;
 
   // Erased split rounds of each seam owner
   logic [NUM_TILES-1:0] split_fault_q;
@@ -269,7 +293,7 @@ module psc_frame_intake
   logic [NUM_TILES-1:0] head_readout;
   logic [NUM_TILES-1:0] readout_now;
   logic [NUM_TILES-1:0] readout_resume;
-  logic [NUM_TILES-1:0] end_hit;
+  logic [NUM_TILES-1:0] end_queue;
   logic [NUM_TILES-1:0] segment_wait;
   logic [NUM_TILES-1:0] segment_apply;
 
@@ -279,7 +303,6 @@ module psc_frame_intake
     logic alloc_event;
     logic readout_event;
     logic end_event;
-    logic patch_open;
 
     // Only the event's own tile can find a repeat, so its own hit stands for all of them
     assign alloc_event = event_alloc && !repeat_hit[t] && event_tile[t];
@@ -308,85 +331,134 @@ module psc_frame_intake
     assign park_push[t] = (alloc_event && !alloc_now[t]) || (readout_event && !readout_now[t]);
     assign park_pop[t] = alloc_resume[t] || readout_resume[t];
 
-    // Park the window end of a patch that has not started, or has ended with its final window,
-    // and any end behind a parked one; the patch is the next one
-    assign patch_open = live_q[t] && !final_done_q[t];
+    // Hold the window end of a later patch, and any end behind a held record
     assign end_event = end_valid_q && !end_hold && (end_q.tile == tile_t'(t));
-    assign end_park[t] = end_event && (!patch_open || end_pending_q[t]);
+    assign end_queue[t] = end_event && (next_patch[t] || hold_busy[t]);
+    assign end_hit[t] = end_event && !end_queue[t];
+    assign end_final[t] = end_q.final_window;
 
-    // Apply the parked ends once the patch has started, after the commit records of earlier
-    // windows and before those of later ones
-    assign commit_behind[t] = commit_valid_q[t] && end_pending_q[t] && round_after(
-        commit_q[t].first_round, end_pending_round_q[t]
-    );
-    assign end_resume[t] = end_pending_q[t] && patch_open && !end_event &&
-        (commit_valid_q[t] ? commit_behind[t] : !dec_frame_commit_valid_i[t]);
-
-    assign end_hit[t] = (end_event && !end_park[t]) || end_resume[t];
-    assign end_final[t] = end_resume[t] ? end_pending_final_q[t] : end_q.final_window;
-    assign end_round[t] = end_resume[t] ? end_pending_round_q[t] : end_q.last_round;
-
-    // Apply a record at once, or one that holds a merge start once it is matched; a record
-    // behind a parked end waits for it before it asks the merge unit
-    assign segment_wait[t] = SURGERY_EN && commit_valid_q[t] && commit_q[t].segment_valid &&
-        !commit_behind[t];
-    assign commit_apply[t] = commit_valid_q[t] && !commit_behind[t] &&
-        (!segment_wait[t] || segment_apply[t]);
+    // Apply a record at once, or one that holds a merge start once it is matched
+    assign segment_wait[t] = SURGERY_EN && commit_valid_q[t] && commit_q[t].segment_valid;
+    assign commit_apply[t] = commit_valid_q[t] && (!segment_wait[t] || segment_apply[t]);
     assign commit_hold[t] = commit_valid_q[t] && !commit_apply[t];
-
-    // Wait from the final window until the readout outcome is formed
-    assign outcome_wait[t] = final_done_q[t] || (commit_valid_q[t] && commit_q[t].final_window) ||
-        (end_hit[t] && end_final[t]);
   end
 
-  // Take a record of the tile's next patch while that patch waits for its ALLOC, and fold it.
-  // A record that holds a merge start or ends the patch waits in the decoder instead, so every
-  // held record belongs to the same patch. Nothing is taken while the ALLOC may take effect,
-  // because the state stage then applies the fold, nor beside a window end of the tile, whose
-  // order against the record is settled once the end is parked
-  logic [NUM_TILES-1:0] hold_take;
-  logic [NUM_TILES-1:0] hold_absorb;
-  frame_hold_t [NUM_TILES-1:0] hold_q;
+  // Hold the records and window ends of a later patch in window order. A plain record or an
+  // aborted window that does not end its patch folds into the open fold behind the queue; a
+  // record that holds a merge start or ends its patch, or an aborted final window, takes an
+  // entry with the open fold folded into its parities before its merge start, and so its frame
+  // sample. Once the tile's patch has started, the hold is drained in order through the commit
+  // register whenever that is empty, the queue head first, then the open fold
+  logic [NUM_TILES-1:0] hold_push;
+  logic [NUM_TILES-1:0] drain_pop;
+  logic [NUM_TILES-1:0] drain_open;
+  frame_held_t [NUM_TILES-1:0] hold_push_word;
+  frame_held_t [NUM_TILES-1:0] hold_head;
+  logic [NUM_TILES-1:0][$clog2(FRAME_HOLD_DEPTH+1)-1:0] hold_count;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold
-    logic plain;
-    logic next_patch;
-    logic alloc_near;
-    logic end_near;
+    logic drain;
+    logic item_valid;
+    frame_held_t item;
+    logic item_entry;
+    frame_hold_t open_base;
+    frame_hold_t open_fold;
+    logic [LAYER_COUNT_W-1:0] end_layers;
 
-    assign plain = !dec_frame_commit_i[t].final_window && !dec_frame_commit_i[t].segment_valid;
-    assign next_patch = !live_q[t] || final_done_q[t];
-    assign alloc_near = (event_alloc && event_tile[t]) || (head_alloc[t] && !live_q[t]);
-    assign end_near = end_valid_q && (end_q.tile == tile_t'(t));
+    // Drain into an empty commit register while the patch is open
+    assign drain = run_q && live_q[t] && !final_done_q[t] && !commit_valid_q[t] && hold_busy[t];
+    assign drain_pop[t] = drain && !hold_empty[t];
+    assign drain_open[t] = drain && hold_empty[t];
 
-    assign hold_ready[t] = run_q && next_patch && plain && !alloc_near && !end_near &&
-        !end_pending_final_q[t];
-    assign hold_take[t] = dec_frame_commit_valid_i[t] && hold_ready[t];
+    // The held item of this cycle: a record, or a window end as a record of zero parities
+    assign end_layers = LAYER_COUNT_W'(end_q.last_round) - LAYER_COUNT_W'(end_q.first_round) +
+        LAYER_COUNT_W'(1);
 
-    // Take a parked end into the fold when the record comes after it. The end then only marks
-    // the frame untrusted, and the record's last round is the committed-through round
-    assign hold_absorb[t] = hold_take[t] && end_pending_q[t] && round_after(
-        dec_frame_commit_i[t].first_round, end_pending_round_q[t]
-    );
-
-    // Fold the record's frame, high frame and offset parities
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_q[t] <= '0;
-      end else if (alloc_hit[t]) begin
-        hold_q[t] <= '0;
-      end else if (hold_take[t]) begin
-        hold_q[t].valid <= 1'b1;
-        hold_q[t].untrusted <= hold_q[t].untrusted || hold_absorb[t];
-        hold_q[t].last_round <= dec_frame_commit_i[t].first_round +
-            round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
-        hold_q[t].cut <= hold_q[t].cut ^ dec_frame_commit_i[t].cut_parity ^
-            dec_frame_commit_i[t].cut_parity_late;
-        hold_q[t].cut_high <= hold_q[t].cut_high ^ dec_frame_commit_i[t].cut_high ^
-            dec_frame_commit_i[t].cut_high_late;
-        hold_q[t].offset <= hold_q[t].offset ^ dec_frame_commit_i[t].offset_parity;
+    always_comb begin
+      item = '0;
+      if (hold_take[t]) begin
+        item.record = dec_frame_commit_i[t];
+      end else begin
+        item.untrusted = 1'b1;
+        item.record.tile = tile_t'(t);
+        item.record.first_round = end_q.first_round;
+        item.record.commit_layers = end_layers;
+        item.record.final_window = end_q.final_window;
       end
     end
+
+    assign item_valid = hold_take[t] || end_queue[t];
+    assign item_entry = item.record.final_window || item.record.segment_valid;
+
+    // Fold the item into the open fold, or the open fold into the item's entry
+    assign open_base  = drain_open[t] ? '0 : open_q[t];
+
+    always_comb begin
+      open_fold = open_base;
+      open_fold.valid = 1'b1;
+      open_fold.untrusted = open_base.untrusted || item.untrusted;
+      open_fold.first_round = item.record.first_round;
+      open_fold.commit_layers = item.record.commit_layers;
+      open_fold.cut = open_base.cut ^ item.record.cut_parity ^ item.record.cut_parity_late;
+      open_fold.cut_high = open_base.cut_high ^ item.record.cut_high ^ item.record.cut_high_late;
+      open_fold.offset = open_base.offset ^ item.record.offset_parity;
+    end
+
+    always_comb begin
+      hold_push_word[t] = item;
+      hold_push_word[t].untrusted = item.untrusted || open_base.untrusted;
+      hold_push_word[t].record.cut_parity = item.record.cut_parity ^ open_base.cut;
+      hold_push_word[t].record.cut_high = item.record.cut_high ^ open_base.cut_high;
+      hold_push_word[t].record.offset_parity = item.record.offset_parity ^ open_base.offset;
+    end
+
+    assign hold_push[t] = item_valid && item_entry;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q[t] <= '0;
+      end else if (item_valid) begin
+        open_q[t] <= item_entry ? '0 : open_fold;
+      end else begin
+        open_q[t] <= open_base;
+      end
+    end
+
+    // Hold queue
+    psc_frame_hold #(
+        .TILE(tile_t'(t))
+    ) u_hold (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (hold_push[t]),
+        .data_i (hold_push_word[t]),
+        .pop_i  (drain_pop[t]),
+        .data_o (hold_head[t]),
+        .empty_o(hold_empty[t]),
+        .full_o (hold_full[t]),
+        .count_o(hold_count[t])
+    );
+
+    // Load the commit register from the decoder, the queue head or the open fold
+    always_comb begin
+      commit_in[t] = dec_frame_commit_i[t];
+      commit_in_untrusted[t] = 1'b0;
+      if (drain_pop[t]) begin
+        commit_in[t] = hold_head[t].record;
+        commit_in_untrusted[t] = hold_head[t].untrusted;
+      end else if (drain_open[t]) begin
+        commit_in[t] = '0;
+        commit_in[t].tile = tile_t'(t);
+        commit_in[t].first_round = open_q[t].first_round;
+        commit_in[t].commit_layers = open_q[t].commit_layers;
+        commit_in[t].cut_parity = open_q[t].cut;
+        commit_in[t].offset_parity = open_q[t].offset;
+        commit_in[t].cut_high = open_q[t].cut_high;
+        commit_in_untrusted[t] = open_q[t].untrusted;
+      end
+    end
+
+    assign commit_load[t] = commit_take[t] || drain_pop[t] || drain_open[t];
   end
 
   // Update the patch state; a window end in the same cycle as a commit is the later window
@@ -434,11 +506,10 @@ module psc_frame_intake
         committed_q[t] <= '0;
         final_done_q[t] <= 1'b0;
       end else begin
-        // Start a patch, with the records that it has held; the event names round A even when
-        // A is erased
+        // Start a patch; the event names round A even when A is erased
         if (alloc_hit[t]) begin
           live_q[t] <= 1'b1;
-          committed_q[t] <= hold_q[t].valid ? hold_q[t].last_round : alloc_before;
+          committed_q[t] <= alloc_before;
           final_done_q[t] <= 1'b0;
         end
 
@@ -452,7 +523,7 @@ module psc_frame_intake
 
         // Apply an aborted window
         if (end_hit[t]) begin
-          committed_q[t] <= end_round[t];
+          committed_q[t] <= end_q.last_round;
           if (end_final[t]) begin
             final_done_q[t] <= 1'b1;
           end
@@ -485,24 +556,6 @@ module psc_frame_intake
     assign park_hold[t] = park_replace[t];
     assign intake_outcome_alloc_fault_round_o[t] = alloc_refault_q[t] ? alloc_round_q[t] :
         park_head[t].round;
-
-    // Gather the parked window ends of the next patch
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        end_pending_q[t] <= 1'b0;
-        end_pending_final_q[t] <= 1'b0;
-        end_pending_round_q[t] <= '0;
-      end else begin
-        if (end_park[t]) begin
-          end_pending_q[t] <= 1'b1;
-          end_pending_final_q[t] <= end_pending_final_q[t] || end_q.final_window;
-          end_pending_round_q[t] <= end_q.last_round;
-        end else if (end_resume[t] || hold_absorb[t]) begin
-          end_pending_q[t] <= 1'b0;
-          end_pending_final_q[t] <= 1'b0;
-        end
-      end
-    end
 
     // Keep the readout event until the outcome is formed
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -557,6 +610,7 @@ module psc_frame_intake
   // Outputs to the later stages
   assign intake_state_commit_o = commit_q;
   assign intake_state_commit_apply_o = commit_apply;
+  assign intake_state_commit_untrusted_o = commit_untrusted_q;
   assign intake_merge_seg_request_o = segment_wait;
   assign intake_merge_seg_round_o = segment_round_q;
   assign intake_merge_end_valid_o = end_valid_q && !end_hold;
@@ -575,7 +629,6 @@ module psc_frame_intake
           parity: event_q.parity
       };
   assign intake_outcome_alloc_fault_request_o = alloc_fault_request;
-  assign intake_state_hold_o = hold_q;
   assign intake_frame_live_o = live_q;
   assign intake_frame_alloc_round_o = alloc_round_q;
   assign intake_outcome_final_done_o = final_done_q;

@@ -24,17 +24,19 @@ module psc_frame_intake_checker
     input logic [NUM_TILES-1:0] readout_valid_q,
     input logic [NUM_TILES-1:0] form,
     input logic [NUM_TILES-1:0] commit_take,
+    input logic [NUM_TILES-1:0] commit_load,
+    input commit_rec_t [NUM_TILES-1:0] commit_in,
     input logic [NUM_TILES-1:0] commit_valid_q,
+    input logic [NUM_TILES-1:0] commit_untrusted_q,
     input logic [NUM_TILES-1:0] commit_hold,
     input logic [NUM_TILES-1:0] commit_apply,
     input commit_rec_t [NUM_TILES-1:0] commit_q,
+    input round_t [NUM_TILES-1:0] commit_last_q,
     input logic end_valid_q,
     input logic end_hold,
     input window_end_t end_q,
     input logic [NUM_TILES-1:0] end_hit,
-    input logic [NUM_TILES-1:0] end_park,
-    input logic [NUM_TILES-1:0] end_pending_q,
-    input round_t [NUM_TILES-1:0] end_pending_round_q,
+    input logic [NUM_TILES-1:0] end_queue,
     input logic [NUM_TILES-1:0] final_done_q,
     input logic [NUM_TILES-1:0] alloc_hit,
     input frame_park_t [NUM_TILES-1:0] park_head,
@@ -53,10 +55,18 @@ module psc_frame_intake_checker
     input logic [NUM_TILES-1:0] split_fault_q,
     input logic [NUM_TILES-1:0] outcome_intake_split_fault_grant_i,
 
-    // Records of the next patch
-    input logic        [NUM_TILES-1:0] hold_take,
-    input logic        [NUM_TILES-1:0] hold_absorb,
-    input frame_hold_t [NUM_TILES-1:0] hold_q,
+    // Records and window ends of later patches
+    input logic        [NUM_TILES-1:0]                                 hold_take,
+    input logic        [NUM_TILES-1:0]                                 hold_busy,
+    input logic        [NUM_TILES-1:0]                                 hold_empty,
+    input logic        [NUM_TILES-1:0]                                 hold_full,
+    input logic        [NUM_TILES-1:0][$clog2(FRAME_HOLD_DEPTH+1)-1:0] hold_count,
+    input logic        [NUM_TILES-1:0]                                 hold_push,
+    input frame_held_t [NUM_TILES-1:0]                                 hold_push_word,
+    input frame_held_t [NUM_TILES-1:0]                                 hold_head,
+    input logic        [NUM_TILES-1:0]                                 drain_pop,
+    input logic        [NUM_TILES-1:0]                                 drain_open,
+    input frame_hold_t [NUM_TILES-1:0]                                 open_q,
 
     // Repeated events
     input logic                         event_valid_q,
@@ -136,13 +146,13 @@ module psc_frame_intake_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       commit_apply[t] |-> commit_valid_q[t] && !commit_hold[t]);
 
-    // Track a record taken into the register until it is applied
+    // Track a record loaded into the register until it is applied
     logic record_taken_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         record_taken_q <= 1'b0;
-      end else if (commit_take[t]) begin
+      end else if (commit_load[t]) begin
         record_taken_q <= 1'b1;
       end else if (commit_apply[t]) begin
         record_taken_q <= 1'b0;
@@ -154,7 +164,12 @@ module psc_frame_intake_checker
 
     assert_commit_not_lost :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      commit_take[t] |-> !record_taken_q || commit_apply[t]);
+      commit_load[t] |-> !record_taken_q || commit_apply[t]);
+
+    assert_commit_load_one :
+    assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
+        {commit_take[t], drain_pop[t], drain_open[t]}
+    ));
 
     // Every taken record goes to the register or to the hold, never to both
     assert_commit_one_path :
@@ -169,7 +184,8 @@ module psc_frame_intake_checker
 
   assert_end_behind_commit :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    end_hold |-> end_valid_q && commit_hold[end_q.tile]);
+    end_hold |-> end_valid_q && (commit_hold[end_q.tile] ||
+        (end_q.final_window && hold_full[end_q.tile])));
 
   // The next window of a tile belongs to its next patch, which starts after the readout
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_form
@@ -269,57 +285,250 @@ module psc_frame_intake_checker
     assert_end_in_patch :
     assert property (@(posedge clk_i) disable iff (checks_off)
       end_hit[t] |-> live_q[t] && !final_done_q[t]);
-
-    // A parked end leaves only by being applied
-    assert_end_park_kept :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-      end_pending_q[t] && !end_hit[t] |=> end_pending_q[t]);
   end
 
-  cover_end_park :
-  cover property (@(posedge clk_i) disable iff (checks_off) end_park != '0);
+  // Every record and window end of a tile comes in window order: the commit regions of one
+  // patch follow each other, and the next patch starts after the final window
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_arrival
+    logic   arrival;
+    round_t arrival_first;
+    round_t arrival_last;
+    logic   arrival_final;
+    logic   seen_q;
+    logic   last_final_q;
+    round_t last_round_q;
 
-  // Held records: only plain windows of the tile's next patch, in order, applied with its ALLOC
-  // and never taken in the cycle of that ALLOC
+    assign arrival = commit_take[t] || hold_take[t] || end_hit[t] || end_queue[t];
+    assign arrival_first = (commit_take[t] || hold_take[t]) ?
+        dec_frame_commit_i[t].first_round : end_q.first_round;
+    assign arrival_last = (commit_take[t] || hold_take[t]) ?
+        (dec_frame_commit_i[t].first_round + round_t'(dec_frame_commit_i[t].commit_layers) -
+        round_t'(1)) : end_q.last_round;
+    assign arrival_final = (commit_take[t] || hold_take[t]) ?
+        dec_frame_commit_i[t].final_window : end_q.final_window;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seen_q <= 1'b0;
+        last_final_q <= 1'b0;
+        last_round_q <= '0;
+      end else if (arrival) begin
+        seen_q <= 1'b1;
+        last_final_q <= arrival_final;
+        last_round_q <= arrival_last;
+      end
+    end
+
+    assert_arrival_one :
+    assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
+        {commit_take[t], hold_take[t], end_hit[t], end_queue[t]}
+    ));
+
+    assert_arrival_next :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      arrival && seen_q && !last_final_q |-> (arrival_first == last_round_q + round_t'(1)));
+
+    assert_arrival_after_final :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      arrival && seen_q && last_final_q |-> round_after(
+        arrival_first, last_round_q
+    ));
+  end
+
+  // Hold queues: a record or window end of a later patch, and every one behind a held one, is
+  // held; only a record that holds a merge start or ends its patch, or an aborted final window,
+  // takes an entry, never in a full queue; entries are drained only into an open patch
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold
-    assert_hold_plain :
+    logic next_patch;
+
+    assign next_patch = !live_q[t] || final_done_q[t] ||
+        (commit_valid_q[t] && commit_q[t].final_window);
+
+    assert_hold_when :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      hold_take[t] |-> !dec_frame_commit_i[t].final_window && !dec_frame_commit_i[t].segment_valid);
+      hold_take[t] || end_queue[t] |-> next_patch || hold_busy[t]);
 
-    assert_hold_next_patch :
+    assert_hold_direct :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      hold_take[t] || hold_q[t].valid |-> !live_q[t] || final_done_q[t]);
+      commit_take[t] || end_hit[t] |-> !next_patch && !hold_busy[t]);
 
-    assert_hold_not_alloc :
-    assert property (@(posedge clk_i) disable iff (checks_off) hold_take[t] |-> !alloc_hit[t]);
-
-    assert_hold_cleared :
-    assert property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] |=> (hold_q[t] == '0));
-
-    assert_hold_empty :
+    assert_hold_flags :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      !hold_q[t].valid |-> (hold_q[t] == '0));
+      (hold_empty[t] == (hold_count[t] == '0)) &&
+          (hold_full[t] == (hold_count[t] == $bits(
+        hold_count[t]
+    )'(FRAME_HOLD_DEPTH))));
 
-    assert_hold_in_order :
+    assert_hold_entry :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      hold_take[t] && hold_q[t].valid && !end_pending_q[t] |->
-          (dec_frame_commit_i[t].first_round == hold_q[t].last_round + round_t'(1)));
+      hold_push[t] |-> hold_push_word[t].record.final_window ||
+          hold_push_word[t].record.segment_valid);
 
-    assert_hold_after_end :
+    // The ring bounds the backlog, so a queue never fills
+    assert_hold_room :
+    assert property (@(posedge clk_i) disable iff (checks_off) hold_push[t] |-> !hold_full[t]);
+
+    // A pushed round and the head's lie less than half the short round range apart, so the
+    // queue extends the head's round without error
+    assert_hold_span :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      hold_absorb[t] |-> (dec_frame_commit_i[t].first_round ==
-          end_pending_round_q[t] + round_t'(1)));
+      hold_push[t] && !hold_empty[t] |-> round_after(
+        hold_push_word[t].record.first_round, hold_head[t].record.first_round
+    ) && ((hold_push_word[t].record.first_round - hold_head[t].record.first_round) <
+          round_t'(2 ** (FRAME_PARK_ROUND_W - 1))));
+
+    assert_drain_open_patch :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      drain_pop[t] || drain_open[t] |-> live_q[t] && !final_done_q[t] && !commit_valid_q[t]);
+
+    assert_drain_order :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      drain_open[t] |-> hold_empty[t] && open_q[t].valid);
+
+    assert_open_empty :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      !open_q[t].valid |-> (open_q[t] == '0));
+
+    // Only a held record carries aborted windows
+    assert_direct_trusted :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      commit_take[t] |=> !commit_untrusted_q[t]);
   end
 
-  cover_hold_take :
-  cover property (@(posedge clk_i) disable iff (checks_off) hold_take != '0);
+  // Compare every record that a hold queue gives back with the records and window ends that went
+  // in: the parities of the items up to the one that ends at the record's last round, none of
+  // them lost, none given twice, a merge start or a final window only at the end of the record
+  localparam int unsigned ShadowDepth = 128;
 
-  cover_hold_absorb :
-  cover property (@(posedge clk_i) disable iff (checks_off) hold_absorb != '0);
+  typedef struct packed {
+    round_t last_round;
+    logic final_window;
+    logic segment_valid;
+    logic untrusted;
+    logic [NUM_GRAPHS-1:0] cut;
+    logic [NUM_GRAPHS-1:0] cut_high;
+    logic [NUM_GRAPHS-1:0] offset;
+  } shadow_item_t;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_shadow
+    shadow_item_t items_q[ShadowDepth];
+    int unsigned head_q;
+    int unsigned count_q;
+    logic check_q;
+    logic found_q;
+    logic early_q;
+    shadow_item_t expect_q;
+    logic item_valid;
+    shadow_item_t item;
+
+    assign item_valid = hold_take[t] || end_queue[t];
+
+    always_comb begin
+      item = '0;
+      if (hold_take[t]) begin
+        item.last_round = dec_frame_commit_i[t].first_round +
+            round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
+        item.final_window = dec_frame_commit_i[t].final_window;
+        item.segment_valid = dec_frame_commit_i[t].segment_valid;
+        item.cut = dec_frame_commit_i[t].cut_parity ^ dec_frame_commit_i[t].cut_parity_late;
+        item.cut_high = dec_frame_commit_i[t].cut_high ^ dec_frame_commit_i[t].cut_high_late;
+        item.offset = dec_frame_commit_i[t].offset_parity;
+      end else begin
+        item.last_round = end_q.last_round;
+        item.final_window = end_q.final_window;
+        item.untrusted = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q   <= 0;
+        count_q  <= 0;
+        check_q  <= 1'b0;
+        found_q  <= 1'b0;
+        early_q  <= 1'b0;
+        expect_q <= '0;
+      end else begin
+        automatic int unsigned head = head_q;
+        automatic int unsigned count = count_q;
+
+        check_q <= drain_pop[t] || drain_open[t];
+        if (drain_pop[t] || drain_open[t]) begin
+          automatic
+          round_t
+          target = commit_in[t].first_round + round_t'(commit_in[t].commit_layers) - round_t'(1);
+          automatic shadow_item_t sum = '0;
+          automatic logic found = 1'b0;
+          automatic logic early = 1'b0;
+          automatic int unsigned taken = 0;
+
+          for (int unsigned i = 0; i < ShadowDepth; i++) begin
+            if (!found && (i < count)) begin
+              automatic shadow_item_t entry = items_q[(head+i)%ShadowDepth];
+              early = early || sum.final_window || sum.segment_valid;
+              sum.last_round = entry.last_round;
+              sum.final_window = entry.final_window;
+              sum.segment_valid = entry.segment_valid;
+              sum.untrusted = sum.untrusted || entry.untrusted;
+              sum.cut = sum.cut ^ entry.cut;
+              sum.cut_high = sum.cut_high ^ entry.cut_high;
+              sum.offset = sum.offset ^ entry.offset;
+              taken = i + 1;
+              found = (entry.last_round == target);
+            end
+          end
+          found_q  <= found;
+          early_q  <= early;
+          expect_q <= sum;
+          head  = (head + taken) % ShadowDepth;
+          count = count - taken;
+        end
+
+        if (item_valid) begin
+          items_q[(head+count)%ShadowDepth] <= item;
+          count = count + 1;
+        end
+        head_q  <= head;
+        count_q <= count;
+      end
+    end
+
+    assert_shadow_room :
+    assert property (@(posedge clk_i) disable iff (checks_off) count_q < ShadowDepth);
+
+    assert_held_found :
+    assert property (@(posedge clk_i) disable iff (checks_off) check_q |-> found_q && !early_q);
+
+    assert_held_parities :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      check_q |-> (commit_last_q[t] == expect_q.last_round) &&
+          (commit_q[t].final_window == expect_q.final_window) &&
+          (commit_q[t].segment_valid == expect_q.segment_valid) &&
+          (commit_untrusted_q[t] == expect_q.untrusted) &&
+          ((commit_q[t].cut_parity ^ commit_q[t].cut_parity_late) == expect_q.cut) &&
+          ((commit_q[t].cut_high ^ commit_q[t].cut_high_late) == expect_q.cut_high) &&
+          (commit_q[t].offset_parity == expect_q.offset));
+
+    // The hold is empty exactly when no item waits
+    assert_held_none_left :
+    assert property (@(posedge clk_i) disable iff (checks_off) !hold_busy[t] |-> (count_q == 0));
+  end
+
+  cover_hold_entry :
+  cover property (@(posedge clk_i) disable iff (checks_off) hold_push != '0);
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold_cover
-    cover_hold_applied :
-    cover property (@(posedge clk_i) disable iff (checks_off) alloc_hit[t] && hold_q[t].valid);
+    cover_hold_segment :
+    cover property (@(posedge clk_i) disable iff (checks_off)
+      drain_pop[t] && hold_head[t].record.segment_valid);
+
+    cover_hold_final :
+    cover property (@(posedge clk_i) disable iff (checks_off)
+      drain_pop[t] && hold_head[t].record.final_window && !hold_head[t].untrusted);
+
+    cover_hold_end_final :
+    cover property (@(posedge clk_i) disable iff (checks_off)
+      drain_pop[t] && hold_head[t].record.final_window && hold_head[t].untrusted);
   end
 
   // The event port never waits after the sweep
@@ -470,17 +679,19 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .readout_valid_q(readout_valid_q),
     .form(form),
     .commit_take(commit_take),
+    .commit_load(commit_load),
+    .commit_in(commit_in),
     .commit_valid_q(commit_valid_q),
+    .commit_untrusted_q(commit_untrusted_q),
     .commit_hold(commit_hold),
     .commit_apply(commit_apply),
     .commit_q(commit_q),
+    .commit_last_q(commit_last_q),
     .end_valid_q(end_valid_q),
     .end_hold(end_hold),
     .end_q(end_q),
     .end_hit(end_hit),
-    .end_park(end_park),
-    .end_pending_q(end_pending_q),
-    .end_pending_round_q(end_pending_round_q),
+    .end_queue(end_queue),
     .final_done_q(final_done_q),
     .alloc_hit(alloc_hit),
     .park_head(park_head),
@@ -499,8 +710,16 @@ bind psc_frame_intake psc_frame_intake_checker u_checker (
     .split_fault_q(split_fault_q),
     .outcome_intake_split_fault_grant_i(outcome_intake_split_fault_grant_i),
     .hold_take(hold_take),
-    .hold_absorb(hold_absorb),
-    .hold_q(hold_q),
+    .hold_busy(hold_busy),
+    .hold_empty(hold_empty),
+    .hold_full(hold_full),
+    .hold_count(hold_count),
+    .hold_push(hold_push),
+    .hold_push_word(hold_push_word),
+    .hold_head(hold_head),
+    .drain_pop(drain_pop),
+    .drain_open(drain_open),
+    .open_q(open_q),
     .event_valid_q(event_valid_q),
     .event_repeat(event_repeat),
     .park_hold(park_hold),

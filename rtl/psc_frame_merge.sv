@@ -130,7 +130,9 @@ module psc_frame_merge
 
   // Fold one byproduct a cycle, once its own merge has sampled the owner's frame. A merge ends at
   // E with or without its SPLIT, whose basis the merge's direction fixes, so the fold waits only
-  // for the seam readouts and the seam windows
+  // for the seam readouts and the seam windows, and for the merge's patch to have started on
+  // both tiles, whose ALLOC would otherwise clear what the fold adds
+  slot_mask_t started_q;
   slot_mask_t fold_ready;
   slot_mask_t fold_mask;
   logic fold_valid;
@@ -142,7 +144,7 @@ module psc_frame_merge
 
   for (genvar s = 0; s < Slots; s++) begin : g_fold_ready
     assign fold_ready[s] = active_q[s] && !folded_q[s] && split_seen_q[s] && seam_done_q[s] &&
-        sampled_q[s][SideOwner];
+        sampled_q[s][SideOwner] && started_q[s];
   end
 
   assign fold_mask  = lowest_slot(fold_ready);
@@ -526,6 +528,18 @@ module psc_frame_merge
 
       assign side_ahead[s][k] = (earlier != '0) ||
           (!frame_merge_live_i[side_tile] && !moved_q[s][k]);
+    end
+  end
+
+  // Note a cycle late that the merge's patch has started on both tiles. Neither side falls
+  // behind again until the fold, which its readout outcome waits for
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        started_q[s] <= (side_ahead[s] == '0) && !check_hit[s];
+      end
     end
   end
 

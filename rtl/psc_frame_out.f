@@ -5,6 +5,7 @@ psc_reg_fifo_core.sv
 psc_reg_fifo.sv
 psc_result_queue.sv
 psc_frame_park.sv
+psc_frame_hold.sv
 psc_frame_merge.sv
 psc_frame_intake.sv
 psc_frame_state.sv

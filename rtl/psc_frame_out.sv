@@ -58,6 +58,7 @@ module psc_frame_out
   logic run;
   commit_rec_t [NUM_TILES-1:0] commit;
   logic [NUM_TILES-1:0] commit_apply;
+  logic [NUM_TILES-1:0] commit_untrusted;
   logic [NUM_TILES-1:0] segment_request;
   round_t [NUM_TILES-1:0] segment_round;
   logic [NUM_TILES-1:0] segment_apply;
@@ -84,7 +85,6 @@ module psc_frame_out
   round_t [NUM_TILES-1:0] committed;
   frame_readout_t [NUM_TILES-1:0] readout;
   logic [NUM_TILES-1:0] form;
-  frame_hold_t [NUM_TILES-1:0] hold;
 
   psc_frame_intake #(
       .SURGERY_EN(SURGERY_EN)
@@ -104,6 +104,7 @@ module psc_frame_out
       .intake_frame_run_o(run),
       .intake_state_commit_o(commit),
       .intake_state_commit_apply_o(commit_apply),
+      .intake_state_commit_untrusted_o(commit_untrusted),
       .intake_merge_seg_request_o(segment_request),
       .intake_merge_seg_round_o(segment_round),
       .merge_intake_seg_apply_i(segment_apply),
@@ -124,7 +125,6 @@ module psc_frame_out
       .intake_outcome_alloc_fault_request_o(alloc_fault_request),
       .intake_outcome_alloc_fault_round_o(alloc_fault_round),
       .outcome_intake_alloc_fault_grant_i(alloc_fault_grant),
-      .intake_state_hold_o(hold),
       .intake_frame_live_o(live),
       .intake_frame_alloc_round_o(live_round),
       .intake_outcome_final_done_o(final_done),
@@ -154,8 +154,8 @@ module psc_frame_out
       .intake_state_realloc_info_i(realloc_info),
       .intake_state_commit_i(commit),
       .intake_state_commit_apply_i(commit_apply),
+      .intake_state_commit_untrusted_i(commit_untrusted),
       .intake_state_end_hit_i(end_hit),
-      .intake_state_hold_i(hold),
       .merge_state_fold_i(fold),
       .merge_state_lost_i(seam_lost),
       .state_merge_seg_term_o(segment_term),

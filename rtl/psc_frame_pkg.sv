@@ -1,5 +1,10 @@
 // Frame unit types
 
+// Hold queue depth, which the formal build overrides
+`ifndef PSC_FRAME_HOLD_DEPTH
+`define PSC_FRAME_HOLD_DEPTH 32
+`endif
+
 package psc_frame_pkg;
   import psc_pkg::*;
 
@@ -37,13 +42,43 @@ package psc_frame_pkg;
     logic [NUM_GRAPHS-1:0] parity;
   } frame_park_entry_t;
 
-  // Commit records of a tile's next patch that finish before its ALLOC takes effect. They are
-  // folded into one set of parities, because the frame and offset updates are linear and any
-  // number of windows can finish while the first rounds of the patch are erased
+  // Commit records and window ends of the patches after a tile's live one, held in window order
+  // until their patch starts. Only a record that holds a merge start or ends a patch takes an
+  // entry, with the parities of the plain windows before it folded in. While the oldest
+  // unformed patch waits, the builder stays at or before its readout round M + 62, and a patch
+  // or a merge takes at least two rounds, so 31 entries at most are ever held
+  localparam int unsigned FRAME_HOLD_DEPTH = `PSC_FRAME_HOLD_DEPTH;
+
+  // Held record with the untrusted flag of the aborted windows folded into it
+  typedef struct packed {
+    logic untrusted;
+    commit_rec_t record;
+  } frame_held_t;
+
+  // Held entries keep the low round bits, which the queue extends against its newest round
+  typedef struct packed {
+    logic untrusted;
+    park_round_t first_round;
+    logic [LAYER_COUNT_W-1:0] commit_layers;
+    logic final_window;
+    logic [NUM_GRAPHS-1:0] cut_parity;
+    logic segment_valid;
+    logic [LAYER_W-1:0] segment_layer;
+    logic [NUM_GRAPHS-1:0] cut_parity_late;
+    logic facing_parity;
+    logic [NUM_GRAPHS-1:0] offset_parity;
+    logic [NUM_GRAPHS-1:0] cut_high;
+    logic [NUM_GRAPHS-1:0] cut_high_late;
+  } frame_hold_entry_t;
+
+  // Plain windows and aborted ones behind the newest held entry, folded into one set of
+  // parities, because the frame and offset updates are linear and any number of windows can
+  // finish while the first rounds of a patch are erased. The newest window names the rounds
   typedef struct packed {
     logic valid;
     logic untrusted;
-    round_t last_round;
+    round_t first_round;
+    logic [LAYER_COUNT_W-1:0] commit_layers;
     logic [NUM_GRAPHS-1:0] cut;
     logic [NUM_GRAPHS-1:0] cut_high;
     logic [NUM_GRAPHS-1:0] offset;

@@ -14,8 +14,8 @@ module psc_frame_state
     input frame_alloc_t                 intake_state_realloc_info_i,
     input commit_rec_t  [NUM_TILES-1:0] intake_state_commit_i,
     input logic         [NUM_TILES-1:0] intake_state_commit_apply_i,
+    input logic         [NUM_TILES-1:0] intake_state_commit_untrusted_i,
     input logic         [NUM_TILES-1:0] intake_state_end_hit_i,
-    input frame_hold_t  [NUM_TILES-1:0] intake_state_hold_i,
 
     // Folds and lost merges of the merge unit
     input frame_fold_t                 merge_state_fold_i,
@@ -40,18 +40,20 @@ module psc_frame_state
 
   logic [NUM_TILES-1:0] alloc_hit;
   logic [NUM_TILES-1:0] commit_apply;
+  logic [NUM_TILES-1:0] commit_lost;
   logic [NUM_TILES-1:0] end_hit;
   logic [NUM_TILES-1:0] seam_lost;
   commit_rec_t [NUM_TILES-1:0] commit_q;
-  frame_hold_t [NUM_TILES-1:0] hold;
   frame_fold_t fold;
 
   assign alloc_hit = intake_state_alloc_i;
   assign commit_apply = intake_state_commit_apply_i;
+
+  // A held record that took in an aborted window marks the frame when it is applied
+  assign commit_lost = commit_apply & intake_state_commit_untrusted_i;
   assign end_hit = intake_state_end_hit_i;
   assign seam_lost = merge_state_lost_i;
   assign commit_q = intake_state_commit_i;
-  assign hold = intake_state_hold_i;
   assign fold = merge_state_fold_i;
 
   // Tile state
@@ -75,7 +77,6 @@ module psc_frame_state
     logic [NUM_GRAPHS-1:0] alloc_parity;
     graph_e alloc_graph;
     logic [NUM_GRAPHS-1:0] start_offset;
-    logic [NUM_GRAPHS-1:0] hold_offset;
     logic [NUM_GRAPHS-1:0] restart_offset;
     logic [NUM_GRAPHS-1:0] restart_change;
     logic [NUM_GRAPHS-1:0] offset_base;
@@ -102,12 +103,6 @@ module psc_frame_state
       start_offset[alloc_graph] = alloc_parity[alloc_graph] && !alloc_erased;
     end
 
-    // Fold the offset parity of the held records for the same graph
-    always_comb begin
-      hold_offset = '0;
-      hold_offset[alloc_graph] = hold[t].offset[alloc_graph];
-    end
-
     // Swap the products of a replaced allocation into the offset; the offset is linear in them
     always_comb begin
       restart_offset = '0;
@@ -118,8 +113,7 @@ module psc_frame_state
     assign restart_change = realloc[t] ? (start_offset_q[t] ^ restart_offset) : '0;
 
     // Correct the offset with the record's bottom time-boundary flips
-    assign offset_base = alloc_hit[t] ? (start_offset ^ hold_offset) :
-        (offset_q[t] ^ restart_change);
+    assign offset_base = alloc_hit[t] ? start_offset : (offset_q[t] ^ restart_change);
 
     always_comb begin
       offset_next = offset_base;
@@ -129,13 +123,13 @@ module psc_frame_state
       end
     end
 
-    // Frame bits by the graph whose cut parity updates them, X frame for the Z graph. An ALLOC
-    // starts from the parities of the records that its patch has held
-    assign frame_base = alloc_hit[t] ? hold[t].cut : {frame_z_q[t], frame_x_q[t]};
+    // Frame bits by the graph whose cut parity updates them, X frame for the Z graph; an ALLOC
+    // clears them
+    assign frame_base = alloc_hit[t] ? '0 : {frame_z_q[t], frame_x_q[t]};
     assign cut_full = commit_q[t].cut_parity ^ commit_q[t].cut_parity_late;
 
     // East X and south Z frame bits, from the high cut parities
-    assign high_base = alloc_hit[t] ? hold[t].cut_high : frame_high_q[t];
+    assign high_base = alloc_hit[t] ? '0 : frame_high_q[t];
     assign cut_high_full = commit_q[t].cut_high ^ commit_q[t].cut_high_late;
 
     // Sample both frames through S - 1 with the tile's facing parity at S
@@ -171,12 +165,11 @@ module psc_frame_state
         frame_high_q[t] <= high_base ^ (commit_apply[t] ? cut_high_full : '0) ^ {fold_z, fold_x};
         offset_q[t] <= offset_next ^ fold_offset;
 
-        // Start a patch, untrusted when no product of the other graph arrived or when the held
-        // records took in an aborted window
+        // Start a patch, untrusted when no product of the other graph arrived
         if (alloc_hit[t]) begin
           offset_graph_q[t] <= alloc_graph;
           start_offset_q[t] <= start_offset;
-          untrusted_q[t] <= alloc_erased || hold[t].untrusted;
+          untrusted_q[t] <= alloc_erased;
         end
 
         // Replace the products of the patch's allocation, untrusted when they are erased
@@ -187,9 +180,9 @@ module psc_frame_state
           end
         end
 
-        // Mark an aborted window, and both tiles of a merge that lost an erased split round, a
-        // seam window or a tile window
-        if (end_hit[t] || seam_lost[t]) begin
+        // Mark an aborted window, also one that a held record took in, and both tiles of a merge
+        // that lost an erased split round, a seam window or a tile window
+        if (end_hit[t] || commit_lost[t] || seam_lost[t]) begin
           untrusted_q[t] <= 1'b1;
         end
       end
@@ -206,8 +199,7 @@ module psc_frame_state
   logic [NUM_TILES-1:0] alloc_untrusted;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_alloc_untrusted
-    assign alloc_untrusted[t] = (alloc_hit[t] &&
-        (intake_state_alloc_info_i[t].erased || hold[t].untrusted)) ||
+    assign alloc_untrusted[t] = (alloc_hit[t] && intake_state_alloc_info_i[t].erased) ||
         (realloc[t] && realloc_erased);
   end
 
@@ -216,7 +208,7 @@ module psc_frame_state
       frame_health_untrusted_set_o <= '0;
       frame_health_alloc_o <= '0;
     end else begin
-      frame_health_untrusted_set_o <= end_hit | seam_lost | alloc_untrusted;
+      frame_health_untrusted_set_o <= end_hit | commit_lost | seam_lost | alloc_untrusted;
       frame_health_alloc_o <= alloc_hit;
     end
   end
@@ -227,9 +219,7 @@ module psc_frame_state
   logic [NUM_TILES-1:0] unused_tiles;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_unused
-    assign unused_tiles[t] = ^{
-      commit_q[t].tile, intake_state_alloc_info_i[t].round, hold[t].valid, hold[t].last_round
-    };
+    assign unused_tiles[t] = ^{commit_q[t].tile, intake_state_alloc_info_i[t].round};
   end
 
   assign unused_inputs = ^{

@@ -70,6 +70,7 @@ psc_seam_sched.sv
 psc_win_sched.sv
 psc_result_queue.sv
 psc_frame_park.sv
+psc_frame_hold.sv
 psc_frame_merge.sv
 psc_frame_intake.sv
 psc_frame_state.sv

@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D PSC_NUM_TILES=2 -D PSC_MAX_DISTANCE=3 -D PSC_MAX_LAYERS=4 --top psc_formal_frame psc_pkg.sv psc_secded_pkg.sv psc_ram_sp.sv psc_frame_pkg.sv psc_reg_fifo_core.sv psc_reg_fifo.sv psc_frame_park.sv psc_result_queue.sv psc_frame_merge.sv psc_frame_intake.sv psc_frame_state.sv psc_frame_outcome.sv psc_frame_out.sv psc_formal_frame_inv.sv psc_formal_frame.sv
+read_slang -D PSC_NUM_TILES=2 -D PSC_MAX_DISTANCE=3 -D PSC_MAX_LAYERS=4 --top psc_formal_frame psc_pkg.sv psc_secded_pkg.sv psc_ram_sp.sv psc_frame_pkg.sv psc_reg_fifo_core.sv psc_reg_fifo.sv psc_frame_park.sv psc_frame_hold.sv psc_result_queue.sv psc_frame_merge.sv psc_frame_intake.sv psc_frame_state.sv psc_frame_outcome.sv psc_frame_out.sv psc_formal_frame_inv.sv psc_formal_hold_inv.sv psc_formal_frame.sv
 prep -top psc_formal_frame
 async2sync
 
@@ -18,6 +18,7 @@ async2sync
 ../../rtl/psc_reg_fifo_core.sv
 ../../rtl/psc_reg_fifo.sv
 ../../rtl/psc_frame_park.sv
+../../rtl/psc_frame_hold.sv
 ../../rtl/psc_result_queue.sv
 ../../rtl/psc_frame_merge.sv
 ../../rtl/psc_frame_intake.sv
@@ -25,4 +26,5 @@ async2sync
 ../../rtl/psc_frame_outcome.sv
 ../../rtl/psc_frame_out.sv
 psc_formal_frame_inv.sv
+psc_formal_hold_inv.sv
 psc_formal_frame.sv
