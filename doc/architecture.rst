@@ -1460,8 +1460,9 @@ The unit is built in three stages around the merge unit
 (``psc_frame_merge``):
 
 * ``psc_frame_intake`` registers the commit records, window ends and raw
-  events, parks what cannot take effect yet and keeps each tile's patch
-  state, readout and committed-through round.
+  events, parks the events and holds the records (``psc_frame_hold``) that
+  cannot take effect yet, and keeps each tile's patch state, readout and
+  committed-through round.
 * ``psc_frame_state`` keeps the frame bits, offsets and untrusted flags and
   forms the frame terms that the merge unit samples.
 * ``psc_frame_outcome`` forms the readout outcomes and fault records, the
@@ -1508,8 +1509,11 @@ A merge ends at E = S + L whether or not its SPLIT is accepted, and the
 merge's direction fixes the seam readout basis that the SPLIT would name, so
 the merge unit folds a byproduct once the seam readouts of round E, the
 merge's last seam window and the owner's frame sample are in, without waiting
-for the command. A split counts as pending on both tiles from the moment the
-merge is closed until it folds: the SPLIT closes it, or, without one, the
+for the command. The fold also waits until the merge's patch has started on
+both tiles. A tile whose patch has not started holds the merge's records, and
+its ALLOC would clear the closure parity that the fold adds to its offset. A
+split counts as pending on both tiles from the moment the merge is closed
+until it folds: the SPLIT closes it, or, without one, the
 first accepted MERGE or MEASURE that names one of its tiles, which the command
 controller accepts only with a round after E. That command, and every FENCE
 of the merge's tiles checked after it, wait for the fold as they would after a
@@ -1600,45 +1604,53 @@ round is at least two rounds later, and the checker asserts that its record
 has been logged by then.
 
 No record of a patch is applied before the patch's ALLOC, which would clear
-it. A tile applies commit records only while its ALLOC has been applied and
-its final window has not ended. A record of the new patch that comes while the
-old patch waits for its readout outcome, or while the new ALLOC is still parked
-or not yet sent, is taken into the tile's hold instead, so the tile decoder
-can start the next window at once. When the first rounds of a patch are
-erased, the builder sends the allocation event only when it builds the first
-round that arrived (chapter "Lattice and decoding rules", section Offsets),
-and any number of windows can end before that, so the hold keeps no records.
-It keeps the XOR of their cut, high cut and offset parities, the last round of
-the newest and an untrusted flag, 32 flops a tile. The frame and offset
-updates are linear, so an ALLOC starts the frame bits from the held parities,
-adds the held offset parity of its own offset graph to the offset from its
-products and sets the committed-through round to the newest held round. This
-gives the frame that the same records would give if they were applied after
-the ALLOC.
+it. A tile applies commit records and window ends at once only while its ALLOC
+has been applied, its final window has not been taken and its hold is empty.
+Every other record or window end of the tile belongs to a later patch, or
+comes behind one that does, and goes into the tile's hold. The tile decoder
+can then start its next window at once, and the seam windows that need the
+tile's rounds can go on. The records and window ends of one tile reach the
+frame unit in the order of their windows, because the scheduler retires a
+window only after the decoder has handed over the record of the window before
+it, so the hold keeps them in the order of arrival. The checker asserts that
+order.
 
-A record that holds a merge start or ends the patch is not held. It waits in
-the tile decoder, as do the records behind it, so the hold only ever holds
-windows of one patch. Such a record belongs to a window that holds S or M, and
-the builder sends the allocation event when it builds S or M at the latest, so
-the record waits only for the old patch's outcome or for the fault register.
-The hold takes no record in a cycle where the tile's ALLOC may take effect
-(the ALLOC is in the event register, or at the head of a free tile's park
-queue), so the frame stage applies settled parities, nor while a window end of
-the tile is in the end register.
+The hold is a queue of 32 entries behind an open fold. When the first rounds
+of a patch are erased, the builder sends the allocation event only when it
+builds the first round that arrived (chapter "Lattice and decoding rules",
+section Offsets), and any number of windows can end before that, so plain
+records are not kept one by one. A plain record, or an aborted window that
+does not end its patch, is folded into the open fold, which keeps the XOR of
+the cut, high cut and offset parities, the rounds of the newest window and an
+untrusted flag. Only a record that holds a merge start, a final record or an
+aborted final window takes an entry of the queue. Its parities before the merge
+start take in the open fold, which then starts afresh. The frame and offset
+updates are linear, so the entry gives the frame sample, frame and offset that
+the folded records and the record give one after the other. An entry keeps
+the low 8 bits of its first round, which the queue extends against its newest
+entry as the park queue does, and takes 33 bits, so the eight queues take
+about 8,400 flops.
 
-A window end that comes while the new patch has not started belongs to the new
-patch. It is not held in the shared end register, where it would stop the ends
-of other tiles, but parked in the tile's end record, which keeps the last
-round of the newest parked end and whether any parked end was the final
-window. The record is applied once the patch has started, after the commit
-records of earlier windows and before those of later ones, which the rounds
-tell apart, and it marks the frame untrusted then. The merge unit sees a
-parked end when it arrives; an aborted window's frame sample is lost and its
-merge outcome untrusted in any case. A held record that comes after a parked
-end takes the end into the hold, which then marks the frame untrusted when the
-ALLOC takes effect. One end record per tile is enough, because a window
-reaches its hard deadline only after the patch before its own has formed its
-readout outcome, so every parked end belongs to the tile's next patch.
+Once the tile's patch has started, the hold is drained into the commit
+register whenever that register is empty, the queue's head first and then the
+open fold. A held record is then applied like any other. A merge start waits
+for the merge unit's match and the frame is sampled then, a final record ends
+the patch, and a record that took in an aborted window marks the frame
+untrusted. Draining stops behind a final entry, so the records of each later
+patch wait for their own ALLOC, and new records of the tile go into the hold
+until it is empty. A FRAME reply during the drain describes the records
+applied so far.
+
+Entries are held only while the patch before theirs has not started, and
+entries exist only once the tile's allocation event has been sent, which the
+builder does when it builds S or M at the latest. The patch before then waits
+for the readout outcome of the tile's oldest unformed patch, or for the fault
+register, and while that outcome waits the builder builds no round after its
+readout round M + 62 (see below). A patch takes at least two rounds, and each
+merge of it at least four more, so at most 31 entries are ever held. A record
+that needs an entry waits in the tile decoder while the queue is full, and an
+aborted final window waits in the end register, but no register setting fills
+the queue, and the checker asserts that no entry is pushed into a full one.
 
 The allocation event names round A, and it carries the stabilizer products of
 round A, or of the first later round that arrived when A is erased (chapter
@@ -1871,9 +1883,11 @@ the units' own checkers, so every simulation test checks them too.
      - k-induction with yices, proved at depth 6
      - ``formal-layout``
    * - frame updates are neither lost nor duplicated: each commit record
-       that the unit takes is applied or held once, none is taken over a
-       record not yet applied, and each frame bit is the XOR of the cut
-       parities of the records held before the tile's ALLOC and applied since
+       that the unit takes goes to the commit register or to the tile's hold,
+       none is loaded over a record not yet applied, each hold keeps the cut
+       parities of the records that it has taken and not given back, and
+       each frame bit is the XOR of the cut parities of the records applied
+       since the tile's ALLOC
      - ``psc_frame_out`` in variant B, both tiles
      - k-induction with yices, proved at depth 4
      - ``formal-frame``
@@ -1896,11 +1910,14 @@ the units' own checkers, so every simulation test checks them too.
 The commit, layout and frame proofs add lemmas to the bound checker so that
 induction can start from any state that meets them: the queue contents follow
 each other, the shadow record names the head entry, and the record held by the
-frame unit's intake stage is the one that was taken. The frame checker is
-bound into ``psc_frame_out`` and reads the held record's valid flag of the
-intake stage by a hierarchical name, the applied record and the ALLOC at the
-ports between the intake and state stages, and the frame bits at the outputs
-of the state stage. The lemmas are proved with the property.
+frame unit's intake stage is the one that was loaded, and the held marks of a
+hold queue follow its pointers. The frame checker is bound into
+``psc_frame_out`` and reads the intake stage's takes, loads, hold pushes and
+pops and open folds by hierarchical names, the applied record and the ALLOC at
+the ports between the intake and state stages, and the frame bits at the
+outputs of the state stage. A second checker, bound into each hold queue
+(``psc_frame_hold``), holds the XOR of the cut parities of its held entries
+to those pushed and not popped. The lemmas are proved with the property.
 
 Assumptions
 ~~~~~~~~~~~

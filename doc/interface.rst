@@ -1494,8 +1494,12 @@ commit before the ALLOC takes effect, as when its first rounds are erased, do
 not wait for it: the frame unit holds their parities and applies them, in
 order, as the ALLOC takes effect, so the frame bits, offsets and
 committed-through round are those that the windows would give if they had
-committed after it. The allocation event always names round A. When its erased
-flag is set, no stabilizer product of the other graph is known, so the offset
+committed after it. This holds for every window of the patch, also one that
+holds a merge start or the readout round, whose frame sample or readout
+outcome is taken once the ALLOC has taken effect, and for the windows of the
+patches after it, which are applied after their own ALLOC. The allocation
+event always names round A. When its erased flag is set, no stabilizer
+product of the other graph is known, so the offset
 stays 0, the frame is marked untrusted and ``FAULT_ALLOC_ERASED`` is logged
 with the tile and A. A FRAME reply gives the frame bits through the
 committed-through round c in its ROUND field, which is the last round of the
