@@ -274,11 +274,16 @@ Weaknesses found by tests and reasoning
        it, and the model does not time the decoders. No test checks the seam
        scheduler's late flag alone.
    * - Deadline plan assumptions
-     - The model's deadline plan assumes that a tile or seam window decodes
-       within the round in which its last layer is built, and that a seam
-       window waits for both tiles' rows of its last layer. The bench fails
-       a run in which a window that the plan lets commit gives no commit
-       record within that round, so a slower decode shows as a failure.
+     - The model's deadline plan does not time the decoders. It takes the
+       round in which a window's last layer is built and the window before
+       it has ended as the earliest round of its commit, and aborts the
+       window only when that round is at or past L + HARD. The bench checks
+       that every other window commits before the block's current round
+       reaches L + HARD, and checks hold against the commit records as they
+       come. A decode so slow that a window reaches its hard deadline, which
+       the interface specification allows, therefore shows as a failure. The
+       plan also assumes that a seam window waits for both tiles' rows of its
+       last layer.
    * - Windows behind a span end
      - Each tile tracks the deadlines of the one window behind its planned
        window before that window is planned. It does not do so behind the

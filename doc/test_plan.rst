@@ -320,10 +320,11 @@ Window deadlines
 
 In a scenario whose deadlines the reference model plans, the scenario file
 lists every tile and seam window with the round in which it turns late
-(L + SOFT) and the round in which it is aborted, or in which the model expects
-its commit. The model takes a tile-round as present in the round after its
-own, or at its replay deadline when its packet never arrives. It builds the
-rounds of a tile in order and ends the windows of a tile in order. A seam
+(L + SOFT), the round of its hard deadline (L + HARD) and the round in which
+it is aborted, or the earliest round in which it can commit. The model takes
+a tile-round as present in the round after its own, or at its replay deadline
+when its packet never arrives. It builds the rounds of a tile in order and
+ends the windows of a tile in order. A seam
 window also waits for the tile windows that commit its rounds, for both
 tiles' rows of its last layer and for the seam window before it. A window
 that is ready only at L + HARD or later is aborted at L + HARD.
@@ -335,9 +336,13 @@ must be high from 4 cycles after the boundary of a window's late round until
 its commit record, or until the boundary of its abort round, and low wherever
 no window can be late. A FRAME reply must show every abort whose round
 boundary in the bench came at least 96 cycles before the FRAME, and none whose
-boundary comes more than 32 cycles after it. Each window that the model expects to commit must
-give its commit record within the round that the model names. The fault log
-and the ``WINDOW_ABORT`` counter are compared with the model at the end.
+boundary comes more than 32 cycles after it. Each window that the model does
+not abort must give its commit record before the block's current round
+reaches its hard deadline. The interface specification does not bound the
+decode time, so a commit after the model's earliest round is allowed, and hold
+is then checked against the commit record as it came. The testbench prints the
+commit round of every window of the plan. The fault log and the
+``WINDOW_ABORT`` counter are compared with the model at the end.
 
 A window that ends before the first round of its patch that is not erased can
 commit before the allocation event, which the builder sends only when it
@@ -372,11 +377,12 @@ the patch, with LIVE 0 (interface specification, section Frames).
      - Variant B, d = 3, default deadlines (SOFT 3, HARD 8), noiseless, tile 0
        read out at 40 and tile 1 at 44. Tile 0's rounds 6 to 16 are never
        sent, so its allocation event goes out only at 22, when round 17 is
-       built. Windows 6..11 and 9..14 commit at 17 and 20, before their hard
-       deadlines of 19 and 22, and windows 12..17 and 15..20 at 22. No fault
-       is logged, and both readout outcomes are trusted.
+       built. Windows 6..11 and 9..14 can commit from 17 and 20 and must
+       commit before their hard deadlines of 19 and 22, and windows 12..17
+       and 15..20 from 22. No fault is logged, and both readout outcomes are
+       trusted.
    * - ``top_lost_start_d5``, ``top_lost_start_d5_long``
      - The same at d = 5 (SOFT 5, HARD 10) with tile 0's rounds 6 to 22, or
        6 to 24, never sent. The allocation event goes out at 28, past the
        hard deadline of window 6..15 (25), or at 30, the hard deadline of
-       window 11..20. These windows commit at 21 and 26.
+       window 11..20. These windows can commit from 21 and 26.

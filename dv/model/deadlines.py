@@ -13,7 +13,8 @@ class WindowDeadline:
     """Deadline verdict of one tile or seam window, in current rounds.
 
     last_layer is L, the round that the deadlines count from. ready is the first round in
-    which the window could be decoded, and end the round in which it commits or is aborted.
+    which the window could be decoded, and end the round in which it is aborted, or ready
+    for a window that commits.
     """
     kind: str
     tile: int
@@ -43,10 +44,11 @@ class DeadlinePlan:
     A tile-round is present in the round after its own, when its packet has arrived, or at
     its replay deadline when it never arrives. The builder takes a tile's rounds in order,
     and a tile's windows end in order. A window is ready once every round through its last
-    layer is built and the window before it has ended, and it commits in that round: the
-    decode of a small window is assumed to finish within the round in which it becomes
-    ready, which the bench's commit records check. It is aborted when the current round
-    reaches L + HARD before that, also when it becomes ready in that very round.
+    layer is built and the window before it has ended, and end is that round, the earliest
+    in which it can commit. The decode time is not bounded, so the bench checks only that a
+    window that the plan does not abort commits before the current round reaches L + HARD.
+    A window is aborted when the current round reaches L + HARD before it is ready, also
+    when it becomes ready in that very round.
 
     A seam window is ready once both tiles have ended the windows that commit its rounds,
     both tiles have built its last layer and the seam window before it has ended. Its L is

@@ -23,9 +23,11 @@
 #   merge id owner partner vertical S E: one per merge of the run
 #   seam_deadline owner first_round layer: one per seam window, the last layer of the later
 #     tile window that commits its last round, which its deadlines count from
-#   deadline tile|seam tile first_round late_round end_round aborted: one per window when the
-#     model plans every deadline; late_round is L + SOFT, end_round the round of the abort,
-#     or of the commit that the model expects. The bench then checks hold in every round
+#   deadline tile|seam tile first_round late_round hard_round end_round aborted: one per
+#     window when the model plans every deadline; late_round is L + SOFT, hard_round the
+#     round of the hard deadline, end_round the round of the abort, or the first round in
+#     which the window can commit. The bench then checks hold in every round, and that every
+#     window that is not aborted commits before the block's current round reaches hard_round
 #   byproduct owner E z x: what the split at E folds into the owner's frame; a frame
 #     state with through >= E lists it folded in, and a FRAME reply sent before the seam
 #     record of that merge has been seen may still lack it
@@ -2206,8 +2208,8 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
             lines += seam_detail_lines(scenario, model)
     if model.deadline_plan is not None:
         for (kind, tile, first), verdict in sorted(model.deadline_plan.windows.items()):
-            lines.append(f"deadline {kind} {tile} {first} {verdict.late_round} {verdict.end} "
-                         f"{int(verdict.aborted)}")
+            lines.append(f"deadline {kind} {tile} {first} {verdict.late_round} "
+                         f"{verdict.hard_round} {verdict.end} {int(verdict.aborted)}")
     for result in model.patch_results:
         patch = result.patch
         lines.append(f"# patch tile {patch.tile} d {patch.distance} alloc {patch.alloc_basis} "

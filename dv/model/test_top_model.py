@@ -921,9 +921,13 @@ class GeneratorTest(unittest.TestCase):
             elif kind == "seam_deadline":
                 self.assertEqual(len(fields), 4)
             elif kind == "deadline":
-                self.assertEqual(len(fields), 7)
+                self.assertEqual(len(fields), 8)
                 self.assertIn(fields[1], ("tile", "seam"))
-                self.assertIn(fields[6], ("0", "1"))
+                self.assertIn(fields[7], ("0", "1"))
+                late, hard, end = (int(v) for v in fields[4:7])
+                self.assertLess(late, hard)
+                self.assertLessEqual(end, hard)
+                self.assertEqual(end == hard, fields[7] == "1")
             elif kind == "merge":
                 self.assertEqual(len(fields), 7)
                 self.assertEqual(int(fields[3]) - int(fields[2]), 4 if fields[4] == "1" else 1)

@@ -117,13 +117,15 @@ package psc_tb_top_pkg;
     round_t deadline_layer;
   } seam_deadline_t;
 
-  // Late and end rounds of a tile or seam window from the model's deadline plan; end_round is
-  // the abort round of an aborted window and the expected commit round of any other
+  // Late, hard and end rounds of a tile or seam window from the model's deadline plan;
+  // end_round is the abort round of an aborted window and the earliest commit round of any
+  // other
   typedef struct {
     bit seam;
     int unsigned tile;
     round_t first_round;
     round_t late_round;
+    round_t hard_round;
     round_t end_round;
     bit aborted;
   } window_deadline_t;
@@ -864,18 +866,19 @@ package psc_tb_top_pkg;
         end
         "deadline": begin
           window_deadline_t record;
-          if (fields.size() != 7 || !(fields[1] inside {"tile", "seam"}) ||
-              !read_decimals(fields, 2, 5, value) || value[0] >= NUM_TILES || value[4] > 1) begin
-            bad_line(number, line,
-                     "expected 'deadline tile|seam tile first_round late_round end_round aborted'");
+          if (fields.size() != 8 || !(fields[1] inside {"tile", "seam"}) ||
+              !read_decimals(fields, 2, 6, value) || value[0] >= NUM_TILES || value[5] > 1) begin
+            bad_line(number, line, {"expected 'deadline tile|seam tile first_round late_round ",
+                                    "hard_round end_round aborted'"});
             return;
           end
           record.seam = fields[1] == "seam";
           record.tile = value[0];
           record.first_round = round_t'(value[1]);
           record.late_round = round_t'(value[2]);
-          record.end_round = round_t'(value[3]);
-          record.aborted = value[4][0];
+          record.hard_round = round_t'(value[3]);
+          record.end_round = round_t'(value[4]);
+          record.aborted = value[5][0];
           window_deadlines.push_back(record);
         end
         default: bad_line(number, line, "unknown record");
@@ -933,12 +936,14 @@ package psc_tb_top_pkg;
 
     // Commit records seen, their cycles, and the frame state each one reaches. Seam records
     // are matched to the scenario's by owner and first round, and seam_cycles[t][j] is the
-    // cycle of record j of owner t, or -1 before it arrives.
+    // cycle of record j of owner t, or -1 before it arrives. commit_firsts holds the first
+    // round of each tile record as it came, beside its cycle.
     int unsigned commits_seen[NUM_TILES];
     int unsigned seams_seen[NUM_TILES];
     longint seam_cycles[NUM_TILES][$];
     bit seam_tap;
     longint commit_cycles[NUM_TILES][$];
+    round_t commit_firsts[NUM_TILES][$];
     int commit_state[NUM_TILES][$];
 
     // Lowest frame state that each commit record of a tile guarantees once it has been seen. A
@@ -1419,6 +1424,7 @@ package psc_tb_top_pkg;
                                                    commit_text(wanted)));
       commits_seen[t]++;
       commit_cycles[t].push_back(cycle);
+      commit_firsts[t].push_back(record.first_round);
     endfunction
 
     // Test a seam commit record against record j of its owner, every field the frame unit takes

@@ -156,10 +156,10 @@ module tb_top;
     end
   endfunction
 
-  // Cycle at which tile t committed the window that starts at a round; -1 if not yet
+  // Cycle of the commit record of tile t's window that starts at a round; -1 if none came
   function automatic longint window_commit_cycle(int t, round_t first);
     for (int k = 0; k < sb.commit_cycles[t].size(); k++) begin
-      if (sb.sc.commits[t][k].first_round == first) begin
+      if (sb.commit_firsts[t][k] == first) begin
         return sb.commit_cycles[t][k];
       end
     end
@@ -315,15 +315,6 @@ module tb_top;
         begin
           maybe_late = 1'b1;
         end
-
-        // Check that the window commits within the round that the model expects
-        end_at = block_boundary(item.end_round + 1);
-        if (cycle == end_at && (committed < 0 || committed > end_at)) begin
-          plan_commit_errors++;
-          report_c::fail($sformatf("%s window %0d of tile %0d: no commit record by the end of round %0d",
-                                   item.seam ? "seam" : "tile", item.first_round, item.tile,
-                                   item.end_round));
-        end
       end
       if (sure_late) begin
         plan_late_checked++;
@@ -347,16 +338,73 @@ module tb_top;
     end
   end
 
-  // Report the hold checks against the deadline plan
+  // Block round in which a cycle falls, from the recorded round boundaries; -1 before them
+  function automatic longint block_round_at(longint at);
+    longint found;
+    found = -1;
+    foreach (u_harness.round_cycle[r]) begin
+      if (u_harness.round_cycle[r] <= at && r > found) begin
+        found = r;
+      end
+    end
+    return found;
+  endfunction
+
+  // Every window that the plan does not abort must commit before the block reaches L + HARD
+  function automatic void check_deadline_commits(scenario_c sc);
+    window_deadline_t item;
+    longint committed;
+    longint hard_at;
+    string what;
+    foreach (sc.window_deadlines[i]) begin
+      item = sc.window_deadlines[i];
+      if (item.aborted) begin
+        continue;
+      end
+      what = $sformatf("%s window %0d of tile %0d", item.seam ? "seam" : "tile",
+                       item.first_round, item.tile);
+      committed = item.seam ? seam_commit_cycle(item.tile, item.first_round) :
+          window_commit_cycle(item.tile, item.first_round);
+      hard_at = block_boundary(item.hard_round);
+      if (committed < 0) begin
+        plan_commit_errors++;
+        report_c::fail($sformatf("%s: no commit record, hard deadline round %0d", what,
+                                 item.hard_round));
+        continue;
+      end
+      $display("%s: committed in round %0d (cycle %0d), earliest %0d, late %0d, hard deadline %0d",
+               what, block_round_at(committed), committed, item.end_round, item.late_round,
+               item.hard_round);
+      if (committed >= hard_at) begin
+        plan_commit_errors++;
+        report_c::fail($sformatf("%s: commit record in round %0d, at or after its hard deadline round %0d (cycle %0d)",
+                                 what, block_round_at(committed), item.hard_round, hard_at));
+      end
+    end
+  endfunction
+
+  // Report the hold and commit checks against the deadline plan; hold must have been checked
+  // high if a window of the plan cannot end before the round after its late round
   function automatic void report_deadline_hold(scenario_c sc);
+    bit plan_late;
     if (sc.window_deadlines.size() == 0) begin
       return;
     end
-    $display("hold against the deadline plan of %0d windows: %0d cycles checked high, %0d low, %0d wrong, %0d late commits",
+    check_deadline_commits(sc);
+    plan_late = 1'b0;
+    foreach (sc.window_deadlines[i]) begin
+      if (sc.window_deadlines[i].end_round > sc.window_deadlines[i].late_round) begin
+        plan_late = 1'b1;
+      end
+    end
+    $display("hold against the deadline plan of %0d windows: %0d cycles checked high, %0d low, %0d wrong, %0d commits missing or at their hard deadline",
              sc.window_deadlines.size(), plan_late_checked, plan_idle_checked, plan_hold_errors,
              plan_commit_errors);
-    report_c::check(plan_late_checked != 0 && plan_idle_checked != 0,
-                    "deadline plan: no cycle had a surely late window, or none had no late one");
+    report_c::check(plan_idle_checked != 0, "deadline plan: no cycle had no late window");
+    if (plan_late) begin
+      report_c::check(plan_late_checked != 0,
+                      "deadline plan: no cycle had a surely late window, and the plan has one");
+    end
   endfunction
 
   // First cycle in which each result word was offered, and the OUTCOME offers of merges
