@@ -59,6 +59,20 @@ here, stays out of the test gate, and runs in ``make known``.
        erased rounds unbounded, so the plan may be what has to change. Seen
        in Verilator, seed 1. The commit rounds were read from a run with a
        print of each commit record added to the bench.
+   * - ``top_held_merge_start``, ``top_held_final_window``
+     - The commit record of a window of a patch whose ALLOC has not taken
+       effect waits in the tile decoder when the window holds a merge start
+       or ends the patch (Commit records that the frame unit does not hold,
+       below). In ``top_held_merge_start`` tile 0's window 23..28, which
+       holds S = 24 of its merge with tile 4, commits in round 43, after its
+       hard deadline of 36. Windows 26..32 and 30..35 are aborted at 40 and
+       43 (``WINDOW_ABORT``), seam window 24..29 is aborted at its hard
+       deadline of 40 (``FAULT_SEAM_ABORT``), and the OUTCOMEs of the merge
+       and of the readouts of tiles 0 and 4 are untrusted. In
+       ``top_held_final_window`` the one window 19..20 of tile 0's second
+       patch commits in round 31, after its hard deadline of 28, and hold is
+       low from 28 until then while the window is late. Seen in the
+       simulator and in Verilator, seed 1.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------

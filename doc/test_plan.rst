@@ -386,3 +386,17 @@ the patch, with LIVE 0 (interface specification, section Frames).
        6 to 24, never sent. The allocation event goes out at 28, past the
        hard deadline of window 6..15 (25), or at 30, the hard deadline of
        window 11..20. These windows can commit from 21 and 26.
+   * - ``top_held_merge_start``
+     - Variant A, default deadlines, noiseless. Tiles 0 and 1 (d = 13) merge
+       ZZ from 8 to 21, tile 0 is read out at 22 and allocated again at 23
+       (d = 3), merges XX with tile 4 from 24 to 29 and is read out at 44.
+       Tile 1's round 34 is never sent, so tile 0's readout outcome at 22
+       and its second ALLOC wait until after 40. Windows 23..28 and 26..32
+       must commit before their hard deadlines of 36 and 40 and seam window
+       24..29 before 40, with no fault and every outcome trusted.
+   * - ``top_held_final_window``
+     - Variant A, default deadlines, noiseless. Tiles 0 and 1 (d = 7) merge
+       ZZ from 10 to 17, tile 0 is read out at 18 and allocated again at 19
+       (d = 3) and read out at 20. Tile 1's round 24 is never sent, so the
+       second ALLOC waits until 30, and the one window 19..20 of the second
+       patch must commit before its hard deadline of 28.

@@ -118,6 +118,7 @@ class Scenario:
         self.rebuilds = []
         self.window_aborts = []
         self.window_deadlines = None
+        self.builder_lag = None
 
     def merge(self, tile_a, tile_b, start, length, send=None, split_send=None):
         """MERGE and SPLIT of two neighbours, ZZ between horizontal ones."""
@@ -2034,6 +2035,90 @@ SCENARIOS.update(LOST_START_SCENARIOS)
 DEFAULT_SEEDS.update({"lost_start_d3": 300, "lost_start_d5": 301, "lost_start_d5_long": 302})
 
 
+# Patches that start while their tile's previous readout outcome waits
+
+def timed_patch(scenario, tile, alloc_round, p):
+    """Noise of a patch whose ALLOC and MEASURE the scenario sends itself."""
+    scenario.noise[(tile, alloc_round)] = (p, scenario.seed * 1000 + tile * 100 +
+                                           len(scenario.noise))
+
+
+def held_merge_start_scenario(name, seed):
+    """Noiseless patches in variant A at the default deadlines: tiles 0 and 1 (d = 13, X)
+    from A = 6, merged ZZ from S = 8 to E = 21, tile 0 read out in Z at 22 and allocated
+    again at 23 (d = 3, Z), merged XX with tile 4 (d = 3, Z, from 6) from S = 24 to E = 29
+    and read out in X at 44. Tile 1's packet of round 34 is dropped and erased at 40, so the
+    first merge's seam window 8..21 (L = 34) and with it tile 0's readout outcome at 22 and
+    its second ALLOC come only after 40. Tile 0's windows 23..28, which holds the second
+    merge start, and 26..32 must commit without that ALLOC, so that the seam window 24..29
+    (L = 32) commits before its hard deadline at 40. No fault, every outcome trusted.
+
+    The SPLIT of tiles 0 and 4 goes out at 23, one round before the block's round 24 at
+    which it may be taken: at 24 the block's round may already be 25, past the command lead.
+    Its queue verdict holds only for a builder at most one round behind, which every packet
+    of tile 0 arriving on time ensures."""
+    scenario = Scenario(name, "A", seed)
+    x, z = BASIS_VALUES["X"], BASIS_VALUES["Z"]
+
+    # Send the first merge, then tile 0's readout, new patch and second merge
+    scenario.command(0, OP_ALLOC, tile_a=0, basis=x, distance=13, round=6)
+    scenario.command(0, OP_ALLOC, tile_a=1, basis=x, distance=13, round=6)
+    scenario.command(0, OP_ALLOC, tile_a=4, basis=z, distance=3, round=6)
+    scenario.command(0, OP_MERGE, tile_a=0, tile_b=1, basis=z, length=13, round=8)
+    scenario.command(15, OP_SPLIT, tile_a=0, tile_b=1, basis=x, round=21)
+    scenario.command(16, OP_MEASURE, tile_a=0, basis=z, round=22)
+    scenario.command(17, OP_ALLOC, tile_a=0, basis=z, distance=3, round=23)
+    scenario.command(18, OP_MERGE, tile_a=0, tile_b=4, basis=x, length=5, round=24)
+    scenario.command(23, OP_SPLIT, tile_a=0, tile_b=4, basis=z, round=29)
+    scenario.command(38, OP_MEASURE, tile_a=0, basis=x, round=44)
+    scenario.command(38, OP_MEASURE, tile_a=4, basis=z, round=48)
+    scenario.command(38, OP_MEASURE, tile_a=1, basis=x, round=60)
+
+    # Lose the round that the first merge's seam window waits for
+    for tile, alloc_round in ((0, 6), (1, 6), (4, 6), (0, 23)):
+        timed_patch(scenario, tile, alloc_round, 0.0)
+    scenario.last_round = 60
+    scenario.dropped.append((1, 34))
+    scenario.builder_lag = (0, 1)
+    window_deadlines(scenario, 0, 0)
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+def held_final_window_scenario(name, seed):
+    """Noiseless patches in variant A at the default deadlines: tiles 0 and 1 (d = 7, X) from
+    A = 6, merged ZZ from S = 10 to E = 17, tile 0 read out in Z at 18, allocated again at 19
+    (d = 3, Z) and read out in Z at 20, tile 1 read out at 40. Tile 1's packet of round 24 is
+    dropped and erased at 30, so the merge's seam window (L = 24), tile 0's first readout
+    outcome and its second ALLOC come only then. The second patch's one window 19..20 ends
+    the patch and must commit before its hard deadline at 28 without that ALLOC."""
+    scenario = Scenario(name, "A", seed)
+    x, z = BASIS_VALUES["X"], BASIS_VALUES["Z"]
+
+    # Send the merge, then tile 0's readout and its two-round patch
+    scenario.command(0, OP_ALLOC, tile_a=0, basis=x, distance=7, round=6)
+    scenario.command(0, OP_ALLOC, tile_a=1, basis=x, distance=7, round=6)
+    scenario.command(3, OP_MERGE, tile_a=0, tile_b=1, basis=z, length=7, round=10)
+    scenario.command(10, OP_SPLIT, tile_a=0, tile_b=1, basis=x, round=17)
+    scenario.command(11, OP_MEASURE, tile_a=0, basis=z, round=18)
+    scenario.command(12, OP_ALLOC, tile_a=0, basis=z, distance=3, round=19)
+    scenario.command(14, OP_MEASURE, tile_a=0, basis=z, round=20)
+    scenario.command(30, OP_MEASURE, tile_a=1, basis=x, round=40)
+
+    # Lose the round that the merge's seam window waits for
+    for tile, alloc_round in ((0, 6), (1, 6), (0, 19)):
+        timed_patch(scenario, tile, alloc_round, 0.0)
+    scenario.last_round = 40
+    scenario.dropped.append((1, 24))
+    window_deadlines(scenario, 0, 0)
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+SCENARIOS["held_merge_start"] = lambda seed: held_merge_start_scenario("held_merge_start", seed)
+SCENARIOS["held_final_window"] = lambda seed: held_final_window_scenario("held_final_window",
+                                                                         seed)
+DEFAULT_SEEDS.update({"held_merge_start": 310, "held_final_window": 311})
+
+
 # Checks and output
 
 def check_verdicts(scenario, model):
@@ -2266,7 +2351,7 @@ def generate(name, folder, seed=None):
                      seam_aborts=scenario.seam_aborts, rebuilds=scenario.rebuilds,
                      read_erased=scenario.upset_erased,
                      window_aborts=scenario.window_aborts,
-                     deadlines=scenario.window_deadlines)
+                     deadlines=scenario.window_deadlines, builder_lag=scenario.builder_lag)
     problems = check_verdicts(scenario, model)
     codes = {sent.verdict for sent in model.sent} - {ERR_NONE}
     if name.startswith("static"):

@@ -748,7 +748,7 @@ class DeadlinePlanTest(unittest.TestCase):
         scenario, rounds = gen_top_vectors.SCENARIOS[name](gen_top_vectors.DEFAULT_SEEDS[name])
         model = TopModel(scenario.variant, rounds, scenario.ordered(), scenario.noise,
                          seed=scenario.seed, dropped=scenario.dropped,
-                         deadlines=scenario.window_deadlines)
+                         deadlines=scenario.window_deadlines, builder_lag=scenario.builder_lag)
         return model, model.deadline_plan.windows
 
     def verdict(self, windows, kind, tile, first):
@@ -804,6 +804,24 @@ class DeadlinePlanTest(unittest.TestCase):
             self.assertEqual(model.window_aborts, ())
             self.assertEqual(model.faults(), [])
 
+    def test_windows_of_a_patch_before_its_alloc(self):
+        # Expect the seam window of the second merge ready long before its hard deadline
+        model, windows = self.plan("held_merge_start")
+        self.assertEqual(self.verdict(windows, "seam", 0, 8), (47, 40, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 23), (31, 29, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 26), (35, 33, False))
+        self.assertEqual(self.verdict(windows, "seam", 0, 24), (35, 33, False))
+        self.assertEqual(windows[("seam", 0, 24)].hard_round, 40)
+        self.assertEqual(model.faults(), [])
+        self.assertTrue(all(not r.untrusted for r in model.surgery.merge_results.values()))
+
+        # Expect the final window of the two-round patch to end before round 28
+        model, windows = self.plan("held_final_window")
+        self.assertEqual(self.verdict(windows, "seam", 0, 10), (31, 30, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 19), (23, 21, False))
+        self.assertEqual(windows[("tile", 0, 19)].hard_round, 28)
+        self.assertEqual(model.faults(), [])
+
 
 class GeneratorTest(unittest.TestCase):
 
@@ -836,7 +854,8 @@ class GeneratorTest(unittest.TestCase):
                 "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b", "split_erased_pair", "later_split_lost",
                 "kept_range_tail", "park_backlog", "park_ring_abort",
                 "undecided_hold", "undecided_abort", "undecided_seam",
-                "lost_start_d3", "lost_start_d5", "lost_start_d5_long") + tuple(
+                "lost_start_d3", "lost_start_d5", "lost_start_d5_long",
+                "held_merge_start", "held_final_window") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (
                         "replay_erased", "missing_erased", "herald", "readout_erased",
                         "soft_late", "hard_abort", "upset_base", "raw_double",

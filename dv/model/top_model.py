@@ -638,6 +638,10 @@ class TopModel:
     place of hard_deadline. The deadline plan (deadlines.DeadlinePlan) then gives every tile
     and seam window's late and abort rounds from the dropped and erased rounds, and the
     windows that it aborts are added to window_aborts and seam_aborts.
+
+    builder_lag is the (least, most) number of rounds by which the builder's last started
+    round of a tile may trail the current round when a command is checked, BUILDER_LAG
+    unless the scenario gives a narrower span.
     """
 
     # Hard deadline above the largest default, 2 d at d = 13
@@ -650,8 +654,9 @@ class TopModel:
     def __init__(self, variant, run_rounds, commands, noise, hard_deadline=0, seed=0,
                  planted=(), dropped=(), deadline_pulses=(), erased=(), seam_aborts=(),
                  rebuilds=(), read_erased=(), window_aborts=(), cmd_lead=CMD_LEAD,
-                 deadlines=None):
+                 deadlines=None, builder_lag=None):
         self.seed = seed
+        self.builder_lag = self.BUILDER_LAG if builder_lag is None else builder_lag
         self.deadlines = deadlines
         self.deadline_plan = None
         self.read_erased = tuple(read_erased)
@@ -704,7 +709,7 @@ class TopModel:
             verdicts = set()
             for spread in self.ROUND_SPREAD:
                 current = max(0, send_round + spread)
-                for lag in self.BUILDER_LAG:
+                for lag in self.builder_lag:
                     verdicts.add(self.checker.check(command, current,
                                                     self._started(current, lag)))
             if len(verdicts) != 1:

@@ -433,6 +433,20 @@ $(eval $(call top_test,top_lost_start_d5_long,0,$(call top_vec,lost_start_d5_lon
 TOP_LOST_START_TESTS := top_lost_start_d3 top_lost_start_d5 top_lost_start_d5_long
 $(foreach t,$(TOP_LOST_START_TESTS),$(eval $(t)_VL_BUILD := top_static_b))
 
+# Patches that start while the readout outcome of their tile's previous patch waits for a
+# seam window behind a dropped round, in variant A at the default deadlines. Tile 0's second
+# patch (d = 3 from A = 23) merged XX with tile 4 from S = 24 while tile 1's round 34 is lost:
+# its windows 23..28 and 26..32 must commit without the ALLOC, and seam window 24..29 before
+# its hard deadline at 40. A two-round patch of tile 0 from A = 19 while tile 1's round 24 is
+# lost: its one window 19..20 must commit before its hard deadline at 28
+TOP_HELD_SCENARIOS := held_merge_start held_final_window
+TOP_SCENARIOS += $(TOP_HELD_SCENARIOS)
+$(foreach s,$(TOP_HELD_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
+$(eval $(call top_test,top_held_merge_start,1,$(call top_vec,held_merge_start),,1))
+$(eval $(call top_test,top_held_final_window,1,$(call top_vec,held_final_window),,1))
+TOP_HELD_TESTS := top_held_merge_start top_held_final_window
+$(foreach t,$(TOP_HELD_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
+
 TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top_merge_edges_d13 \
   top_merge_replay top_merge_erased_first top_split_at_d top_merge_back_to_back \
   top_chain_commit_seam top_review_r2 top_review_r3 top_review_r4 top_review_r5 top_review_r7 \
@@ -467,6 +481,8 @@ TOP_KNOWN_FAILING := top_park_ring_abort
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 TOP_TESTS += $(TOP_LOST_START_TESTS)
 TOP_KNOWN_FAILING += $(TOP_LOST_START_TESTS)
+TOP_TESTS += $(TOP_HELD_TESTS)
+TOP_KNOWN_FAILING += $(TOP_HELD_TESTS)
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
