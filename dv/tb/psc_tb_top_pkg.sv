@@ -949,8 +949,12 @@ package psc_tb_top_pkg;
     // Lowest frame state that each commit record of a tile guarantees once it has been seen. A
     // window that ends before round F, the first round of its patch that is not erased, can
     // commit before the allocation event of round F, and a FRAME may then still show the state
-    // before the patch.
+    // before the patch. The ALLOC of a later patch also waits for the readout outcome of the
+    // patch before it, so a record of a later patch raises the bound only once that OUTCOME
+    // word has been seen; commit_readout holds the key of its tile and round M, or -1.
     int commit_low_state[NUM_TILES][$];
+    longint commit_readout[NUM_TILES][$];
+    longint readout_cycles[longint];
     int unsigned results_seen;
     int unsigned frames_checked;
 
@@ -962,6 +966,7 @@ package psc_tb_top_pkg;
     // Frame state that each tile window abort of the deadline plan reaches, and the first and
     // last cycles in which the block can abort it
     int abort_state[NUM_TILES][$];
+    longint abort_readout[NUM_TILES][$];
     longint abort_first_cycle[NUM_TILES][$];
     longint abort_last_cycle[NUM_TILES][$];
 
@@ -1042,8 +1047,28 @@ package psc_tb_top_pkg;
         commit_state[t].push_back(index);
         commit_low_state[t].push_back(ends_before_alloc(t, record, index) ?
                                       patch_start(t, index) - 1 : index);
+        commit_readout[t].push_back(previous_readout(t, index));
         index++;
       end
+    endfunction
+
+    // Key of the readout round of the patch before the one that state index belongs to; -1
+    // for the first patch of a tile
+    function longint previous_readout(int t, int index);
+      int start;
+      start = patch_start(t, index);
+      if (start <= 1) begin
+        return -1;
+      end
+      return tile_round_key(t, sc.frames[t][start-1].through);
+    endfunction
+
+    // Test whether the readout OUTCOME of a key was seen at least the margin before a cycle
+    function bit readout_before(longint key, longint cycle);
+      if (key < 0) begin
+        return 1'b1;
+      end
+      return readout_cycles.exists(key) && readout_cycles[key] + FrameCommitMargin <= cycle;
     endfunction
 
     // Index of the first frame state of the patch that state index belongs to
@@ -1093,6 +1118,7 @@ package psc_tb_top_pkg;
       int index;
       for (int t = 0; t < NUM_TILES; t++) begin
         abort_state[t].delete();
+        abort_readout[t].delete();
         abort_first_cycle[t].delete();
         abort_last_cycle[t].delete();
       end
@@ -1123,6 +1149,7 @@ package psc_tb_top_pkg;
           continue;
         end
         abort_state[item.tile].push_back(index);
+        abort_readout[item.tile].push_back(previous_readout(item.tile, index));
         abort_first_cycle[item.tile].push_back(start_cycle +
                                                longint'(item.end_round) * RoundCycles);
         abort_last_cycle[item.tile].push_back(start_cycle +
@@ -1135,7 +1162,8 @@ package psc_tb_top_pkg;
       int low;
       low = 0;
       for (int k = 0; k < abort_state[t].size(); k++) begin
-        if (abort_last_cycle[t][k] + FrameCommitMargin <= cycle && abort_state[t][k] > low) begin
+        if (abort_last_cycle[t][k] + FrameCommitMargin <= cycle && abort_state[t][k] > low &&
+            readout_before(abort_readout[t][k], cycle)) begin
           low = abort_state[t][k];
         end
       end
@@ -1188,7 +1216,8 @@ package psc_tb_top_pkg;
       int count;
       count = 0;
       for (int j = 0; j < commit_cycles[t].size(); j++) begin
-        if (commit_cycles[t][j] + FrameCommitMargin <= cycle) begin
+        if (commit_cycles[t][j] + FrameCommitMargin <= cycle &&
+            (j >= commit_readout[t].size() || readout_before(commit_readout[t][j], cycle))) begin
           count = j + 1;
         end
       end
@@ -1344,8 +1373,8 @@ package psc_tb_top_pkg;
       end
     endfunction
 
-    // Take one result word from the result port
-    function void result(logic [RESULT_W-1:0] word);
+    // Take one result word from the result port at a cycle
+    function void result(logic [RESULT_W-1:0] word, longint cycle);
       result_word_t reply;
       cmd_word_t command;
       int index;
@@ -1407,6 +1436,9 @@ package psc_tb_top_pkg;
       end
       if (reply.kind == RES_FENCE) begin
         tokens_seen[int'(reply.id)] = 1'b1;
+      end
+      if (reply.kind == RES_OUTCOME && command.opcode == OP_MEASURE) begin
+        readout_cycles[tile_round_key(command.tile_a, command.round)] = cycle;
       end
       cmds[index].answered = 1'b1;
     endfunction

@@ -212,7 +212,7 @@ module psc_top_cpu
         if (sb == null) begin
           report_c::fail($sformatf("result %016h before any scenario", res_tdata_i));
         end else begin
-          sb.result(res_tdata_i);
+          sb.result(res_tdata_i, cycle_i);
         end
       end
       res_tready_o <= !res_blocked(cycle_i) &&
