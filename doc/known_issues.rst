@@ -41,24 +41,6 @@ here, stays out of the test gate, and runs in ``make known``.
        HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
-   * - ``top_lost_start_d3``, ``top_lost_start_d5``,
-       ``top_lost_start_d5_long``
-     - The deadline plan lets each window commit in the round in which its
-       last layer is built (Deadline plan assumptions, below), and some of
-       these windows take longer. At d = 3, windows 12..17 and 15..20 are
-       both built in round 22, with the allocation event, and 15..20 commits
-       in round 24, window 18..23 (built in 24) in 25. At d = 5, where a
-       window of erased rounds takes up to 1,141 engine cycles per graph,
-       window 6..15 (built in 21) commits in 23 and window 11..20 in 28
-       instead of 26, and the later windows of tile 0 commit 2 to 6 rounds
-       after their planned round. Every window still commits before its hard
-       deadline (6..15 in 23 against 25, 11..20 in 28 against 30, 16..25 in
-       33 against 35), no window is aborted, the fault log is empty, and
-       hold, the FRAME replies and both readout outcomes match the model.
-       The interface specification leaves the decode time of a window with
-       erased rounds unbounded, so the plan may be what has to change. Seen
-       in Verilator, seed 1. The commit rounds were read from a run with a
-       print of each commit record added to the bench.
    * - ``top_held_merge_start``, ``top_held_final_window``
      - The commit record of a window of a patch whose ALLOC has not taken
        effect waits in the tile decoder when the window holds a merge start
@@ -297,7 +279,12 @@ Weaknesses found by tests and reasoning
        come. A decode so slow that a window reaches its hard deadline, which
        the interface specification allows, therefore shows as a failure. The
        plan also assumes that a seam window waits for both tiles' rows of its
-       last layer.
+       last layer. Windows of erased rounds commit rounds after the plan's
+       earliest round and close to their hard deadlines: in
+       ``top_lost_start_d5``, where such a window takes up to 1,141 engine
+       cycles per graph, window 11..20 of tile 0 commits in round 28 against
+       the plan's 26 and its hard deadline of 30, and window 16..25 in 32
+       against 28 and 35 (both simulators, seed 1).
    * - Windows behind a span end
      - Each tile tracks the deadlines of the one window behind its planned
        window before that window is planned. It does not do so behind the

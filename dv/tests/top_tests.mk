@@ -422,8 +422,8 @@ top_undecided_seam_VL_BUILD := top_static_a
 
 # Tile 0's first rounds from A = 6 never sent, in variant B at the default deadlines: 11 rounds
 # at d = 3, and 17 and 19 rounds at d = 5. The allocation event waits for the erasure of the
-# last lost round, and every window must still commit in the round of the model's deadline
-# plan, before its hard deadline, with no fault record and trusted outcomes
+# last lost round, and every window must still commit before its hard deadline, with no fault
+# record and trusted outcomes
 TOP_LOST_START_SCENARIOS := lost_start_d3 lost_start_d5 lost_start_d5_long
 TOP_SCENARIOS += $(TOP_LOST_START_SCENARIOS)
 $(foreach s,$(TOP_LOST_START_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
@@ -480,7 +480,6 @@ TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 TOP_KNOWN_FAILING := top_park_ring_abort
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 TOP_TESTS += $(TOP_LOST_START_TESTS)
-TOP_KNOWN_FAILING += $(TOP_LOST_START_TESTS)
 TOP_TESTS += $(TOP_HELD_TESTS)
 TOP_KNOWN_FAILING += $(TOP_HELD_TESTS)
 
