@@ -117,13 +117,15 @@ package psc_tb_top_pkg;
     round_t deadline_layer;
   } seam_deadline_t;
 
-  // Late and end rounds of a tile or seam window from the model's deadline plan; end_round is
-  // the abort round of an aborted window and the expected commit round of any other
+  // Late, hard and end rounds of a tile or seam window from the model's deadline plan;
+  // end_round is the abort round of an aborted window and the earliest commit round of any
+  // other
   typedef struct {
     bit seam;
     int unsigned tile;
     round_t first_round;
     round_t late_round;
+    round_t hard_round;
     round_t end_round;
     bit aborted;
   } window_deadline_t;
@@ -864,18 +866,19 @@ package psc_tb_top_pkg;
         end
         "deadline": begin
           window_deadline_t record;
-          if (fields.size() != 7 || !(fields[1] inside {"tile", "seam"}) ||
-              !read_decimals(fields, 2, 5, value) || value[0] >= NUM_TILES || value[4] > 1) begin
-            bad_line(number, line,
-                     "expected 'deadline tile|seam tile first_round late_round end_round aborted'");
+          if (fields.size() != 8 || !(fields[1] inside {"tile", "seam"}) ||
+              !read_decimals(fields, 2, 6, value) || value[0] >= NUM_TILES || value[5] > 1) begin
+            bad_line(number, line, {"expected 'deadline tile|seam tile first_round late_round ",
+                                    "hard_round end_round aborted'"});
             return;
           end
           record.seam = fields[1] == "seam";
           record.tile = value[0];
           record.first_round = round_t'(value[1]);
           record.late_round = round_t'(value[2]);
-          record.end_round = round_t'(value[3]);
-          record.aborted = value[4][0];
+          record.hard_round = round_t'(value[3]);
+          record.end_round = round_t'(value[4]);
+          record.aborted = value[5][0];
           window_deadlines.push_back(record);
         end
         default: bad_line(number, line, "unknown record");
@@ -933,19 +936,25 @@ package psc_tb_top_pkg;
 
     // Commit records seen, their cycles, and the frame state each one reaches. Seam records
     // are matched to the scenario's by owner and first round, and seam_cycles[t][j] is the
-    // cycle of record j of owner t, or -1 before it arrives.
+    // cycle of record j of owner t, or -1 before it arrives. commit_firsts holds the first
+    // round of each tile record as it came, beside its cycle.
     int unsigned commits_seen[NUM_TILES];
     int unsigned seams_seen[NUM_TILES];
     longint seam_cycles[NUM_TILES][$];
     bit seam_tap;
     longint commit_cycles[NUM_TILES][$];
+    round_t commit_firsts[NUM_TILES][$];
     int commit_state[NUM_TILES][$];
 
     // Lowest frame state that each commit record of a tile guarantees once it has been seen. A
     // window that ends before round F, the first round of its patch that is not erased, can
     // commit before the allocation event of round F, and a FRAME may then still show the state
-    // before the patch.
+    // before the patch. The ALLOC of a later patch also waits for the readout outcome of the
+    // patch before it, so a record of a later patch raises the bound only once that OUTCOME
+    // word has been seen; commit_readout holds the key of its tile and round M, or -1.
     int commit_low_state[NUM_TILES][$];
+    longint commit_readout[NUM_TILES][$];
+    longint readout_cycles[longint];
     int unsigned results_seen;
     int unsigned frames_checked;
 
@@ -957,6 +966,7 @@ package psc_tb_top_pkg;
     // Frame state that each tile window abort of the deadline plan reaches, and the first and
     // last cycles in which the block can abort it
     int abort_state[NUM_TILES][$];
+    longint abort_readout[NUM_TILES][$];
     longint abort_first_cycle[NUM_TILES][$];
     longint abort_last_cycle[NUM_TILES][$];
 
@@ -1037,8 +1047,28 @@ package psc_tb_top_pkg;
         commit_state[t].push_back(index);
         commit_low_state[t].push_back(ends_before_alloc(t, record, index) ?
                                       patch_start(t, index) - 1 : index);
+        commit_readout[t].push_back(previous_readout(t, index));
         index++;
       end
+    endfunction
+
+    // Key of the readout round of the patch before the one that state index belongs to; -1
+    // for the first patch of a tile
+    function longint previous_readout(int t, int index);
+      int start;
+      start = patch_start(t, index);
+      if (start <= 1) begin
+        return -1;
+      end
+      return tile_round_key(t, sc.frames[t][start-1].through);
+    endfunction
+
+    // Test whether the readout OUTCOME of a key was seen at least the margin before a cycle
+    function bit readout_before(longint key, longint cycle);
+      if (key < 0) begin
+        return 1'b1;
+      end
+      return readout_cycles.exists(key) && readout_cycles[key] + FrameCommitMargin <= cycle;
     endfunction
 
     // Index of the first frame state of the patch that state index belongs to
@@ -1088,6 +1118,7 @@ package psc_tb_top_pkg;
       int index;
       for (int t = 0; t < NUM_TILES; t++) begin
         abort_state[t].delete();
+        abort_readout[t].delete();
         abort_first_cycle[t].delete();
         abort_last_cycle[t].delete();
       end
@@ -1118,6 +1149,7 @@ package psc_tb_top_pkg;
           continue;
         end
         abort_state[item.tile].push_back(index);
+        abort_readout[item.tile].push_back(previous_readout(item.tile, index));
         abort_first_cycle[item.tile].push_back(start_cycle +
                                                longint'(item.end_round) * RoundCycles);
         abort_last_cycle[item.tile].push_back(start_cycle +
@@ -1130,7 +1162,8 @@ package psc_tb_top_pkg;
       int low;
       low = 0;
       for (int k = 0; k < abort_state[t].size(); k++) begin
-        if (abort_last_cycle[t][k] + FrameCommitMargin <= cycle && abort_state[t][k] > low) begin
+        if (abort_last_cycle[t][k] + FrameCommitMargin <= cycle && abort_state[t][k] > low &&
+            readout_before(abort_readout[t][k], cycle)) begin
           low = abort_state[t][k];
         end
       end
@@ -1183,7 +1216,8 @@ package psc_tb_top_pkg;
       int count;
       count = 0;
       for (int j = 0; j < commit_cycles[t].size(); j++) begin
-        if (commit_cycles[t][j] + FrameCommitMargin <= cycle) begin
+        if (commit_cycles[t][j] + FrameCommitMargin <= cycle &&
+            (j >= commit_readout[t].size() || readout_before(commit_readout[t][j], cycle))) begin
           count = j + 1;
         end
       end
@@ -1339,8 +1373,8 @@ package psc_tb_top_pkg;
       end
     endfunction
 
-    // Take one result word from the result port
-    function void result(logic [RESULT_W-1:0] word);
+    // Take one result word from the result port at a cycle
+    function void result(logic [RESULT_W-1:0] word, longint cycle);
       result_word_t reply;
       cmd_word_t command;
       int index;
@@ -1403,6 +1437,9 @@ package psc_tb_top_pkg;
       if (reply.kind == RES_FENCE) begin
         tokens_seen[int'(reply.id)] = 1'b1;
       end
+      if (reply.kind == RES_OUTCOME && command.opcode == OP_MEASURE) begin
+        readout_cycles[tile_round_key(command.tile_a, command.round)] = cycle;
+      end
       cmds[index].answered = 1'b1;
     endfunction
 
@@ -1419,6 +1456,7 @@ package psc_tb_top_pkg;
                                                    commit_text(wanted)));
       commits_seen[t]++;
       commit_cycles[t].push_back(cycle);
+      commit_firsts[t].push_back(record.first_round);
     endfunction
 
     // Test a seam commit record against record j of its owner, every field the frame unit takes

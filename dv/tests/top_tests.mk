@@ -422,8 +422,8 @@ top_undecided_seam_VL_BUILD := top_static_a
 
 # Tile 0's first rounds from A = 6 never sent, in variant B at the default deadlines: 11 rounds
 # at d = 3, and 17 and 19 rounds at d = 5. The allocation event waits for the erasure of the
-# last lost round, and every window must still commit in the round of the model's deadline
-# plan, before its hard deadline, with no fault record and trusted outcomes
+# last lost round, and every window must still commit before its hard deadline, with no fault
+# record and trusted outcomes
 TOP_LOST_START_SCENARIOS := lost_start_d3 lost_start_d5 lost_start_d5_long
 TOP_SCENARIOS += $(TOP_LOST_START_SCENARIOS)
 $(foreach s,$(TOP_LOST_START_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
@@ -432,6 +432,20 @@ $(eval $(call top_test,top_lost_start_d5,0,$(call top_vec,lost_start_d5),,1))
 $(eval $(call top_test,top_lost_start_d5_long,0,$(call top_vec,lost_start_d5_long),,1))
 TOP_LOST_START_TESTS := top_lost_start_d3 top_lost_start_d5 top_lost_start_d5_long
 $(foreach t,$(TOP_LOST_START_TESTS),$(eval $(t)_VL_BUILD := top_static_b))
+
+# Patches that start while the readout outcome of their tile's previous patch waits for a
+# seam window behind a dropped round, in variant A at the default deadlines. Tile 0's second
+# patch (d = 3 from A = 23) merged XX with tile 4 from S = 24 while tile 1's round 34 is lost:
+# its windows 23..28 and 26..32 must commit without the ALLOC, and seam window 24..29 before
+# its hard deadline at 40. A two-round patch of tile 0 from A = 19 while tile 1's round 24 is
+# lost: its one window 19..20 must commit before its hard deadline at 28
+TOP_HELD_SCENARIOS := held_merge_start held_final_window
+TOP_SCENARIOS += $(TOP_HELD_SCENARIOS)
+$(foreach s,$(TOP_HELD_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
+$(eval $(call top_test,top_held_merge_start,1,$(call top_vec,held_merge_start),,1))
+$(eval $(call top_test,top_held_final_window,1,$(call top_vec,held_final_window),,1))
+TOP_HELD_TESTS := top_held_merge_start top_held_final_window
+$(foreach t,$(TOP_HELD_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 
 TOP_MERGE_TESTS := top_merge_noiseless top_merge_edges_d3 top_merge_edges_d5 top_merge_edges_d13 \
   top_merge_replay top_merge_erased_first top_split_at_d top_merge_back_to_back \
@@ -466,7 +480,8 @@ TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 TOP_KNOWN_FAILING := top_park_ring_abort
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 TOP_TESTS += $(TOP_LOST_START_TESTS)
-TOP_KNOWN_FAILING += $(TOP_LOST_START_TESTS)
+TOP_TESTS += $(TOP_HELD_TESTS)
+TOP_KNOWN_FAILING += $(TOP_HELD_TESTS)
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
