@@ -41,20 +41,6 @@ here, stays out of the test gate, and runs in ``make known``.
        HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
-   * - ``top_held_merge_start``, ``top_held_final_window``
-     - The commit record of a window of a patch whose ALLOC has not taken
-       effect waits in the tile decoder when the window holds a merge start
-       or ends the patch (Commit records that the frame unit does not hold,
-       below). In ``top_held_merge_start`` tile 0's window 23..28, which
-       holds S = 24 of its merge with tile 4, commits in round 43, after its
-       hard deadline of 36. Windows 26..32 and 30..35 are aborted at 40 and
-       43 (``WINDOW_ABORT``), seam window 24..29 is aborted at its hard
-       deadline of 40 (``FAULT_SEAM_ABORT``), and the OUTCOMEs of the merge
-       and of the readouts of tiles 0 and 4 are untrusted. In
-       ``top_held_final_window`` the one window 19..20 of tile 0's second
-       patch commits in round 31, after its hard deadline of 28, and hold is
-       low from 28 until then while the window is late. Seen in the
-       simulator and in Verilator, seed 1.
 
 Weaknesses found by tests and reasoning
 ---------------------------------------
@@ -109,18 +95,6 @@ Weaknesses found by tests and reasoning
        gives the same two aborts with and without the frame unit's hold of
        early commit records. Whether the default deadline should hold such
        a window was not examined further.
-   * - Commit records that the frame unit does not hold
-     - The frame unit holds the commit records of a patch that has not
-       started, but not one that holds a merge start or ends the patch, nor
-       any record after an aborted final window of that patch. Such a record
-       waits in the tile decoder, which then dispatches no further window of
-       the tile. It belongs to a window that holds S or M, so the allocation
-       event has been sent, and it waits only while that ALLOC is parked
-       behind the readout outcome of the tile's previous patch or waits for
-       the fault register. By reasoning, a previous outcome that waits long
-       for a seam window of a pending split could hold it past the next
-       window's hard deadline. No test or proof shows such a wait or rules it
-       out.
    * - Erased readout round in the reference model
      - When the readout packet of round M never arrives, the model still
        builds the readout layer from the readouts that the front end measured,

@@ -481,7 +481,6 @@ TOP_KNOWN_FAILING := top_park_ring_abort
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 TOP_TESTS += $(TOP_LOST_START_TESTS)
 TOP_TESTS += $(TOP_HELD_TESTS)
-TOP_KNOWN_FAILING += $(TOP_HELD_TESTS)
 
 .PHONY: vectors-top test-top
 vectors-top: $(call top_vec,$(filter-out backlog recovery_a recovery_b,$(TOP_SCENARIOS)))
