@@ -18,12 +18,18 @@ module psc_seam_sched
     input logic   [8:0] sched_hard_floor_i,
     input logic   [3:0] sched_ahead_rounds_i,
 
+    // Tiles and length of each accepted MERGE
+    input logic                   merge_seam_valid_i,
+    input tile_t                  merge_seam_tile_a_i,
+    input tile_t                  merge_seam_tile_b_i,
+    input logic [MERGE_LEN_W-1:0] merge_seam_length_i,
+
     // Built rounds and the committed rounds of every tile
     input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
     input built_round_t [NUM_TILES-1:0] build_sched_built_i,
     input round_t       [NUM_TILES-1:0] tile_seam_committed_round_i,
 
-    // Last layer of each tile's window that commits a seam window's last round
+    // Last layer of each tile's window whose commit region holds a seam window's last layer
     output round_t                 seam_tile_cover_round_o,
     input  logic   [NUM_TILES-1:0] tile_seam_cover_found_i,
     input  round_t [NUM_TILES-1:0] tile_seam_cover_last_i,
@@ -85,6 +91,7 @@ module psc_seam_sched
     logic vertical;
     logic [1:0] merge_slot;
     round_t merge_start;
+    round_t merge_end;
     distance_t distance;
   } merge_t;
 
@@ -98,6 +105,23 @@ module psc_seam_sched
   // ---------------------------------------------------------------------------
   // Merge starts and splits
   // ---------------------------------------------------------------------------
+
+  // Keep the length of each accepted MERGE for its owner, the lower tile, until the owner builds
+  // S, so that E is known from the start. A MERGE can be accepted after the oldest one of its tile
+  // has left the timed queue and before the built round of its S arrives, so a queue must hold
+  // one more length than the timed queue holds commands. It holds twice as many, so that its read
+  // select never passes its slots.
+  localparam int unsigned LengthDepth = 2 * LAYOUT_QUEUE_DEPTH;
+  localparam int unsigned LengthCountW = $clog2(LengthDepth + 1);
+
+  tile_t merge_owner;
+  logic [NUM_TILES-1:0] length_push;
+  logic [NUM_TILES-1:0] length_empty;
+  logic [NUM_TILES-1:0][LengthCountW-1:0] length_count;
+  logic [NUM_TILES-1:0][MERGE_LEN_W-1:0] length_head;
+
+  assign merge_owner = (merge_seam_tile_a_i < merge_seam_tile_b_i) ? merge_seam_tile_a_i :
+      merge_seam_tile_b_i;
 
   // Hold each owner's merge start until an entry takes it
   logic   [NUM_TILES-1:0] start_seen;
@@ -113,13 +137,37 @@ module psc_seam_sched
     assign phase = build_sched_built_i[t].tag.seam_phase;
     assign start_seen[t] = owner && (phase == SEAM_FIRST);
     assign split_seen[t] = owner && (phase == SEAM_SPLIT);
+    assign length_push[t] = merge_seam_valid_i && (merge_owner == tile_t'(t));
+
+    // Only a tile with an east or a south neighbour owns merges
+    if ((t % GridCols != GridCols - 1) || (t + GridCols < NUM_TILES)) begin : g_owner_lengths
+      psc_reg_fifo #(
+          .DATA_W(MERGE_LEN_W),
+          .DEPTH (LengthDepth)
+      ) u_length_fifo (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .clear_i(1'b0),
+          .push_i (length_push[t]),
+          .data_i (merge_seam_length_i),
+          .pop_i  (start_seen[t]),
+          .data_o (length_head[t]),
+          .empty_o(length_empty[t]),
+          .count_o(length_count[t])
+      );
+    end else begin : g_no_lengths
+      assign length_head[t]  = '0;
+      assign length_empty[t] = 1'b1;
+      assign length_count[t] = '0;
+    end
   end
 
   logic start_take;
   tile_t start_tile;
-  logic free_found;
-  entry_t free_entry;
+  logic [ENTRIES-1:0] free_q;
+  logic free_found_q;
   logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0] alloc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,10 +197,17 @@ module psc_seam_sched
             vertical: vertical,
             merge_slot: build_sched_built_i[t].tag.seam_slot,
             merge_start: build_sched_built_i[t].round,
+            merge_end: build_sched_built_i[t].round + round_t'(length_head[t]),
             distance: build_sched_built_i[t].distance
         };
       end
     end
+  end
+
+  round_t [NUM_TILES-1:0] start_merge_end;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_start_end
+    assign start_merge_end[t] = start_merge_q[t].merge_end;
   end
 
   // Mark the owner and partner of each start in a tile mask, so that dispatch decodes no tile
@@ -167,7 +222,7 @@ module psc_seam_sched
     end
   end
 
-  // Pick the lowest waiting owner and the lowest free entry
+  // Pick the lowest waiting owner
   always_comb begin
     start_tile = '0;
     for (int t = NUM_TILES - 1; t >= 0; t--) begin
@@ -175,25 +230,41 @@ module psc_seam_sched
         start_tile = tile_t'(t);
       end
     end
-    free_found = 1'b0;
-    free_entry = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        free_found = 1'b1;
-        free_entry = entry_t'(i);
-      end
+  end
+
+  // Pick the lowest free entry a cycle ahead, one-hot, so that a new entry's lookups and window
+  // state are not behind a search of the entries. An entry that retires is free a cycle later.
+  logic [ENTRIES-1:0] free_next;
+
+  always_comb begin
+    logic [ENTRIES-1:0] open;
+    open = ~valid_q & ~alloc;
+    free_next = open & (~open + ENTRIES'(1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+      free_found_q <= 1'b0;
+    end else begin
+      free_q <= free_next;
+      free_found_q <= free_next != '0;
     end
   end
 
-  assign start_take = (|start_pending_q) && free_found;
+  assign start_take = (|start_pending_q) && free_found_q;
 
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
 
+  // Late windows ahead of the current one stay within the current window's ring limit, so at
+  // most 20 of them at d = 3
+  localparam int unsigned AheadW = $clog2(RING_SLOTS / 3 + 1);
+
+  typedef logic [AheadW-1:0] ahead_t;
+
   merge_t [ENTRIES-1:0] merge_q;
-  logic [ENTRIES-1:0] split_known_q;
-  round_t [ENTRIES-1:0] split_q;
   round_t [ENTRIES-1:0] first_q;
   seam_carry_t [ENTRIES-1:0] carry_q;
   logic [ENTRIES-1:0] sent_q;
@@ -204,14 +275,12 @@ module psc_seam_sched
   round_t [ENTRIES-1:0] last_q;
   round_t [ENTRIES-1:0] due_q;
   logic [ENTRIES-1:0] due_valid_q;
-  round_t [ENTRIES-1:0] full_last_q;
   round_t [ENTRIES-1:0] limit_q;
   layers_t [ENTRIES-1:0] layers_q;
   layers_t [ENTRIES-1:0] commit_q;
   logic [ENTRIES-1:0] final_q;
 
   // Stage 2
-  logic [ENTRIES-1:0] decided_q;
   logic [ENTRIES-1:0] ready_q;
   logic [ENTRIES-1:0] ring_q;
   logic [ENTRIES-1:0] rebuild_late_q;
@@ -231,7 +300,6 @@ module psc_seam_sched
   logic [ENTRIES-1:0] hard_next;
   logic [ENTRIES-1:0] abort_due;
   logic [ENTRIES-1:0] end_here;
-  logic [ENTRIES-1:0] alloc;
   logic [ENTRIES-1:0] advance;
   logic [ENTRIES-1:0] retire;
   logic [ENTRIES-1:0] restart;
@@ -239,43 +307,51 @@ module psc_seam_sched
   logic [ENTRIES-1:0] window_ok;
   logic [ENTRIES-1:0] window_ended;
   engine_t end_engine;
-  logic [ENTRIES-1:0] cover_open;
   logic [ENTRIES-1:0] cover_answer;
 
-  // Next window of each merge, d rounds after the current one
-  round_t [ENTRIES-1:0] next_last_q;
-  logic [ENTRIES-1:0] next_open;
-  logic [ENTRIES-1:0] next_answer;
-  logic [ENTRIES-1:0] next_tracked;
-  logic [ENTRIES-1:0] next_late;
-  logic [ENTRIES-1:0] next_late_rise;
-  logic [ENTRIES-1:0] next_late_now;
+  // Front window of each merge: the first window after the current one that is not yet known to
+  // be late. Every window between the two is late, because L never decreases from one window of
+  // a merge to the next.
+  round_t [ENTRIES-1:0] front_q;
+  ahead_t [ENTRIES-1:0] ahead_q;
+  round_t [ENTRIES-1:0] front_last_q;
+  logic [ENTRIES-1:0] front_exists_q;
+  logic [ENTRIES-1:0] front_settled;
+  logic [ENTRIES-1:0] front_change;
+  logic [ENTRIES-1:0] front_step;
+  logic [ENTRIES-1:0] front_tracked;
+  logic [ENTRIES-1:0] front_answer;
+  logic [ENTRIES-1:0] front_late_rise;
+  logic [ENTRIES-1:0] swap;
 
-  // Ask the tiles for the window that commits each entry's last layer, and that of its next
-  // window, one question per cycle. The question leaves from a flop and the tiles answer two
-  // cycles later. An answer counts only if its entry did not change since the question.
+  // Ask the tiles for the windows whose commit regions hold the last layers of each entry's
+  // current and front windows, one question per cycle and all the time, because a tile window
+  // that is not yet settled can still change. The question leaves from a flop and the tiles
+  // answer two cycles later. An answer counts only if its window did not change since the
+  // question.
   localparam int unsigned CoverLatency = 3;
   localparam int unsigned CoverSlotW = EntryW + 1;
 
   logic [CoverSlotW-1:0] cover_pointer_q;
   entry_t cover_entry;
-  logic cover_next;
+  logic cover_front;
   logic cover_ask;
   logic [ENTRIES-1:0] cover_stale_q;
+  logic [ENTRIES-1:0] front_stale_q;
   logic [CoverLatency-1:0] cover_wait_q;
   logic [CoverLatency-1:0][CoverSlotW-1:0] cover_slot_q;
   round_t cover_round_q;
 
   assign cover_entry = cover_pointer_q[CoverSlotW-1:1];
-  assign cover_next = cover_pointer_q[0];
-  assign cover_ask = settled[cover_entry] && !change[cover_entry] &&
-      (cover_next ? next_open[cover_entry] : cover_open[cover_entry]);
+  assign cover_front = cover_pointer_q[0];
+  assign cover_ask = cover_front ? (front_settled[cover_entry] && !front_change[cover_entry] &&
+      front_exists_q[cover_entry]) : (settled[cover_entry] && !change[cover_entry]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cover_round_q <= '0;
     end else begin
-      cover_round_q <= cover_next ? next_last_q[cover_entry] : last_q[cover_entry];
+      cover_round_q <= cover_front ? front_last_q[cover_entry] : last_q[cover_entry];
     end
   end
 
@@ -285,6 +361,7 @@ module psc_seam_sched
     if (!rst_ni) begin
       cover_pointer_q <= '0;
       cover_stale_q <= '0;
+      front_stale_q <= '0;
       cover_wait_q <= '0;
       cover_slot_q <= '0;
     end else begin
@@ -294,8 +371,13 @@ module psc_seam_sched
       for (int i = 0; i < ENTRIES; i++) begin
         if (change[i]) begin
           cover_stale_q[i] <= 1'b1;
-        end else if (cover_ask && (cover_entry == entry_t'(i))) begin
+        end else if (cover_ask && !cover_front && (cover_entry == entry_t'(i))) begin
           cover_stale_q[i] <= 1'b0;
+        end
+        if (front_change[i]) begin
+          front_stale_q[i] <= 1'b1;
+        end else if (cover_ask && cover_front && (cover_entry == entry_t'(i))) begin
+          front_stale_q[i] <= 1'b0;
         end
       end
     end
@@ -303,52 +385,51 @@ module psc_seam_sched
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      logic fresh;
-      fresh = cover_wait_q[CoverLatency-1] &&
-          (cover_slot_q[CoverLatency-1][CoverSlotW-1:1] == entry_t'(i)) && !cover_stale_q[i] &&
+      logic here;
+      here = cover_wait_q[CoverLatency-1] &&
+          (cover_slot_q[CoverLatency-1][CoverSlotW-1:1] == entry_t'(i));
+      cover_answer[i] = here && !cover_slot_q[CoverLatency-1][0] && !cover_stale_q[i] &&
           !change[i];
-      cover_answer[i] = fresh && !cover_slot_q[CoverLatency-1][0];
-      next_answer[i] = fresh && cover_slot_q[CoverLatency-1][0];
+      front_answer[i] = here && cover_slot_q[CoverLatency-1][0] && !front_stale_q[i] &&
+          !front_change[i];
     end
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic [SettleCycles-1:0] change_q;
+    logic [SettleCycles-1:0] front_change_q;
     round_t split_ahead;
     round_t full_last;
-    round_t next_full_last;
+    round_t front_ahead;
+    round_t front_full_last;
     layers_t twice_distance;
-    layers_t three_distance;
     logic final_d;
-    logic next_final_d;
-    logic learn_split;
+    logic front_final_d;
+    logic front_exists_d;
 
-    assign alloc[i] = start_take && (free_entry == entry_t'(i));
-    assign learn_split = valid_q[i] && !split_known_q[i] && split_seen[merge_q[i].owner];
-    assign change[i] = alloc[i] || advance[i] || retire[i] || learn_split;
+    assign alloc[i] = start_take && free_q[i];
+    assign change[i] = alloc[i] || advance[i] || retire[i];
+
+    // The front moves on when it is found late, and to the window after the new current one when
+    // the merge advances onto it
+    assign swap[i] = advance[i] && (ahead_q[i] == '0);
+    assign front_change[i] = alloc[i] || front_step[i] || swap[i];
 
     // Entry state
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[i] <= 1'b0;
-        split_known_q[i] <= 1'b0;
-        sent_q[i] <= 1'b0;
+        sent_q[i]  <= 1'b0;
       end else if (alloc[i]) begin
         valid_q[i] <= 1'b1;
-        split_known_q[i] <= 1'b0;
-        sent_q[i] <= 1'b0;
+        sent_q[i]  <= 1'b0;
       end else if (retire[i]) begin
         valid_q[i] <= 1'b0;
         sent_q[i]  <= 1'b0;
-      end else begin
-        if (learn_split) begin
-          split_known_q[i] <= 1'b1;
-        end
-        if (dispatch[i]) begin
-          sent_q[i] <= 1'b1;
-        end else if (advance[i] || restart[i]) begin
-          sent_q[i] <= 1'b0;
-        end
+      end else if (dispatch[i]) begin
+        sent_q[i] <= 1'b1;
+      end else if (advance[i] || restart[i]) begin
+        sent_q[i] <= 1'b0;
       end
     end
 
@@ -372,8 +453,24 @@ module psc_seam_sched
       end else if (advance[i]) begin
         first_q[i] <= first_q[i] + round_t'(merge_q[i].distance);
       end
-      if (learn_split) begin
-        split_q[i] <= build_sched_built_i[merge_q[i].owner].round;
+    end
+
+    // Count the late windows between the current and the front window
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        front_q[i] <= '0;
+        ahead_q[i] <= '0;
+      end else if (alloc[i]) begin
+        front_q[i] <= start_merge_q[start_tile].merge_start +
+            round_t'(start_merge_q[start_tile].distance);
+        ahead_q[i] <= '0;
+      end else begin
+        if (front_step[i] || swap[i]) begin
+          front_q[i] <= front_q[i] + round_t'(merge_q[i].distance);
+        end
+        if (!swap[i]) begin
+          ahead_q[i] <= ahead_q[i] + ahead_t'(front_step[i]) - ahead_t'(advance[i]);
+        end
       end
     end
 
@@ -390,30 +487,30 @@ module psc_seam_sched
 
     // Stage 1: a full window of 2d layers, or the final window through the split round
     assign twice_distance = layers_t'({merge_q[i].distance, 1'b0});
-    assign split_ahead = split_q[i] - first_q[i];
+    assign split_ahead = merge_q[i].merge_end - first_q[i];
     assign full_last = first_q[i] + round_t'(twice_distance) - round_t'(1);
-    assign final_d = split_known_q[i] && !split_ahead[ROUND_W-1] &&
-        (split_ahead < round_t'(twice_distance));
+    assign final_d = !split_ahead[ROUND_W-1] && (split_ahead < round_t'(twice_distance));
 
-    // The next window starts d rounds later and is final when the split falls before its end
-    assign three_distance = twice_distance + layers_t'(merge_q[i].distance);
-    assign next_full_last = first_q[i] + round_t'(three_distance) - round_t'(1);
-    assign next_final_d = split_known_q[i] && !split_ahead[ROUND_W-1] &&
-        (split_ahead < round_t'(three_distance));
+    // The front window exists while the window before it is not final
+    assign front_ahead = merge_q[i].merge_end - front_q[i];
+    assign front_full_last = front_q[i] + round_t'(twice_distance) - round_t'(1);
+    assign front_final_d = front_ahead < round_t'(twice_distance);
+    assign front_exists_d = !front_ahead[ROUND_W-1] &&
+        (front_ahead >= round_t'(merge_q[i].distance));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         last_q[i] <= '0;
-        next_last_q[i] <= '0;
-        full_last_q[i] <= '0;
+        front_last_q[i] <= '0;
+        front_exists_q[i] <= 1'b0;
         limit_q[i] <= '0;
         layers_q[i] <= '0;
         commit_q[i] <= '0;
         final_q[i] <= 1'b0;
       end else begin
-        last_q[i] <= final_d ? split_q[i] : full_last;
-        next_last_q[i] <= next_final_d ? split_q[i] : next_full_last;
-        full_last_q[i] <= full_last;
+        last_q[i] <= final_d ? merge_q[i].merge_end : full_last;
+        front_last_q[i] <= front_final_d ? merge_q[i].merge_end : front_full_last;
+        front_exists_q[i] <= front_exists_d;
         limit_q[i] <= first_q[i] + round_t'(RING_SLOTS - 1) - round_t'(sched_ahead_rounds_i);
         layers_q[i] <= final_d ? layers_t'(split_ahead) + layers_t'(1) : twice_distance;
         commit_q[i] <= final_d ? layers_t'(split_ahead) + layers_t'(1) :
@@ -422,19 +519,13 @@ module psc_seam_sched
       end
     end
 
-    // Stage 2: decided once the split is known or the owner has committed past a full window,
-    // which it cannot do before the split round is built; ready once both tiles have committed
-    // through the last layer
+    // Stage 2: ready once both tiles have committed through the last layer
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        decided_q[i] <= 1'b0;
         ready_q[i] <= 1'b0;
         ring_q[i] <= 1'b0;
         rebuild_late_q[i] <= 1'b0;
       end else begin
-        decided_q[i] <= split_known_q[i] || reached(
-            full_last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
-        );
         ready_q[i] <= reached(
             last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
         ) && reached(
@@ -445,45 +536,46 @@ module psc_seam_sched
       end
     end
 
-    // Stage 3: the last layer of each tile's window that commits the seam window's last round,
-    // from the lookups of both tiles. Two banks hold the lookups of the current and the next
-    // window, and the next window's bank becomes the current one when the merge advances, so
-    // that no lookup is copied on the end path.
+    // Stage 3: the last layer of each tile's window whose commit region holds the last layer of
+    // the current and of the front window. Two banks hold the lookups of the two windows. When the
+    // merge advances onto the front window, its bank becomes the current one, so that no lookup
+    // is copied on the end path; when it advances onto a window behind the front, that window is
+    // looked up again. A tile that does not find the window keeps the last answer.
     logic              bank_q;
     logic   [1:0][1:0] bank_known_q;
     round_t [1:0][1:0] bank_last_q;
     logic   [1:0]      bank_answer;
     logic   [1:0]      cover_known;
     round_t [1:0]      cover_last;
-    logic   [1:0]      next_known;
-    round_t [1:0]      next_cover_last;
+    logic   [1:0]      front_known;
+    round_t [1:0]      front_cover_last;
     tile_t  [1:0]      cover_tile;
-    logic              next_seen_q;
-    logic              next_due_valid_q;
-    round_t            next_due_q;
+    logic              front_due_valid_q;
+    round_t            front_due_q;
 
     assign cover_tile = {merge_q[i].partner, merge_q[i].owner};
     assign cover_known = bank_known_q[bank_q];
     assign cover_last = bank_last_q[bank_q];
-    assign next_known = bank_known_q[!bank_q];
-    assign next_cover_last = bank_last_q[!bank_q];
-    assign cover_open[i] = !(&cover_known);
-    assign next_open[i] = !final_q[i] && !(&next_known);
+    assign front_known = bank_known_q[!bank_q];
+    assign front_cover_last = bank_last_q[!bank_q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_q <= 1'b0;
-      end else if (advance[i]) begin
+      end else if (swap[i]) begin
         bank_q <= !bank_q;
       end
     end
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic current;
       logic forget;
 
-      // Forget both banks when the windows change, and only the current one when it moves on
-      assign forget = advance[i] ? (bank_q == 1'(bank)) : change[i];
-      assign bank_answer[bank] = (bank_q == 1'(bank)) ? cover_answer[i] : next_answer[i];
+      // Forget the current bank when the merge advances and the front bank when the front moves
+      // past its window; a swap keeps the front's lookups as the new current ones
+      assign current = (bank_q == 1'(bank));
+      assign forget = alloc[i] || (current ? advance[i] : (front_step[i] && !swap[i]));
+      assign bank_answer[bank] = current ? cover_answer[i] : front_answer[i];
 
       for (genvar side = 0; side < 2; side++) begin : g_side
         always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -500,53 +592,62 @@ module psc_seam_sched
       end
     end
 
-    // Mark the next window tracked once the tiles have answered for it. A tile that has not yet
-    // queued the window that commits it has its own window late whenever the seam window is.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        next_seen_q <= 1'b0;
-      end else if (change[i]) begin
-        next_seen_q <= 1'b0;
-      end else if (next_answer[i]) begin
-        next_seen_q <= 1'b1;
-      end
-    end
-
-    assign next_tracked[i] = final_q[i] || next_seen_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        next_due_valid_q <= 1'b0;
-        next_due_q <= '0;
-      end else begin
-        next_due_valid_q <= &next_known;
-        next_due_q <= reached(
-            next_cover_last[1], next_cover_last[0]
-        ) ? next_cover_last[0] : next_cover_last[1];
-      end
-    end
-
     // Count the deadlines from the later of the two
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         due_valid_q[i] <= 1'b0;
         due_q[i] <= '0;
+        front_due_valid_q <= 1'b0;
+        front_due_q <= '0;
       end else begin
         due_valid_q[i] <= &cover_known;
         due_q[i] <= reached(cover_last[1], cover_last[0]) ? cover_last[0] : cover_last[1];
+        front_due_valid_q <= &front_known;
+        front_due_q <= reached(
+            front_cover_last[1], front_cover_last[0]
+        ) ? front_cover_last[0] : front_cover_last[1];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         change_q <= '1;
+        front_change_q <= '1;
       end else begin
         change_q <= {change_q[SettleCycles-2:0], change[i]};
+        front_change_q <= {front_change_q[SettleCycles-2:0], front_change[i]};
       end
     end
 
     // A window that changes now keeps its old values for this cycle, which stay safe to act on
     assign settled[i] = valid_q[i] && (change_q == '0);
+    assign front_settled[i] = valid_q[i] && (front_change_q == '0);
+
+    // Mark the front tracked once both tiles have answered for it and its deadline compare has
+    // seen the answer. A tile answers without the window only while that window cannot turn late
+    // at the next round boundary, so the front's late flag is then right as well.
+    logic [CoverLatency-1:0] front_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        front_seen_q <= '0;
+      end else if (front_change[i]) begin
+        front_seen_q <= '0;
+      end else begin
+        front_seen_q <= {front_seen_q[CoverLatency-2:0], front_answer[i] || front_seen_q[0]};
+      end
+    end
+
+    assign front_tracked[i] = (ahead_q[i] != '0) ||
+        (front_settled[i] && (!front_exists_q[i] || front_seen_q[CoverLatency-1]));
+
+    // Deadlines of the current window. When the merge advances onto the front window, the
+    // compare starts at once from the front's lookups, so that a window that turns late at the
+    // boundary of the advance raises its flag in time. A window behind the front is late already.
+    logic front_late_next;
+    round_t swap_elapsed;
+
+    assign swap_elapsed = link_sched_round_i - front_due_q;
 
     psc_sched_deadline u_deadline (
         .clk_i                       (clk_i),
@@ -558,11 +659,11 @@ module psc_seam_sched
         .tile_deadline_valid_i       (valid_q[i]),
         .tile_deadline_stable_i      (settled[i] && due_valid_q[i]),
         .tile_deadline_load_i        (alloc[i] || advance[i]),
-        .tile_deadline_load_fresh_i  (1'b0),
-        .tile_deadline_late_preset_i (advance[i] && next_late_now[i]),
+        .tile_deadline_load_fresh_i  (swap[i] && front_due_valid_q),
+        .tile_deadline_late_preset_i (advance[i] && (!swap[i] || front_late_next)),
         .tile_deadline_aborted_i     (abort_due[i]),
         .tile_deadline_last_round_i  (due_q[i]),
-        .tile_deadline_load_elapsed_i('0),
+        .tile_deadline_load_elapsed_i(swap_elapsed),
         .tile_deadline_distance_i    (merge_q[i].distance),
         .deadline_tile_late_o        (late[i]),
         .deadline_tile_late_rise_o   (late_rise[i]),
@@ -571,44 +672,46 @@ module psc_seam_sched
         .deadline_tile_hard_next_o   (hard_next[i])
     );
 
-    // Track the next window's deadlines too, so that it is late from its own soft deadline while
-    // the current window still runs, and passes its flag on when the merge advances. Start only
-    // once the current window is decided, because only then is the next window sure to exist.
-    logic next_hard;
-    logic next_hard_next;
+    // Deadlines of the front window. A front found late moves on at once, and its window counts
+    // among the late windows ahead.
+    logic front_late;
+    logic front_hard;
+    logic front_hard_next;
 
-    psc_sched_deadline u_deadline_next (
+    psc_sched_deadline u_deadline_front (
         .clk_i                       (clk_i),
         .rst_ni                      (rst_ni),
         .link_sched_round_i          (link_sched_round_i),
         .sched_soft_field_i          (sched_soft_field_i),
         .sched_hard_field_i          (sched_hard_field_i),
         .sched_hard_floor_i          (sched_hard_floor_i),
-        .tile_deadline_valid_i       (valid_q[i] && !final_q[i]),
-        .tile_deadline_stable_i      (settled[i] && decided_q[i] && next_due_valid_q),
-        .tile_deadline_load_i        (change[i]),
+        .tile_deadline_valid_i       (valid_q[i] && front_exists_q[i]),
+        .tile_deadline_stable_i      (front_settled[i] && front_due_valid_q),
+        .tile_deadline_load_i        (front_change[i]),
         .tile_deadline_load_fresh_i  (1'b0),
-        .tile_deadline_late_preset_i (learn_split && next_late[i]),
+        .tile_deadline_late_preset_i (1'b0),
         .tile_deadline_aborted_i     (1'b0),
-        .tile_deadline_last_round_i  (next_due_q),
+        .tile_deadline_last_round_i  (front_due_q),
         .tile_deadline_load_elapsed_i('0),
         .tile_deadline_distance_i    (merge_q[i].distance),
-        .deadline_tile_late_o        (next_late[i]),
-        .deadline_tile_late_rise_o   (next_late_rise[i]),
-        .deadline_tile_hard_o        (next_hard),
-        .deadline_tile_late_next_o   (next_late_now[i]),
-        .deadline_tile_hard_next_o   (next_hard_next)
+        .deadline_tile_late_o        (front_late),
+        .deadline_tile_late_rise_o   (front_late_rise[i]),
+        .deadline_tile_hard_o        (front_hard),
+        .deadline_tile_late_next_o   (front_late_next),
+        .deadline_tile_hard_next_o   (front_hard_next)
     );
 
-    logic unused_next_hard;
-    assign unused_next_hard = ^{next_hard, next_hard_next};
+    assign front_step[i] = front_late_rise[i];
 
-    // Abort a decided window at its hard deadline or before the link can overwrite its first row,
-    // a window whose rows could not be rebuilt, and one whose rebuild would now start too late.
-    // End such a window here only once the next window is tracked, so that the next window's
-    // late flag is known when it takes over.
-    assign abort_due[i] = settled[i] && next_tracked[i] && ((decided_q[i] && (hard[i] ||
-        ring_q[i])) || rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
+    logic unused_front;
+    assign unused_front = ^{front_late, front_hard, front_hard_next};
+
+    // Abort a window at its hard deadline or before the link can overwrite its first row, a
+    // window whose rows could not be rebuilt, and one whose rebuild would now start too late. End
+    // such a window here only once the front is tracked, so that the late flag of the window
+    // behind it is known when that window takes over.
+    assign abort_due[i] = settled[i] && front_tracked[i] && (hard[i] || ring_q[i] ||
+        rebuild_failed_q[i] || (rebuild_ungranted[i] && rebuild_late_q[i]));
     assign tile_busy[i] = (arb_seam_busy_i & tiles_q[i]) != '0;
     assign end_here[i] = abort_due[i] && !sent_q[i];
   end
@@ -628,10 +731,10 @@ module psc_seam_sched
 
   // Flag the windows that wait for an engine, and those to abort once in flight. A window past
   // its hard deadline or ring limit is no longer dispatched, also while its end waits for the
-  // next window's lookup, and one in flight is aborted at once.
-  assign waiting = settled & decided_q & ready_q & ~sent_q & ~abort_due & ~hard & ~ring_q &
-      ~rebuild_busy & ~tile_busy;
-  assign flight_abort = settled & decided_q & (hard | ring_q);
+  // front's lookup, and one in flight is aborted at once.
+  assign waiting = settled & ready_q & ~sent_q & ~abort_due & ~hard & ~ring_q & ~rebuild_busy &
+      ~tile_busy;
+  assign flight_abort = settled & (hard | ring_q);
 
   // Form each entry's job from its registered state
   always_comb begin
@@ -684,13 +787,18 @@ module psc_seam_sched
   // ---------------------------------------------------------------------------
 
   // One end per cycle: dones of the engines first, then windows ended here, with room for their
-  // records
+  // records. A done waits until the front of its merge is tracked, as an end here does.
   logic [Sources-1:0] end_request;
+  logic [NUM_SEAM_ENGINES-1:0] engine_tracked;
   logic end_valid;
   logic [$clog2(Sources)-1:0] end_source;
   logic record_room;
 
-  assign end_request = {end_here, seam_sched_done_valid_i};
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_tracked
+    assign engine_tracked[e] = front_tracked[flight_entry[e]];
+  end
+
+  assign end_request = {end_here, seam_sched_done_valid_i & engine_tracked};
 
   always_comb begin
     end_valid  = 1'b0;
@@ -751,12 +859,16 @@ module psc_seam_sched
 
   tile_t [ENTRIES-1:0] entry_owner;
   tile_t [ENTRIES-1:0] entry_partner;
+  round_t [ENTRIES-1:0] entry_end;
+  distance_t [ENTRIES-1:0] entry_distance;
   rebuild_req_t [ENTRIES-1:0] entry_window;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       entry_owner[i] = merge_q[i].owner;
       entry_partner[i] = merge_q[i].partner;
+      entry_end[i] = merge_q[i].merge_end;
+      entry_distance[i] = merge_q[i].distance;
       entry_window[i] = '{
           first_round: first_q[i],
           num_layers: layers_q[i],
@@ -834,7 +946,7 @@ module psc_seam_sched
   always_comb begin
     late_events = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      late_events = late_events + LateEventsW'(late_rise[i]) + LateEventsW'(next_late_rise[i]);
+      late_events = late_events + LateEventsW'(late_rise[i]) + LateEventsW'(front_late_rise[i]);
     end
   end
 
@@ -847,12 +959,17 @@ module psc_seam_sched
   end
 
   assign seam_sched_late_events_o = late_events_q;
-  // A window that has passed its hard deadline counts as ended once it can be aborted, and an
-  // undecided one stays late until it is decided and aborted
-  assign seam_sched_late_o = valid_q & ((late & ~(hard & decided_q & next_tracked) & ~abort_due) |
-      (next_late & ~final_q));
+  // A window that has passed its hard deadline counts as ended once it can be aborted, and the
+  // late windows ahead of it keep the flag up
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      seam_sched_late_o[i] = valid_q[i] && ((late[i] && !(hard[i] && front_tracked[i]) &&
+          !abort_due[i]) || (ahead_q[i] != '0));
+    end
+  end
 
   logic unused_signals;
-  assign unused_signals = ^{seam_sched_done_i, seam_sched_row_error_i, late_next, hard_next};
+  assign unused_signals = ^{seam_sched_done_i, seam_sched_row_error_i, late_next, hard_next,
+      length_count, start_merge_end, entry_end, entry_distance};
 
 endmodule

@@ -29,7 +29,6 @@ module psc_seam_sched_checker
     input logic [NUM_TILES-1:0] start_seen,
     input logic [NUM_TILES-1:0] split_seen,
     input logic [NUM_TILES-1:0] start_pending_q,
-    input logic free_found,
     input logic [NUM_SEAM_ENGINES-1:0] busy_q,
     input logic [NUM_SEAM_ENGINES-1:0] offer_q,
     input logic [NUM_SEAM_ENGINES-1:0][$clog2(ENTRIES)-1:0] flight_entry_q,
@@ -67,12 +66,27 @@ module psc_seam_sched_checker
     input logic [$clog2(ENTRIES)-1:0] end_entry,
     input seam_carry_t [ENTRIES-1:0] carry_q,
 
-    // Deadlines of the current and next window of each entry
+    // Merge lengths and split rounds
+    input logic [NUM_TILES-1:0] length_push,
+    input logic [NUM_TILES-1:0] length_empty,
+    input logic [NUM_TILES-1:0][$clog2(2*LAYOUT_QUEUE_DEPTH+1)-1:0] length_count,
+    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
+    input round_t [NUM_TILES-1:0] start_merge_end,
+
+    // Deadlines of the current and front window of each entry
     input logic [ENTRIES-1:0] advance,
-    input logic [ENTRIES-1:0] abort_due,
-    input logic [ENTRIES-1:0] next_tracked,
+    input logic [ENTRIES-1:0] front_tracked,
+    input logic [ENTRIES-1:0] front_step,
+    input logic [ENTRIES-1:0] settled,
+    input logic [ENTRIES-1:0] swap,
     input logic [ENTRIES-1:0] late,
-    input logic [ENTRIES-1:0] next_late
+    input logic [ENTRIES-1:0] front_late_rise,
+    input logic [ENTRIES-1:0] final_q,
+    input round_t [ENTRIES-1:0] first_q,
+    input round_t [ENTRIES-1:0] front_q,
+    input distance_t [ENTRIES-1:0] distance,
+    input logic [ENTRIES-1:0][$clog2(RING_SLOTS/3+1)-1:0] ahead_q,
+    input logic [NUM_SEAM_ENGINES-1:0] engine_tracked
 );
 
   localparam int unsigned EntryW = $clog2(ENTRIES);
@@ -169,7 +183,8 @@ module psc_seam_sched_checker
   end
 
   a_entry_free :
-  assert property (@(posedge clk_i) disable iff (checks_off) (|start_pending_q) |-> free_found);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    (|start_pending_q) |-> !(&valid_q));
 
   // Records never overflow their queues and the result stream holds its word
   a_result_room :
@@ -294,14 +309,66 @@ module psc_seam_sched_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       valid_q[i] |-> carry_q[i] == merge_carry_q[i]);
 
-    // No window of a merge ends untracked: an abort waits until the next window is tracked, and
-    // a window that advances hands its late flag on
-    a_abort_next_tracked :
-    assert property (@(posedge clk_i) disable iff (checks_off) abort_due[i] |-> next_tracked[i]);
+    // No window of a merge ends while its front is untracked, so that the window behind it takes
+    // over with its late flag known
+    a_end_front_tracked :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      window_ended[i] |-> front_tracked[i]);
 
+    // A window behind the front is late already, so the window that takes over is late
     a_late_handed_on :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      advance[i] && next_late[i] |=> late[i]);
+      advance[i] && (ahead_q[i] != '0) |=> late[i]);
+
+    // The front lies exactly one window past the late windows ahead of the current one, and no
+    // window after the final one counts
+    a_front_position :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      valid_q[i] |-> front_q[i] == first_q[i] +
+          round_t'((int'(ahead_q[i]) + 1) * int'(distance[i])));
+
+    a_front_in_merge :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      valid_q[i] && settled[i] && final_q[i] |-> ahead_q[i] == '0);
+
+    a_ahead_room :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      front_step[i] && !swap[i] |-> ahead_q[i] != '1);
+
+    // Every window counts as late once: a front found late moves on, and when the merge advances
+    // onto it in the same cycle the new current window is loaded late
+    a_swap_late :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      swap[i] && front_late_rise[i] |=> late[i]);
+
+    a_front_moves :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      front_late_rise[i] |=> (front_q[i] == $past(front_q[i]) + round_t'(distance[i])) ||
+          !valid_q[i]);
+  end
+
+  // An engine's done is taken only while its merge's front is tracked
+  for (genvar e = 0; e < NUM_SEAM_ENGINES; e++) begin : g_done_tracked
+    a_done_tracked :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      end_valid && end_from_engine && (end_engine == EngineW'(e)) |-> engine_tracked[e]);
+  end
+
+  // Every MERGE finds room for its length, every merge start finds its length, and the owner's
+  // split is built at the E that the length gave
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_length
+    a_length_room :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      length_push[t] |-> length_count[t] <
+          ($clog2(2 * LAYOUT_QUEUE_DEPTH + 1))'(2 * LAYOUT_QUEUE_DEPTH));
+
+    a_length_known :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      start_seen[t] |-> !length_empty[t]);
+
+    a_split_at_end :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      split_seen[t] |-> build_sched_built_i[t].round == start_merge_end[t]);
   end
 
   logic unused_ready;
@@ -330,7 +397,6 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .start_seen               (start_seen),
     .split_seen               (split_seen),
     .start_pending_q          (start_pending_q),
-    .free_found               (free_found),
     .busy_q                   (u_dispatch.busy_q),
     .offer_q                  (u_dispatch.offer_q),
     .flight_entry_q           (u_dispatch.flight_entry_q),
@@ -364,9 +430,22 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .end_engine               (end_engine),
     .end_entry                (end_entry),
     .carry_q                  (carry_q),
+    .length_push              (length_push),
+    .length_empty             (length_empty),
+    .length_count             (length_count),
+    .build_sched_built_i      (build_sched_built_i),
+    .start_merge_end          (start_merge_end),
     .advance                  (advance),
-    .abort_due                (abort_due),
-    .next_tracked             (next_tracked),
+    .front_tracked            (front_tracked),
+    .front_step               (front_step),
+    .settled                  (settled),
+    .swap                     (swap),
     .late                     (late),
-    .next_late                (next_late)
+    .front_late_rise          (front_late_rise),
+    .final_q                  (final_q),
+    .first_q                  (first_q),
+    .front_q                  (front_q),
+    .distance                 (entry_distance),
+    .ahead_q                  (ahead_q),
+    .engine_tracked           (engine_tracked)
 );

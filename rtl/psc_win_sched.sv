@@ -176,9 +176,14 @@ module psc_win_sched
   // Merges
   // ---------------------------------------------------------------------------
 
-  // Learn the split round E = S + L of each accepted MERGE on both of its tiles
+  // Learn the split round E = S + L of each accepted MERGE on both of its tiles, and pass the
+  // MERGE to the seam scheduler
   logic [NUM_TILES-1:0] split_valid;
   round_t split_round;
+  logic merge_accept;
+  tile_t merge_tile_a;
+  tile_t merge_tile_b;
+  logic [MERGE_LEN_W-1:0] merge_length;
 
   if (SURGERY_EN) begin : g_merge
     logic merge_valid_q;
@@ -223,12 +228,20 @@ module psc_win_sched
     end
 
     assign split_round = split_round_q;
-    assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
+    assign merge_accept = merge_valid_q;
+    assign merge_tile_a = merge_tile_a_q;
+    assign merge_tile_b = merge_tile_b_q;
+    assign merge_length = merge_length_q;
+    assign unused_cmd = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
   end else begin : g_no_merge
     logic unused_cmd;
 
     assign split_valid = '0;
     assign split_round = '0;
+    assign merge_accept = 1'b0;
+    assign merge_tile_a = '0;
+    assign merge_tile_b = '0;
+    assign merge_length = '0;
     assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.tile_b, cmd_sched_cmd_i.basis,
         cmd_sched_cmd_i.length, cmd_sched_cmd_i.reserved};
   end
@@ -516,6 +529,10 @@ module psc_win_sched
         .sched_hard_field_i         (hard_field_q),
         .sched_hard_floor_i         (hard_floor_q),
         .sched_ahead_rounds_i       (ahead_rounds_q),
+        .merge_seam_valid_i         (merge_accept),
+        .merge_seam_tile_a_i        (merge_tile_a),
+        .merge_seam_tile_b_i        (merge_tile_b),
+        .merge_seam_length_i        (merge_length),
         .build_sched_built_valid_i  (build_sched_built_valid_i),
         .build_sched_built_i        (build_sched_built_i),
         .tile_seam_committed_round_i(committed_round),
@@ -575,7 +592,8 @@ module psc_win_sched
     assign unused_seam = ^{seam_sched_row_error_i, seam_sched_carry_i, seam_rebuild_grant, seam_rebuilt_valid,
         seam_rebuild_busy, seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
-        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last};
+        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last,
+        merge_accept, merge_tile_a, merge_tile_b, merge_length};
   end
 
   // ---------------------------------------------------------------------------
