@@ -788,31 +788,52 @@ found on both tiles: on each, the tile window whose commit region holds the
 seam window's last layer, and L is the later of those two windows' last
 layers (interface specification, section Window deadlines).
 
-The seam scheduler finds these windows by asking the tile schedulers for the
-window that commits a given round. It asks one question per cycle, in turn
-for the current seam window of each seam job queue entry and for the merge's
-next window, whose last layer is d rounds later or E. A tile keeps the first
-round, commit length and last layer of its last 32 queued windows, also after
-they have left the queue, and answers two cycles later. Those 32 windows reach
-back past every round that a seam window can still need before the link
-replaces its rows. The question leaves the seam scheduler from a flop. An
-entry whose tile has not yet queued that window asks again in its next turn,
-16 cycles later, and the window's deadlines start once both tiles have
-answered.
+The seam scheduler knows E of a merge from the start. It keeps the length of
+every accepted MERGE in a queue of its owner, the lower tile of the merge, and
+the entry takes E as S plus that length when the owner builds S. The seam
+windows of a merge, and which of them is final, are therefore fixed also while
+the owner's builder still waits for a lost round before E. A MERGE can be
+accepted after the oldest one of its tile has left the timed queue and before
+the built round of its S arrives, so a queue must hold one more length than a
+timed queue holds commands. It holds eight, so that its read select never
+passes its slots. Tile 7 owns no merge and has no queue.
 
-Each entry tracks the deadlines of its current window and of the merge's next
-window, so the next window is late from its own L + SOFT while the current one
-still waits or runs. The next window's deadlines start once the current window
-is decided, that is once the split round is known or the owner has committed
-past the current window's full 2d layers, because only then is it sure that
-the merge has a next window. When the merge moves on, the next window's late
-flag and lookups become the current window's, and hold does not fall between
-the two. A window that has passed its hard deadline is aborted only once the
-tiles have answered for the merge's next window, if it has one. L does not
-decrease from one seam window of a merge to the next, so a window further back
-is late only while the next window is late too, and it is tracked before the
-next window can end. A window that passes its hard deadline before it is
-decided stays late until it is decided, and is then aborted.
+The seam scheduler finds the tile windows by asking the tile schedulers for
+the window whose commit region holds a given round. It asks one question per
+cycle, in turn for two windows of each seam job queue entry, and asks again
+all the time. A tile keeps the first round, commit length and last layer of
+its last 32 queued windows, also after they have left the queue, and answers
+two cycles later. Those 32 windows reach back past every round that a seam
+window can still need before the link replaces its rows. A tile queues each of
+its windows at the latest about 3 cycles after the boundary that passes the
+window's last layer, so a tile that does not find the window has not passed
+that last layer before, and the seam window is not late. The entry then keeps
+the answer that it has and asks again in its next turn, 16 cycles later. The
+question leaves the seam scheduler from a flop. With a ``SOFT_DEADLINE`` of 1,
+a seam window can turn late at the boundary that passes the last layer of its
+later tile window, and it then raises its own late flag up to 25 cycles after
+that boundary. Hold stays up meanwhile, because that tile window is late from
+the same boundary, unless it has committed, and then it was queued and found
+before.
+
+Each entry tracks the deadlines of two windows of its merge: the current
+window and the front window, which is the first window after the current one
+that is not yet known to be late. L does not decrease from one seam window of
+a merge to the next, so every window between the two is late, and the entry
+keeps their number. When the front window turns late, it is counted in
+``WINDOW_LATE`` and the front moves on to the next window of the merge, whose
+lookups start afresh. When the merge moves on to a window behind the front,
+that window takes over with its late flag set and is looked up again for its
+hard deadline. When it moves on to the front window, the front's lookups and
+late flag become the current window's, and the deadline compare starts from
+them in the same cycle, so a window that turns late at the boundary of the
+advance still raises hold in time. Hold therefore does not fall between two
+windows of a merge. A window ends, by a commit or an abort, only once both
+tiles have answered for the front window since it last moved, so that the late
+flag of the window that takes over is known. This wait takes at most 24
+cycles, and the new lookups of a window behind the front 25. A window in a
+seam decoder is aborted at once at its hard deadline, and the decoder holds
+its done through the wait.
 
 Any free seam decoder takes the oldest waiting seam window of any merge. The
 seam job queue entry keeps the merge's carry row, one bit per seam node and

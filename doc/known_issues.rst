@@ -331,17 +331,16 @@ Weaknesses found by tests and reasoning
        commit record on this design, but tile 0's decoder is then slow enough
        that the window of its second patch can miss its own deadline, which
        the model does not predict, so those rates are not used.
-   * - Seam windows further back
-     - The seam scheduler keeps deadlines for the current and the next seam
-       window of each merge. A window further back counts as late through
-       the next window, whose L is no earlier, and is looked up before the
-       next window can end. While a tile has not yet queued the tile window
-       that commits the next seam window's last layer, that seam window has
-       no deadline of its own, and hold then relies on the tile scheduler's
-       deadline of that tile window. A window in a seam decoder is aborted at once at its
-       hard deadline, and if its abort comes back before the tiles have
-       answered for the next window (up to 19 cycles), the next window's late
-       flag is found afresh. Found by reasoning, not tested.
+   * - Merge whose owner has not built S
+     - A seam job queue entry is made when the owner of a merge builds round
+       S. While the owner's builder still waits for a lost round before S,
+       the merge's seam windows have no deadlines. The entry finds and counts
+       every window that is late by then, but a seam window that passes its
+       hard deadline in that time is aborted only when the entry is made. If
+       the owner's tile windows have meanwhile been aborted at their own hard
+       deadlines, hold can be low while such a seam window is late. That
+       needs ``HARD_DEADLINE`` below the replay deadline of the lost round.
+       Found by reasoning, not tested.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam

@@ -137,8 +137,8 @@ reference model has tests of its own (`model`).
   tile windows with crossings into a seam store with SECDED, windows planned
   so that a commit region ends at every split, seam windows on two seam
   decoders, either of which takes the next window of any merge with that
-  merge's carry row, with deadlines tracked for each merge's current and
-  next window, merge outcomes with offsets
+  merge's carry row, with the deadlines of every seam window of a merge
+  counted from its own L, merge outcomes with offsets
   and east and south frame bits that follow every split's closure parities,
   split byproducts kept pending with their rounds, and merges that end at E
   without their SPLIT. Tile windows root a cluster by the seam-edge rank of
