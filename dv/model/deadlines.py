@@ -50,19 +50,22 @@ class DeadlinePlan:
 
     A seam window is ready once both tiles have ended the windows that commit its rounds,
     both tiles have built its last layer and the seam window before it has ended. Its L is
-    the later of those tile windows' last layers, and it is also aborted at its first round
-    + 64 - AHEAD_ROUNDS - 1.
+    the later of those tile windows' last layers, and it is also aborted at its ring limit,
+    its first round + 63 - AHEAD_ROUNDS.
 
     patches lists (tile, alloc round, measure round, distance, windows), windows as
     (start, layers, commit layers, final); seams lists (owner, partner, S, distance, seam
     windows). lost lists the tile-rounds whose packets never arrive whole.
     """
 
-    def __init__(self, patches, seams, lost, soft, hard, replay_deadline=REPLAY_DEADLINE):
+    def __init__(self, patches, seams, lost, soft, hard, replay_deadline=REPLAY_DEADLINE,
+                 ahead_rounds=AHEAD_ROUNDS):
         self.replay_deadline = replay_deadline
+        self.ahead_rounds = ahead_rounds
         self.lost = set(lost)
         self.windows = {}
         self.built = {}
+        self.built_through = {}
         self.tile_windows = {}
         for tile, alloc, measure, distance, windows in sorted(patches, key=lambda p: p[1]):
             self._plan_patch(tile, alloc, measure, distance, windows, soft, hard)
@@ -77,11 +80,12 @@ class DeadlinePlan:
     def _plan_patch(self, tile, alloc, measure, distance, windows, soft, hard):
         soft_rounds, hard_rounds = deadline_rounds(soft, hard, distance, self.replay_deadline)
 
-        # Build every round of the patch in order
-        built = 0
+        # Build every round of the patch in order, after the rounds of the tile's patch before
+        built = self.built_through.get(tile, 0)
         for round_number in range(alloc, measure + 1):
             built = max(built, self._present(tile, round_number))
             self.built[(tile, round_number)] = built
+        self.built_through[tile] = built
 
         # End the windows in order
         previous = self.tile_windows.get(tile, [])
@@ -115,7 +119,7 @@ class DeadlinePlan:
             ready = max([verdict.end for verdict in tiles] +
                         [self.built[(tile, last)] for tile in (owner, partner)] + [last_end])
             hard_round = min(last_layer + hard_rounds,
-                             first + RING_ROUNDS - AHEAD_ROUNDS - 1)
+                             first + RING_ROUNDS - 1 - self.ahead_rounds)
             aborted = ready >= hard_round
             end = hard_round if aborted else ready
             self.windows[("seam", owner, first)] = WindowDeadline(
@@ -133,6 +137,17 @@ class DeadlinePlan:
         starts maps (owner, first round) to the merge start S."""
         return [(v.tile, starts[(v.tile, v.first_round)], v.first_round, v.end)
                 for v in self.windows.values() if v.kind == "seam" and v.aborted]
+
+    def late_windows(self):
+        """WINDOW_LATE at the end of the run, once per window that is still open when the
+        current round reaches its L + SOFT. Each window is taken to end in its end round,
+        after that round's boundary, so one that ends in its late round counts. Whether a
+        window aborted at that very boundary counts is open, and such a plan is refused."""
+        for verdict in self.windows.values():
+            if verdict.aborted and verdict.end == verdict.late_round:
+                raise ValueError(f"{verdict.kind} window {verdict.first_round} of tile "
+                                 f"{verdict.tile} is aborted in its late round")
+        return sum(verdict.late for verdict in self.windows.values())
 
     def hold_rounds(self):
         """Rounds in which at least one window is surely late for the whole round after its

@@ -1125,6 +1125,7 @@ class MergeResult:
     seam_aborted: bool = False
     split_erased: bool = False
     formed: int = 0
+    completed: int = 0
     seam_records: list = field(default_factory=list)
 
 
@@ -1484,9 +1485,6 @@ class SurgeryRun:
                 self.alloc_event[key] = AllocEvent(self.rebuilt_alloc_erased[key], None, True)
             elif first < limit:
                 self.alloc_event[key] = AllocEvent(first, first, False)
-            elif limit == patch.measure_round:
-                raise NotImplementedError(f"tile {patch.tile}: every round of the patch at "
-                                          f"{patch.alloc_round} erased before its readout")
             else:
                 self.alloc_event[key] = AllocEvent(limit, None, True)
 
@@ -1580,13 +1578,20 @@ class SurgeryRun:
                 result.byproduct = 0
             result.seam_aborted = aborted
             result.split_erased = split_erased
+            # Form the outcome when the first seam window ends, and complete the split when
+            # the last one does
+            ends = [self._seam_end(merge, record) for record in result.seam_records]
             first = result.seam_records[0]
-            result.formed = self.seam_deadline_layer[(merge.key, first.first_round)]
+            result.formed = ends[0]
+            result.completed = max(ends)
 
             # A seam window that holds an erased split round ends after the erasure, which
             # has marked both frames by then
             if split_erased and first.last_round >= merge.end:
                 result.formed = max(result.formed, merge.end + self.split_erasure_delay(merge))
+            if split_erased:
+                result.completed = max(result.completed,
+                                       merge.end + self.split_erasure_delay(merge))
             self.merge_results[merge.key] = result
 
         # Frame of each patch through every window, and the samples through S - 1
@@ -1633,7 +1638,7 @@ class SurgeryRun:
 
             # Take the marks that come before the readout outcome, which waits for the
             # pending splits with E before M, after the final window
-            waits = [r.formed for r in in_patch if r.merge.end < patch.measure_round]
+            waits = [r.completed for r in in_patch if r.merge.end < patch.measure_round]
             while pending and waits and pending[0] <= max(waits):
                 pending.pop(0)
                 if not untrusted:
@@ -1682,6 +1687,15 @@ class SurgeryRun:
             result.frame_terms = terms
             result.value = result.raw_product ^ result.outcome_cut ^ facing ^ terms
             result.untrusted = untrusted
+
+    def _seam_end(self, merge, record):
+        """Round in which a seam window ends: that of its deadline layer, or the round of its
+        abort when the deadline plan gives one."""
+        layer = self.seam_deadline_layer[(merge.key, record.first_round)]
+        if not record.aborted:
+            return layer
+        return max(layer, self.seam_abort_rounds.get((merge.owner, merge.start,
+                                                      record.first_round), layer))
 
     def offset_at(self, key, g, round_number):
         """Offset of a graph of a patch for a merge that starts at a round: the offset at

@@ -634,8 +634,9 @@ class TopModel:
     scenario arranges, while every other window commits. cmd_lead is the command lead in
     rounds that the block applies, which is at least AHEAD_ROUNDS + 2.
 
-    deadlines is (SOFT_DEADLINE, HARD_DEADLINE, REPLAY_DEADLINE) of the whole run, in
-    place of hard_deadline. The deadline plan (deadlines.DeadlinePlan) then gives every tile
+    deadlines is (SOFT_DEADLINE, HARD_DEADLINE, REPLAY_DEADLINE) of the whole run, and
+    optionally AHEAD_ROUNDS, which also raises cmd_lead, in place of hard_deadline. The
+    deadline plan (deadlines.DeadlinePlan) then gives every tile
     and seam window's late and abort rounds from the dropped and erased rounds, and the
     windows that it aborts are added to window_aborts and seam_aborts.
     """
@@ -671,6 +672,8 @@ class TopModel:
         self.hard_deadline = hard_deadline
         self.variant = variant
         self.run_rounds = run_rounds
+        if deadlines is not None and len(deadlines) > 3:
+            cmd_lead = max(cmd_lead, deadlines[3] + 2)
         self.checker = CommandChecker(surgery_en=(variant == "A"), cmd_lead=cmd_lead)
         self.noise = dict(noise)
         self.sent = []
@@ -771,7 +774,7 @@ class TopModel:
             raise ValueError("a deadline plan replaces hard_deadline, pulses and named aborts")
         if self.read_erased or self.rebuilds:
             raise NotImplementedError("the deadline plan takes dropped and erased rounds only")
-        soft, hard, replay_deadline = self.deadlines
+        soft, hard, replay_deadline, *ahead_rounds = self.deadlines
         patches = []
         for patch in self.patches:
             splits = [m.end for m in self.merges if patch.tile in (m.owner, m.partner)
@@ -789,7 +792,7 @@ class TopModel:
             seams.append((merge.owner, merge.partner, merge.start, d, windows))
             starts.update({(merge.owner, first): merge.start for first, _, _, _ in windows})
         self.deadline_plan = DeadlinePlan(patches, seams, self.dropped + self.erased, soft,
-                                          hard, replay_deadline)
+                                          hard, replay_deadline, *ahead_rounds)
         self.window_aborts = tuple(self.deadline_plan.tile_aborts())
         self.seam_aborts = tuple(self.deadline_plan.seam_aborts(starts))
 
