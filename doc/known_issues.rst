@@ -41,6 +41,25 @@ here, stays out of the test gate, and runs in ``make known``.
        HARD_DEADLINE to 255 rounds, outside the occupancy rule under which
        the ring never aborts a window, so whether the bench's check or the
        link receiver should change is open.
+   * - ``top_queued_measure_b``, ``top_queued_measure_d5``,
+       ``top_span_end_late``, ``top_seam_unqueued_late``
+     - The design misses a window's late round or count as the interface
+       specification gives them (section Window deadlines). In
+       ``top_queued_measure_b`` hold is low in round 16, while tile 0's
+       window 13..15, final in its patch (L = 15, SOFT 1), is late, and 493
+       cycles of the hold check fail. In ``top_queued_measure_d5`` hold is
+       low in 11 cycles of round 35, from 4 cycles after the boundary at which
+       window 29..30 (L = 30) turns late. In both, the window's MEASURE is
+       queued while the tile's previous patch still waits for its readout
+       round to be built. In ``top_span_end_late`` hold drops for 3 cycles in
+       round 30, after window 11..20 is aborted, while window 21..26 of the
+       next patch has been late since 29 (Windows behind a span end, below).
+       In ``top_seam_unqueued_late`` ``WINDOW_LATE`` reads 2 against the
+       model's 3: seam window 14..17, late from 23 and aborted at its ring
+       limit, 73, is not counted, while tile 6's window 13..19, which commits
+       its last layer, waits for round 15 until 74. Every other check of the
+       four tests passes: results, commit records, fault logs and the other
+       counters. Seen in the simulator, seed 1.
    * - ``top_lost_start_d3``, ``top_lost_start_d5``,
        ``top_lost_start_d5_long``
      - The deadline plan lets each window commit in the round in which its
@@ -285,11 +304,12 @@ Weaknesses found by tests and reasoning
        last window of a span while a further split of the tile is queued, or
        behind the final window of a patch while any split is queued, and a
        window further back is tracked only once it is next. If the planned
-       window is aborted at the boundary at which an untracked window behind
-       it turns late, hold can drop for a few cycles. A window of a later
+       window is aborted at or after the boundary at which an untracked
+       window behind it turns late, hold can drop for a few cycles, as
+       ``top_span_end_late`` shows (Failing tests). A window of a later
        patch with a smaller distance, and so a shorter default
-       SOFT_DEADLINE, can be late with hold low while it is untracked. Found
-       by reasoning, not reached by a test.
+       SOFT_DEADLINE, can be late with hold low while it is untracked,
+       which was found by reasoning and is not reached by a test.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small

@@ -345,6 +345,16 @@ builds that round (decoding rules, section Offsets). The ALLOC takes effect
 only then, so after such a commit a FRAME reply may still show the state before
 the patch, with LIVE 0 (interface specification, section Frames).
 
+The model's deadline plan also takes the builder from one patch of a tile to
+the next in order, so a window of the next patch waits for a lost round at the
+end of the patch before it, and it aborts a seam window at its ring limit, F +
+63 - ``AHEAD_ROUNDS``, when that comes before L + HARD. In the tests from
+``top_queued_measure_b`` to ``top_seam_unqueued_late`` the ``WINDOW_DONE`` and
+``WINDOW_LATE`` counters are compared with the model too. A window counts as
+late when it has not ended by the boundary of its late round, so at SOFT 1
+every window counts, because the last packet of a window moves the current
+round to L + 1 before the window can commit.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -368,6 +378,36 @@ the patch, with LIVE 0 (interface specification, section Frames).
        20..25 (L = 29) is aborted at 34 while seam window 23..28 (L = 32) has
        been late since 33. Both are aborted, with the final seam window, and
        hold stays high from 30 to 37.
+   * - ``top_queued_measure_b``
+     - Variant B, SOFT 1, HARD 2, ``ROUND_PERIOD`` 520. Tile 0 runs a d = 3
+       patch from 6 to 12 and one from 13 to 15, whose MEASURE is sent at 9,
+       while tile 1 runs from 6 to 30. Tile 0's rounds 13 to 15 are never
+       sent. Window 13..15 is final (L = 15), late from 16 and aborted at 17,
+       with ``FAULT_WINDOW_ABORT``, ``FAULT_ALLOC_ERASED`` and
+       ``FAULT_READOUT_ERASED``. Every window counts in ``WINDOW_LATE``.
+   * - ``top_queued_measure_d5``
+     - Variant B, default deadlines (SOFT 5, HARD 10). Tile 0 runs a d = 5
+       patch from 22 to 28 and one from 29 to 30, whose MEASURE is sent at
+       24, and round 29 is never sent. Window 29..30 (L = 30) is late from 35,
+       when round 29 is erased, until it commits, and it is the one window in
+       ``WINDOW_LATE``.
+   * - ``top_span_end_late``
+     - Variant A, SOFT d, HARD 10, ``REPLAY_DEADLINE`` 12. Tile 0 runs a
+       d = 5 patch from 6 to 20 and a d = 3 patch from 21 to 46 with a ZZ
+       merge with tile 1 from 40 to 43, whose SPLIT is sent at 17. Tile 0's
+       round 20 is never sent. Window 11..20 is late from 25 and aborted at
+       30, and window 21..26, which the builder reaches only after round 20
+       is erased at 32, is late from 29 until it commits, so hold stays high
+       from 25 to then.
+   * - ``top_seam_unqueued_late``
+     - Variant A, SOFT d, HARD 100, ``REPLAY_DEADLINE`` 59,
+       ``AHEAD_ROUNDS`` 4. Tiles 2, 6 and 5 run d = 3 patches from 10, tiles
+       6 and 2 are merged XX from 14 to 17 and tile 6 is read out at 19.
+       Tile 6's round 15 is never sent. Seam window 14..17 takes L = 20 from
+       tile 2's window 13..20, is late from 23 and is aborted at its ring
+       limit, 73, with ``FAULT_SEAM_ABORT``, so the merge outcome and the
+       readout outcomes of tiles 6 and 2 are untrusted. ``WINDOW_LATE`` reads
+       3, with tile 6's windows 10..15 and 13..19.
    * - ``top_lost_start_d3``
      - Variant B, d = 3, default deadlines (SOFT 3, HARD 8), noiseless, tile 0
        read out at 40 and tile 1 at 44. Tile 0's rounds 6 to 16 are never

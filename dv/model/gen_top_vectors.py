@@ -112,6 +112,7 @@ class Scenario:
         self.faults = []
         self.counters = {}
         self.counters_min = {}
+        self.count_windows = False
         self.check_faults = False
         self.rebuilds = []
         self.window_aborts = []
@@ -850,6 +851,7 @@ RING_LSB = 10
 SLOT_LSB = 4
 SLOT_MASK = 0x3F
 CNT_WINDOW_RESTART = 15
+CNT_WINDOW_DONE = 10
 CNT_WINDOW_LATE = 11
 SOFT_DEADLINE_MASK = 0xFF
 
@@ -1992,6 +1994,143 @@ SCENARIOS["undecided_seam"] = lambda seed: undecided_seam_scenario("undecided_se
 DEFAULT_SEEDS.update({"undecided_hold": 231, "undecided_abort": 232, "undecided_seam": 233})
 
 
+# Window deadlines behind a readout, a span end and an unqueued tile window
+
+CSR_CMD_LEAD = 0x018
+REPLAY_DEADLINE_LSB = 8
+AHEAD_ROUNDS_LSB = 16
+FIELD_MASK = 0xFF
+AHEAD_ROUNDS_MASK = 0xF
+LINK_TIMING_RESET = 0x00020622
+
+
+def deadline_registers(scenario, deadlines, link_timing=None, cmd_lead=None):
+    """Register writes of round 0 in the order LINK_TIMING, DEADLINES, CMD_LEAD and
+    ROUND_PERIOD 520, so that the stream of one round every 480 cycles anchors every round.
+    The model's deadline plan then gives every window's late and abort rounds, and the bench
+    checks hold in every cycle, the fault log and the window counters against it."""
+    if link_timing is not None:
+        scenario.csrs.append((0, CSR_LINK_TIMING, link_timing))
+    scenario.csrs.append((0, CSR_DEADLINES, deadlines))
+    if cmd_lead is not None:
+        scenario.csrs.append((0, CSR_CMD_LEAD, cmd_lead))
+    scenario.csrs.append((0, CSR_ROUND_PERIOD, 520))
+    timing = LINK_TIMING_RESET if link_timing is None else link_timing
+    replay_deadline = timing >> REPLAY_DEADLINE_LSB & FIELD_MASK
+    ahead_rounds = timing >> AHEAD_ROUNDS_LSB & AHEAD_ROUNDS_MASK
+    scenario.window_deadlines = (deadlines & SOFT_DEADLINE_MASK,
+                                 deadlines >> HARD_DEADLINE_LSB & HARD_DEADLINE_MASK,
+                                 replay_deadline, ahead_rounds)
+    scenario.count_windows = True
+    scenario.expect_hold = True
+    scenario.check_faults = True
+
+
+def timed(scenario, send_round, opcode, tile, round_number, basis, distance=0, p=0.003):
+    """ALLOC or MEASURE of one tile sent in a given round; an ALLOC gets its noise."""
+    if opcode == OP_ALLOC:
+        seed = scenario.seed * 1000 + tile * 100 + len(scenario.noise)
+        scenario.noise[(tile, round_number)] = (p, seed)
+        scenario.command(send_round, opcode, tile_a=tile, basis=BASIS_VALUES[basis],
+                         distance=distance, round=round_number)
+        return
+    scenario.command(send_round, opcode, tile_a=tile, basis=BASIS_VALUES[basis],
+                     round=round_number)
+    scenario.last_round = max(scenario.last_round, round_number)
+
+
+def queued_measure_scenario(name, seed):
+    """Variant B with SOFT 1 and HARD 2. Tile 0 runs a d = 3 patch from 6 to 12 and a second
+    one from 13 to 15, whose MEASURE is queued at 9 while the first patch's readout round is
+    still ahead. Its rounds 13, 14 and 15 are dropped and erased at 19, 20 and 21, so its one
+    window 13..15 is final with L = 15: late from 16, when hold must be high, and aborted at
+    17. Tile 1 (d = 3 in X from 6 to 30) keeps the round timer anchored."""
+    scenario = Scenario(name, "B", seed)
+    deadline_registers(scenario, 0x00000201)
+    timed(scenario, 0, OP_ALLOC, 0, 6, "Z", 3)
+    timed(scenario, 0, OP_ALLOC, 1, 6, "X", 3)
+    timed(scenario, 0, OP_MEASURE, 0, 12, "Z")
+    timed(scenario, 7, OP_ALLOC, 0, 13, "Z", 3)
+    timed(scenario, 9, OP_MEASURE, 0, 15, "Z")
+    timed(scenario, 23, OP_MEASURE, 1, 30, "X")
+    scenario.dropped += [(0, 13), (0, 14), (0, 15)]
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+def queued_measure_d5_scenario(name, seed):
+    """Variant B at the reset deadlines. Tile 0 runs a d = 5 patch from 22 to 28 and a second
+    one from 29 to 30, whose MEASURE is accepted at 24, and round 29 is dropped and erased at
+    35. Window 29..30 is final with L = 30, so it is late from 35, the boundary of the
+    erasure, until it commits in that round. Tile 1 (d = 5 in X from 6 to 44) keeps the round
+    timer anchored."""
+    scenario = Scenario(name, "B", seed)
+    deadline_registers(scenario, 0x00000000)
+    timed(scenario, 0, OP_ALLOC, 1, 6, "X", 5)
+    timed(scenario, 12, OP_ALLOC, 0, 22, "Z", 5)
+    timed(scenario, 14, OP_MEASURE, 0, 28, "Z")
+    timed(scenario, 16, OP_ALLOC, 0, 29, "Z", 5)
+    timed(scenario, 24, OP_MEASURE, 0, 30, "Z")
+    timed(scenario, 30, OP_MEASURE, 1, 44, "X")
+    scenario.dropped.append((0, 29))
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+def span_end_late_scenario(name, seed):
+    """Variant A with REPLAY_DEADLINE 12, HARD 10 and SOFT at its default of d. Tile 0 runs a
+    d = 5 patch from 6 to 20 and a d = 3 patch from 21 to 46, merged ZZ with tile 1 (d = 3
+    from 6 to 50) from 40 to 43, and the SPLIT is queued at 17. Tile 0's round 20 is dropped
+    and erased at 32. Window 11..20, final in its patch, is late from 25 and aborted at 30,
+    and window 21..26 of the next patch is late from 29 until it commits in 32, so hold must
+    stay high from 25 to then."""
+    scenario = Scenario(name, "A", seed)
+    deadline_registers(scenario, 0x00000A00, link_timing=0x00020C22, cmd_lead=4)
+    timed(scenario, 0, OP_ALLOC, 0, 6, "Z", 5)
+    timed(scenario, 0, OP_ALLOC, 1, 6, "Z", 3)
+    timed(scenario, 14, OP_MEASURE, 0, 20, "Z")
+    timed(scenario, 15, OP_ALLOC, 0, 21, "Z", 3)
+    scenario.command(16, OP_MERGE, tile_a=0, tile_b=1, basis=BASIS_VALUES["Z"], length=3,
+                     round=40)
+    scenario.command(17, OP_SPLIT, tile_a=0, tile_b=1, basis=BASIS_VALUES["X"], round=43)
+    timed(scenario, 40, OP_MEASURE, 0, 46, "Z")
+    timed(scenario, 44, OP_MEASURE, 1, 50, "Z")
+    scenario.dropped.append((0, 20))
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+def seam_unqueued_late_scenario(name, seed):
+    """Variant A with REPLAY_DEADLINE 59, AHEAD_ROUNDS 4 and HARD 100, beyond the ring
+    occupancy rule, so the seam window meets its ring limit. Tiles 2, 6 and 5 run d = 3
+    patches in Z from 10, and tiles 6 and 2 are merged XX from 14 to 17. Tile 6 is read out
+    in X at 19, tile 2 at 84 and tile 5 at 88. Tile 6's round 15 is dropped and erased at 74,
+    so tile 6 queues its window 13..19 only then. The seam window 14..17 has L = 20, from
+    tile 2's window 13..20, so it is late from 23, and it is aborted at its ring limit 73.
+    WINDOW_LATE counts it with tile 6's windows 10..15 and 13..19."""
+    scenario = Scenario(name, "A", seed)
+    deadline_registers(scenario, 0x00006400, link_timing=0x00043B22, cmd_lead=4)
+    for tile in (2, 6, 5):
+        timed(scenario, 0, OP_ALLOC, tile, 10, "Z", 3)
+    scenario.command(0, OP_MERGE, tile_a=6, tile_b=2, basis=BASIS_VALUES["X"], length=3,
+                     round=14)
+    scenario.command(0, OP_SPLIT, tile_a=6, tile_b=2, basis=BASIS_VALUES["Z"], round=17)
+    timed(scenario, 0, OP_MEASURE, 6, 19, "X")
+    timed(scenario, 84 - MEASURE_NOTICE, OP_MEASURE, 2, 84, "Z")
+    timed(scenario, 88 - MEASURE_NOTICE, OP_MEASURE, 5, 88, "Z")
+    scenario.dropped.append((6, 15))
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
+WINDOW_DEADLINE_SCENARIOS = {
+    "queued_measure_b": lambda seed: queued_measure_scenario("queued_measure_b", seed),
+    "queued_measure_d5": lambda seed: queued_measure_d5_scenario("queued_measure_d5", seed),
+    "span_end_late": lambda seed: span_end_late_scenario("span_end_late", seed),
+    "seam_unqueued_late": lambda seed: seam_unqueued_late_scenario("seam_unqueued_late",
+                                                                   seed),
+}
+SCENARIOS.update(WINDOW_DEADLINE_SCENARIOS)
+DEFAULT_SEEDS.update({"queued_measure_b": 310, "queued_measure_d5": 311, "span_end_late": 312,
+                      "seam_unqueued_late": 313})
+
+
 # Patches whose first rounds are all lost
 
 LOST_START_ALLOC = 6
@@ -2174,6 +2313,10 @@ def write_scenario(path, scenario, model, run_rounds, frame_words):
             lines.append(f"fault {kind} {tile} {round_number}")
     if scenario.check_faults:
         lines.append(f"counter 12 {model.aborted_windows() + model.aborted_seam_windows()}")
+    if scenario.count_windows:
+        committed = sum(len(model.commits(tile)) for tile in range(NUM_TILES))
+        lines.append(f"counter {CNT_WINDOW_DONE} {committed + len(model.seam_records())}")
+        lines.append(f"counter {CNT_WINDOW_LATE} {model.deadline_plan.late_windows()}")
     for index, value in sorted(scenario.counters.items()):
         lines.append(f"counter {index} {value}")
     for index, value in sorted(scenario.counters_min.items()):

@@ -24,7 +24,9 @@ from deadlines import deadline_rounds
 from top_model import (ERR_BAD_BASIS, ERR_BAD_DISTANCE, ERR_BAD_FIELD, ERR_BAD_OPCODE,
                        ERR_NONE, ERR_NOT_ADJACENT, ERR_NOT_ALLOCATED, ERR_NOT_MERGED,
                        ERR_PAST_ROUND, ERR_QUEUE_FULL, ERR_TILE_BUSY, ERR_UNSUPPORTED,
-                       FAULT_SEAM_ABORT, OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE, OP_SPLIT,
+                       FAULT_ALLOC_ERASED, FAULT_READOUT_ERASED, FAULT_SEAM_ABORT,
+                       FAULT_WINDOW_ABORT, OP_ALLOC, OP_FENCE, OP_FRAME, OP_MEASURE, OP_MERGE,
+                       OP_SPLIT,
                        PKT_READOUT, PKT_SYNDROME, ROUND_HORIZON, ROUND_MASK, Command,
                        CommandChecker, FrameState, Patch, PatchResult, TopModel,
                        decode_result, error_word, fence_word, make_packet, packet_beats,
@@ -789,6 +791,53 @@ class DeadlinePlanTest(unittest.TestCase):
                          [(0, 20, 20, 34), (0, 20, 23, 37), (0, 20, 26, 37)])
         self.assertEqual(sorted(model.faults()).count((FAULT_SEAM_ABORT, 0, 20)), 3)
 
+    def test_final_window_of_a_patch_behind_a_readout(self):
+        # Window 13..15 is final, late at L + SOFT = 16 and aborted at L + HARD = 17
+        model, windows = self.plan("queued_measure_b")
+        self.assertEqual(self.verdict(windows, "tile", 0, 13), (16, 17, True))
+        self.assertEqual(model.window_aborts, ((0, 13, 17),))
+        self.assertEqual(sorted(model.faults()), [(FAULT_WINDOW_ABORT, 0, 13),
+                                                  (FAULT_READOUT_ERASED, 0, 15),
+                                                  (FAULT_ALLOC_ERASED, 0, 13)])
+        self.assertEqual(model.by_measure[(0, 15)].untrusted, 1)
+        self.assertEqual(model.by_measure[(0, 15)].value, 0)
+
+        # Every window at SOFT 1 is still open at its late boundary
+        self.assertEqual(model.deadline_plan.late_windows(), len(windows))
+
+        # Round 29 erased at 35 leaves window 29..30 open at its late boundary, 30 + 5
+        model, windows = self.plan("queued_measure_d5")
+        self.assertEqual(self.verdict(windows, "tile", 0, 29), (35, 35, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 22), (33, 29, False))
+        self.assertEqual(model.deadline_plan.late_windows(), 1)
+        self.assertEqual(model.faults(), [(FAULT_ALLOC_ERASED, 0, 29)])
+
+    def test_next_patch_waits_for_the_round_before(self):
+        # The builder reaches round 21 of the next patch only after round 20 is erased at 32
+        model, windows = self.plan("span_end_late")
+        self.assertEqual(self.verdict(windows, "tile", 0, 11), (25, 30, True))
+        self.assertEqual(self.verdict(windows, "tile", 0, 21), (29, 32, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 24), (32, 32, False))
+        self.assertEqual(self.verdict(windows, "tile", 0, 27), (35, 33, False))
+        self.assertEqual(model.deadline_plan.late_windows(), 3)
+        self.assertEqual(set(model.deadline_plan.hold_rounds()) & set(range(25, 33)),
+                         set(range(25, 32)))
+
+    def test_seam_window_behind_an_unqueued_tile_window(self):
+        # L = 20 from tile 2's window 13..20; the ring limit is 14 + 63 - AHEAD_ROUNDS (4)
+        model, windows = self.plan("seam_unqueued_late")
+        self.assertEqual(self.verdict(windows, "seam", 2, 14), (23, 73, True))
+        self.assertEqual(windows[("seam", 2, 14)].last_layer, 20)
+        self.assertEqual(self.verdict(windows, "tile", 6, 10), (18, 74, False))
+        self.assertEqual(self.verdict(windows, "tile", 6, 13), (22, 74, False))
+        self.assertEqual(self.verdict(windows, "tile", 2, 13), (23, 21, False))
+        self.assertEqual(model.deadline_plan.late_windows(), 3)
+        self.assertEqual(model.faults(), [(FAULT_SEAM_ABORT, 2, 14)])
+
+        # Tile 6's readout at 19 waits for the seam window, so its abort marks the outcome
+        self.assertEqual(model.surgery.merge_results[(2, 14)].completed, 73)
+        self.assertEqual(model.by_measure[(6, 19)].untrusted, 1)
+
     def test_windows_before_the_first_arriving_round(self):
         # Expect each window to end once its last layer is built
         model, windows = self.plan("lost_start_d3")
@@ -835,6 +884,8 @@ class GeneratorTest(unittest.TestCase):
                 "replay_full_a", "queue_double_a", "restart_all_a", "restart_all_b",
                 "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b", "split_erased_pair", "later_split_lost",
                 "kept_range_tail", "park_backlog", "park_ring_abort",
+                "queued_measure_b", "queued_measure_d5", "span_end_late",
+                "seam_unqueued_late",
                 "undecided_hold", "undecided_abort", "undecided_seam",
                 "lost_start_d3", "lost_start_d5", "lost_start_d5_long") + tuple(
                     f"{name}_{variant}" for variant in "ab" for name in (

@@ -462,8 +462,34 @@ TOP_LONG_MERGE_TESTS := top_long_merges_three top_long_merges_four top_long_merg
 $(foreach t,$(TOP_LONG_MERGE_TESTS),$(eval $(t)_VL_BUILD := top_static_a))
 TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 
+# Window deadlines against the model's plan. Variant B, SOFT 1 and HARD 2: tile 0's patch 13..15,
+# whose MEASURE is queued behind the readout round 12 of its patch before, loses every round,
+# so window 13..15 is late from 16 and aborted at 17. Variant B at the reset deadlines: tile 0's
+# patch 29..30 behind a d = 5 patch 22..28 loses round 29, so window 29..30 is late from 35.
+# Variant A, REPLAY_DEADLINE 12 and HARD 10: tile 0's final window 11..20 is aborted at 30
+# while a SPLIT is queued, and window 21..26 of its next patch is late from 29 until it commits
+# in 32. Variant A, REPLAY_DEADLINE 59, AHEAD_ROUNDS 4 and HARD 100: an XX merge of tiles 6 and
+# 2 from 14 to 17 with tile 6's round 15 lost, so seam window 14..17 is late from 23 and
+# aborted at its ring limit 73, and WINDOW_LATE reads 3
+TOP_WINDOW_DEADLINE_SCENARIOS := queued_measure_b queued_measure_d5 span_end_late \
+  seam_unqueued_late
+TOP_SCENARIOS += $(TOP_WINDOW_DEADLINE_SCENARIOS)
+$(foreach s,$(TOP_WINDOW_DEADLINE_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
+$(eval $(call top_test,top_queued_measure_b,0,$(call top_vec,queued_measure_b),,1))
+$(eval $(call top_test,top_queued_measure_d5,0,$(call top_vec,queued_measure_d5),,1))
+$(eval $(call top_test,top_span_end_late,1,$(call top_vec,span_end_late),,1))
+$(eval $(call top_test,top_seam_unqueued_late,1,$(call top_vec,seam_unqueued_late),,1))
+TOP_WINDOW_DEADLINE_TESTS := top_queued_measure_b top_queued_measure_d5 top_span_end_late \
+  top_seam_unqueued_late
+top_queued_measure_b_VL_BUILD := top_static_b
+top_queued_measure_d5_VL_BUILD := top_static_b
+top_span_end_late_VL_BUILD := top_static_a
+top_seam_unqueued_late_VL_BUILD := top_static_a
+TOP_TESTS += $(TOP_WINDOW_DEADLINE_TESTS)
+
 # Tests that fail for a reason in the known issues; they stay out of the test gate
 TOP_KNOWN_FAILING := top_park_ring_abort
+TOP_KNOWN_FAILING += $(TOP_WINDOW_DEADLINE_TESTS)
 TOP_TESTS += $(TOP_UNDECIDED_TESTS)
 TOP_TESTS += $(TOP_LOST_START_TESTS)
 TOP_KNOWN_FAILING += $(TOP_LOST_START_TESTS)
