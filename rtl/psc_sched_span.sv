@@ -21,13 +21,6 @@ module psc_sched_span
     input round_t    plan_span_readout_i,
     input round_t    plan_span_built_last_i,
 
-    // Patch held behind the planned one
-    input logic      next_span_valid_i,
-    input round_t    next_span_alloc_i,
-    input distance_t next_span_distance_i,
-    input logic      next_span_readout_known_i,
-    input round_t    next_span_readout_i,
-
     // Planned window, one cycle after the plan and the split queue's head last changed
     output logic                       span_plan_valid_o,
     output logic   [LAYER_COUNT_W-1:0] span_plan_commit_layers_o,
@@ -35,18 +28,13 @@ module psc_sched_span
     output round_t                     span_plan_last_round_o,
     output logic                       span_plan_final_o,
     output logic                       span_plan_past_o,
-    output logic                       span_plan_decided_o,
-
-    // Window behind the planned one, where its last round is known
-    output logic                       span_plan_behind_valid_o,
-    output round_t                     span_plan_behind_last_o
+    output logic                       span_plan_decided_o
 );
 
   localparam int unsigned IndexW = $clog2(SPLITS);
   localparam int unsigned CountW = $clog2(SPLITS + 1);
 
   typedef logic [LAYER_COUNT_W-1:0] layers_t;
-  typedef logic [LAYER_COUNT_W:0] reach_t;
 
   // Add two rounds and a carry in. The carries come from a parallel prefix network rather than
   // the + operator, which synthesis builds as a ripple chain here: every test of the rule sits
@@ -84,13 +72,6 @@ module psc_sched_span
     return !distance[ROUND_W-1] &&
         ((distance[ROUND_W-2:LAYER_COUNT_W] != '0) ||
          (distance[LAYER_COUNT_W-1:0] >= limit));
-  endfunction
-
-  // Test the same for a limit of up to three times the distance
-  function automatic logic reaches(round_t distance, reach_t limit);
-    return !distance[ROUND_W-1] &&
-        ((distance[ROUND_W-2:LAYER_COUNT_W+1] != '0) ||
-         (distance[LAYER_COUNT_W:0] >= limit));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -238,79 +219,10 @@ module psc_sched_span
 
   assign final_d = plan_span_readout_known_i && !readout_ahead[ROUND_W-1] && readout_in_span;
 
-  // Find the first window of the held patch, when no split is queued: a full window, or the
-  // final window when the readout round comes first
-  layers_t next_twice_distance;
-  round_t  next_end_full;
-  round_t  next_readout_ahead;
-  logic    next_readout_in_full;
-  logic    next_behind_valid;
-  round_t  next_behind_last;
-
-  assign next_twice_distance = layers_t'({next_span_distance_i, 1'b0});
-  assign next_end_full = round_add(next_span_alloc_i,
-                                   round_t'(next_twice_distance) - round_t'(1), 1'b0);
-  assign next_readout_ahead = round_diff(next_span_readout_i, next_span_alloc_i);
-  assign next_readout_in_full = next_span_readout_known_i &&
-      !at_least(next_readout_ahead, next_twice_distance);
-  assign next_behind_valid = next_span_valid_i && (count_q == '0);
-  assign next_behind_last = next_readout_in_full ? next_span_readout_i : next_end_full;
-
-  // Find the last round of the window behind. After a full window it is a full window of 2d
-  // layers unless a split falls before its last d rounds, and then it is the last window of that
-  // span or, at a split 32 or more rounds ahead, the window before it. After the window before a
-  // split it is the last window of that span, and after the last window it is a full window when
-  // no later split is queued. A known readout round inside it ends it there. Behind the final
-  // window it is the first window of the held patch.
-  reach_t  thrice_distance;
-  reach_t  behind_reach;
-  round_t  end_behind;
-  round_t  end_after_split;
-  logic    split_clear_behind;
-  logic    readout_in_behind;
-  logic    behind_valid_d;
-  round_t  behind_last_d;
-
-  assign thrice_distance = reach_t'(twice_distance) + reach_t'(distance_layers);
-  assign behind_reach = thrice_distance - reach_t'(1);
-  assign end_behind = round_add(plan_span_first_i, round_t'(behind_reach), 1'b0);
-  assign end_after_split = round_add(split_head, round_t'(twice_distance), 1'b0);
-  assign split_clear_behind = !split_applies || reaches(split_ahead, behind_reach);
-
-  always_comb begin
-    behind_valid_d = 1'b1;
-    if (case_full && split_clear_behind) begin
-      readout_in_behind = !reaches(readout_ahead, thrice_distance);
-      behind_last_d = end_behind;
-    end else if (case_full && split_far) begin
-      readout_in_behind = readout_in_before;
-      behind_last_d = split_head;
-    end else if (case_last) begin
-      behind_valid_d = (count_q == CountW'(1));
-      readout_in_behind = !reaches(readout_after_split, reach_t'(twice_distance) + reach_t'(1));
-      behind_last_d = end_after_split;
-    end else begin
-      readout_in_behind = readout_in_last;
-      behind_last_d = end_last;
-    end
-    if (plan_span_readout_known_i) begin
-      behind_valid_d = behind_valid_d && !readout_ahead[ROUND_W-1] && !readout_in_span;
-      if (readout_in_behind) begin
-        behind_last_d = plan_span_readout_i;
-      end
-    end
-    if (final_d) begin
-      behind_valid_d = next_behind_valid;
-      behind_last_d  = next_behind_last;
-    end
-  end
-
   logic    valid_q;
   logic    final_q;
   logic    past_q;
   logic    decided_q;
-  logic    behind_valid_q;
-  round_t  behind_last_q;
   round_t  last_q;
   layers_t layers_q;
   layers_t commit_q;
@@ -321,8 +233,6 @@ module psc_sched_span
       final_q <= 1'b0;
       past_q <= 1'b0;
       decided_q <= 1'b0;
-      behind_valid_q <= 1'b0;
-      behind_last_q <= '0;
       last_q <= '0;
       layers_q <= '0;
       commit_q <= '0;
@@ -331,8 +241,6 @@ module psc_sched_span
       final_q <= final_d;
       past_q <= plan_span_readout_known_i && readout_ahead[ROUND_W-1];
       decided_q <= plan_span_readout_known_i || span_built;
-      behind_valid_q <= behind_valid_d;
-      behind_last_q <= behind_last_d;
       last_q <= final_d ? plan_span_readout_i : span_end;
       layers_q <= final_d ? layers_t'(readout_ahead) + layers_t'(1) : span_layers;
       commit_q <= span_commit;
@@ -346,7 +254,5 @@ module psc_sched_span
   assign span_plan_final_o = final_q;
   assign span_plan_past_o = past_q;
   assign span_plan_decided_o = decided_q;
-  assign span_plan_behind_valid_o = behind_valid_q;
-  assign span_plan_behind_last_o = behind_last_q;
 
 endmodule

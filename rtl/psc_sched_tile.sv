@@ -5,7 +5,8 @@ module psc_sched_tile
 #(
     parameter  tile_t       TILE        = '0,
     parameter  int unsigned SLOTS       = 32,
-    localparam int unsigned LateEventsW = $clog2(SLOTS + 3)
+    parameter  int unsigned PATCHES     = LATER_PATCHES + 2,
+    localparam int unsigned LateEventsW = $clog2(SLOTS + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,12 +17,13 @@ module psc_sched_tile
     input logic   [7:0] sched_hard_field_i,
     input logic   [8:0] sched_hard_floor_i,
 
-    // Built rounds, release point and readout round
+    // Built rounds and release point
     input logic         build_sched_built_valid_i,
     input built_round_t build_sched_built_i,
     input round_t       build_sched_released_round_i,
-    input logic         layout_sched_measure_valid_i,
-    input round_t       layout_sched_measure_round_i,
+
+    // ALLOC and readout rounds of the active patch and of the queued ones
+    input link_patch_t [PATCHES-1:0] layout_sched_patch_i,
 
     // Accepted ALLOC of the tile
     input logic      cmd_tile_alloc_valid_i,
@@ -103,9 +105,11 @@ module psc_sched_tile
   logic [SLOTS-1:0] slot_late_next;
   logic [SLOTS-1:0] slot_hard_next;
   logic [SLOTS-1:0] slot_aborted;
+  logic [SLOTS-1:0] slot_aborted_next;
   logic [SlotW-1:0] head_q;
   logic [SLOTS-1:0] head_onehot_q;
   logic head_aborted;
+  logic head_built_q;
   logic [SlotW-1:0] tail;
   logic [CountW-1:0] count_q;
   logic in_flight_q;
@@ -122,7 +126,8 @@ module psc_sched_tile
   rebuild_req_t rebuild_word_q;
   logic rebuild_failed;
 
-  // Built progress and link requests
+  // Current round, built progress and link requests
+  round_t round_q;
   round_t built_last_q;
   logic link_abort_q;
   round_t link_limit_q;
@@ -153,20 +158,12 @@ module psc_sched_tile
   layers_t plan_layers_q;
   layers_t plan_commit_q;
   logic plan_ready_q;
+  logic plan_passed_q;
   logic plan_late;
   logic plan_late_rise;
   logic plan_hard;
   logic plan_late_next;
   logic plan_hard_next;
-
-  // Window behind the planned one
-  logic behind_valid_q;
-  round_t behind_last_q;
-  logic behind_late;
-  logic behind_late_rise;
-  logic behind_hard;
-  logic behind_late_next;
-  logic behind_hard_next;
 
   // Plan updates
   logic plan_link_abort;
@@ -194,7 +191,13 @@ module psc_sched_tile
   logic [AllocCountW-1:0] alloc_count;
   logic alloc_pop;
 
-  // Readout rounds, from the READOUT tag or early from the layout
+  // Readout rounds, from the layout's patches or from the READOUT tag
+  logic [PATCHES-1:0] patch_to_plan;
+  logic [PATCHES-1:0] patch_to_next;
+  logic layout_plan_hit;
+  logic layout_next_hit;
+  round_t layout_plan_round;
+  round_t layout_next_round;
   logic tag_readout;
   logic tag_to_plan;
   logic tag_to_next;
@@ -208,6 +211,16 @@ module psc_sched_tile
   // ---------------------------------------------------------------------------
   // Inputs
   // ---------------------------------------------------------------------------
+
+  // Take the current round through a flop of this tile, so that the deadline compares of its
+  // windows start from a register and not from the timer's wide fan-out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '0;
+    end else begin
+      round_q <= link_sched_round_i;
+    end
+  end
 
   // Track the last built round
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,29 +255,48 @@ module psc_sched_tile
   // Plan
   // ---------------------------------------------------------------------------
 
-  // Give a readout round to the patch whose ALLOC round it follows, the held patch first
+  // Find the readout round of the open and the held patch among the layout's patches by their
+  // ALLOC rounds. A promote can show one patch twice for a cycle, with the same rounds, so the
+  // first match is taken.
+  always_comb begin
+    layout_plan_hit = 1'b0;
+    layout_next_hit = 1'b0;
+    layout_plan_round = '0;
+    layout_next_round = '0;
+    for (int p = int'(PATCHES) - 1; p >= 0; p--) begin
+      patch_to_plan[p] = layout_sched_patch_i[p].valid && layout_sched_patch_i[p].measure_valid &&
+          (layout_sched_patch_i[p].alloc_round == plan_alloc_q);
+      patch_to_next[p] = layout_sched_patch_i[p].valid && layout_sched_patch_i[p].measure_valid &&
+          (layout_sched_patch_i[p].alloc_round == next_alloc_q);
+      if (patch_to_plan[p]) begin
+        layout_plan_hit   = 1'b1;
+        layout_plan_round = layout_sched_patch_i[p].measure_round;
+      end
+      if (patch_to_next[p]) begin
+        layout_next_hit   = 1'b1;
+        layout_next_round = layout_sched_patch_i[p].measure_round;
+      end
+    end
+  end
+
+  assign layout_to_next = next_valid_q && !next_readout_known_q && layout_next_hit;
+  assign layout_to_plan = plan_valid_q && !plan_readout_known_q && layout_plan_hit;
+
+  // Give a READOUT tag to the patch whose ALLOC round it follows, the held patch first
   logic tag_after_next;
   logic tag_after_plan;
-  logic measure_after_next;
-  logic measure_after_plan;
 
   assign tag_after_next = reached(next_alloc_q, build_sched_built_i.round);
   assign tag_after_plan = reached(plan_alloc_q, build_sched_built_i.round);
-  assign measure_after_next = reached(next_alloc_q, layout_sched_measure_round_i);
-  assign measure_after_plan = reached(plan_alloc_q, layout_sched_measure_round_i);
 
   assign tag_readout = build_sched_built_valid_i && build_sched_built_i.tag.readout;
   assign tag_to_next = tag_readout && next_valid_q && tag_after_next;
   assign tag_to_plan = tag_readout && plan_valid_q && !tag_to_next && tag_after_plan;
-  assign layout_to_next = layout_sched_measure_valid_i && next_valid_q && !next_readout_known_q &&
-      measure_after_next;
-  assign layout_to_plan = layout_sched_measure_valid_i && plan_valid_q && !plan_readout_known_q &&
-      !(next_valid_q && measure_after_next) && measure_after_plan;
 
   assign learn_to_plan = tag_to_plan || layout_to_plan;
   assign learn_to_next = tag_to_next || layout_to_next;
-  assign learn_plan_round = tag_to_plan ? build_sched_built_i.round : layout_sched_measure_round_i;
-  assign learn_next_round = tag_to_next ? build_sched_built_i.round : layout_sched_measure_round_i;
+  assign learn_plan_round = tag_to_plan ? build_sched_built_i.round : layout_plan_round;
+  assign learn_next_round = tag_to_next ? build_sched_built_i.round : layout_next_round;
 
   // Queue each accepted ALLOC of the tile, so that the first window of a patch is planned and
   // timed before its ALLOC round is built
@@ -302,43 +334,42 @@ module psc_sched_tile
       .plan_span_readout_known_i(plan_readout_known_q),
       .plan_span_readout_i      (plan_readout_q),
       .plan_span_built_last_i   (built_last_q),
-      .next_span_valid_i        (next_valid_q),
-      .next_span_alloc_i        (next_alloc_q),
-      .next_span_distance_i     (next_distance_q),
-      .next_span_readout_known_i(next_readout_known_q),
-      .next_span_readout_i      (next_readout_q),
       .span_plan_valid_o        (plan_check_valid_q),
       .span_plan_commit_layers_o(plan_commit_q),
       .span_plan_num_layers_o   (plan_layers_q),
       .span_plan_last_round_o   (plan_last_q),
       .span_plan_final_o        (plan_final_q),
       .span_plan_past_o         (plan_past_q),
-      .span_plan_decided_o      (plan_decided_q),
-      .span_plan_behind_valid_o (behind_valid_q),
-      .span_plan_behind_last_o  (behind_last_q)
+      .span_plan_decided_o      (plan_decided_q)
   );
 
-  // Take the late flag of the window behind when the plan steps to it
-  logic behind_take;
+  // Rounds elapsed since the planned window's last layer, which also start a queued window's
+  // deadlines from the push cycle
+  round_t push_elapsed;
 
-  assign behind_take = (plan_advance || open_from_next) && behind_valid_q;
+  assign push_elapsed = round_q - plan_last_q;
 
-  // Plan stage 2: the last layer has been built
+  // Plan stage 2: the last layer has been built, or the current round has passed it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_ready_q <= 1'b0;
+      plan_ready_q  <= 1'b0;
+      plan_passed_q <= 1'b0;
     end else begin
       plan_ready_q <= plan_check_valid_q && !plan_update && reached(plan_last_q, built_last_q);
+      plan_passed_q <= plan_check_valid_q && !plan_update && (push_elapsed != '0) &&
+          !push_elapsed[ROUND_W-1];
     end
   end
 
-  // Queue the planned window once it is ready or due for an abort. A window at its hard deadline
-  // is queued even when it is undecided. Its last round is then before the current round, and a
-  // MEASURE not yet seen names a round after the current round plus the command lead, so no
-  // readout round can still fall into its span.
+  // Queue the planned window once it is ready, once the current round has passed its last layer,
+  // or for the link. A window whose last layer is past is settled even when its readout round is
+  // unknown: every MEASURE still to come names a round after the current round plus the command
+  // lead, and the plan has the readout round of every queued one, so none can fall into its span.
+  // The window then keeps its own deadlines in the queue, whatever the windows ahead of it wait
+  // for, and no window behind the plan can be late yet.
   assign plan_link_abort = link_abort_q && queue_empty && plan_link_hit_q;
   assign plan_due = plan_check_valid_q && !plan_past_q &&
-      (plan_ready_q || plan_hard_next || (plan_decided_q && plan_link_abort));
+      (plan_ready_q || plan_passed_q || (plan_decided_q && plan_link_abort));
   assign push = plan_due && !queue_full;
 
   assign push_window = '{
@@ -429,7 +460,7 @@ module psc_sched_tile
   psc_sched_deadline u_plan_deadline (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
-      .link_sched_round_i          (link_sched_round_i),
+      .link_sched_round_i          (round_q),
       .sched_soft_field_i          (sched_soft_field_i),
       .sched_hard_field_i          (sched_hard_field_i),
       .sched_hard_floor_i          (sched_hard_floor_i),
@@ -437,7 +468,7 @@ module psc_sched_tile
       .tile_deadline_stable_i      (plan_check_valid_q && !plan_update),
       .tile_deadline_load_i        (plan_new || push),
       .tile_deadline_load_fresh_i  (1'b0),
-      .tile_deadline_late_preset_i (behind_take && behind_late_next),
+      .tile_deadline_late_preset_i (1'b0),
       .tile_deadline_aborted_i     (1'b0),
       .tile_deadline_last_round_i  (plan_last_q),
       .tile_deadline_load_elapsed_i('0),
@@ -447,37 +478,6 @@ module psc_sched_tile
       .deadline_tile_hard_o        (plan_hard),
       .deadline_tile_late_next_o   (plan_late_next),
       .deadline_tile_hard_next_o   (plan_hard_next)
-  );
-
-  // Track the window behind the planned one, so that it turns late on time while the planned
-  // window waits, and hand its late flag to the plan when the plan steps to it. Its hard deadline
-  // comes after the planned window's, which is queued by then. Behind the final window it is the
-  // first window of the held patch, with that patch's distance.
-  distance_t behind_distance;
-
-  assign behind_distance = plan_final_q ? next_distance_q : plan_distance_q;
-
-  psc_sched_deadline u_behind_deadline (
-      .clk_i                       (clk_i),
-      .rst_ni                      (rst_ni),
-      .link_sched_round_i          (link_sched_round_i),
-      .sched_soft_field_i          (sched_soft_field_i),
-      .sched_hard_field_i          (sched_hard_field_i),
-      .sched_hard_floor_i          (sched_hard_floor_i),
-      .tile_deadline_valid_i       (plan_valid_q && behind_valid_q),
-      .tile_deadline_stable_i      (plan_check_valid_q && !plan_update),
-      .tile_deadline_load_i        (plan_new || push),
-      .tile_deadline_load_fresh_i  (1'b0),
-      .tile_deadline_late_preset_i (1'b0),
-      .tile_deadline_aborted_i     (1'b0),
-      .tile_deadline_last_round_i  (behind_last_q),
-      .tile_deadline_load_elapsed_i('0),
-      .tile_deadline_distance_i    (behind_distance),
-      .deadline_tile_late_o        (behind_late),
-      .deadline_tile_late_rise_o   (behind_late_rise),
-      .deadline_tile_hard_o        (behind_hard),
-      .deadline_tile_late_next_o   (behind_late_next),
-      .deadline_tile_hard_next_o   (behind_hard_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -610,12 +610,6 @@ module psc_sched_tile
       .cover_seam_match_o (cover_match)
   );
 
-  // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle;
-  // the rounds elapsed since its last layer come from the planned window's flops
-  round_t push_elapsed;
-
-  assign push_elapsed = link_sched_round_i - plan_last_q;
-
   // Abort the oldest window while the link needs a slot that it holds
   logic head_link_abort;
 
@@ -630,6 +624,7 @@ module psc_sched_tile
     assign slot_push = push && (tail == SlotW'(i));
     assign slot_pop = pop && head_onehot_q[i];
     assign slot_aborted[i] = slot_abort_q[i] || slot_hard[i];
+    assign slot_aborted_next[i] = slot_abort_q[i] || slot_hard_next[i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -646,10 +641,11 @@ module psc_sched_tile
       end
     end
 
+    // Track a pushed window from its push cycle, so that a push at a round boundary adds no cycle
     psc_sched_deadline u_deadline (
         .clk_i                       (clk_i),
         .rst_ni                      (rst_ni),
-        .link_sched_round_i          (link_sched_round_i),
+        .link_sched_round_i          (round_q),
         .sched_soft_field_i          (sched_soft_field_i),
         .sched_hard_field_i          (sched_hard_field_i),
         .sched_hard_floor_i          (sched_hard_floor_i),
@@ -700,8 +696,28 @@ module psc_sched_tile
     end
   end
 
-  // Offer a job only to a decoder that was ready in the cycle before, so that no job waits in
-  // front of a busy decoder past its hard deadline; an offered job stays offered until taken
+  // Test whether the oldest window's last layer has been built, because a window whose last layer
+  // has passed is queued before its rows are. The flag is found again in the cycle after the head
+  // moves.
+  round_t head_last;
+
+  always_comb begin
+    head_last = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      head_last = head_last | (slot_q[i].last_round & {ROUND_W{head_onehot_q[i]}});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_built_q <= 1'b0;
+    end else begin
+      head_built_q <= !queue_empty && !pop && reached(head_last, built_last_q);
+    end
+  end
+
+  // Offer a built job only to a decoder that was ready in the cycle before, so that no job waits
+  // in front of a busy decoder past its hard deadline; an offered job stays offered until taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_ready_q <= 1'b0;
@@ -713,7 +729,7 @@ module psc_sched_tile
   end
 
   assign sched_dec_job_valid_o = head_free && !rebuild_wait_q &&
-      (offer_q || (dec_ready_q && !head_aborted));
+      (offer_q || (dec_ready_q && head_built_q && !head_aborted));
 
   // End an aborted window that was never sent here, without the decoder
   assign tile_sched_retire_o = head_free && !offer_q && head_aborted;
@@ -846,11 +862,9 @@ module psc_sched_tile
   logic [LateEventsW-1:0] late_events;
   logic [LateEventsW-1:0] late_events_q;
 
-  // A rise of the planned window or the one behind counts unless the window vanished past the
-  // readout round
+  // A rise of the planned window counts unless the window vanished past the readout round
   always_comb begin
-    late_events = LateEventsW'(plan_late_rise && (push || !plan_new)) +
-        LateEventsW'(behind_late_rise && (!plan_close || open_from_next));
+    late_events = LateEventsW'(plan_late_rise && (push || !plan_new));
     for (int i = 0; i < SLOTS; i++) begin
       late_events = late_events + LateEventsW'(slot_late_rise[i]);
     end
@@ -864,12 +878,13 @@ module psc_sched_tile
     end
   end
 
-  assign tile_sched_late_o = (plan_valid_q && plan_late && !plan_hard) ||
-      (plan_valid_q && behind_late) || |(slot_valid_q & slot_late & ~slot_aborted);
+  // Raise the late flag with this cycle's compare, which makes up for the flop of the round
+  assign tile_sched_late_o = (plan_valid_q && plan_late_next && !plan_hard_next) ||
+      |(slot_valid_q & slot_late_next & ~slot_aborted_next);
   assign tile_sched_late_events_o = late_events_q;
 
   logic unused_signals;
-  assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late_next,
-      slot_hard_next, cover_match, alloc_count, behind_hard, behind_hard_next};
+  assign unused_signals = ^{build_sched_built_i.tag, build_sched_built_i.distance, slot_late,
+      plan_late, plan_hard, cover_match, alloc_count};
 
 endmodule

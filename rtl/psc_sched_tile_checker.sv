@@ -5,6 +5,7 @@ module psc_sched_tile_checker
 #(
     parameter tile_t       TILE        = '0,
     parameter int unsigned SLOTS       = 32,
+    parameter int unsigned PATCHES     = LATER_PATCHES + 2,
     parameter int unsigned ALLOC_DEPTH = 2
 ) (
     input logic clk_i,
@@ -38,17 +39,20 @@ module psc_sched_tile_checker
     input round_t link_limit_q,
     input logic   plan_link_hit_q,
 
-    // Current round, planned window, the window behind it and the window queue
+    // Current round, built rounds, the planned window and the window queue
     input round_t link_sched_round_i,
+    input round_t built_last_q,
     input logic   plan_due,
     input logic   plan_decided_q,
+    input logic   plan_past_q,
+    input logic   plan_final_q,
+    input round_t plan_alloc_q,
     input round_t plan_last_q,
-    input logic   behind_valid_q,
-    input round_t behind_last_q,
-    input logic   behind_take,
-    input logic   behind_late_next,
     input logic   queue_full,
     input logic   push,
+
+    // Patches that the layout shows
+    input link_patch_t [PATCHES-1:0] layout_sched_patch_i,
 
     // Commit region lookup
     input logic [SLOTS-1:0] cover_match,
@@ -154,12 +158,16 @@ module psc_sched_tile_checker
   assign link_gap = plan_first_q - link_limit_q;
   assign commit_reference = head_first_round + round_t'(head_commit_layers) - round_t'(1);
 
-  // Distances from the planned window's last round to the current round and to the window behind
+  // Distance from the planned window's last round to the current round, and from the last built
+  // round to a job's last layer
   round_t plan_age;
-  round_t behind_gap;
+  round_t job_built_gap;
+  logic   plan_passed;
 
   assign plan_age = link_sched_round_i - plan_last_q;
-  assign behind_gap = behind_last_q - plan_last_q;
+  assign plan_passed = (plan_age != '0) && !plan_age[ROUND_W-1];
+  assign job_built_gap = built_last_q - (sched_dec_job_o.first_round +
+      round_t'(sched_dec_job_o.num_layers) - round_t'(1));
 
   // Jobs: held until taken, one in flight, shaped by the window rules
   a_job_stable :
@@ -171,6 +179,10 @@ module psc_sched_tile_checker
   a_job_one_in_flight :
   assert property (@(posedge clk_i) disable iff (checks_off)
     sched_dec_job_valid_o |-> !in_flight_q);
+
+  a_job_built :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    sched_dec_job_valid_o |-> !job_built_gap[ROUND_W-1]);
 
   a_job_tile :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -247,33 +259,64 @@ module psc_sched_tile_checker
   // name
   a_push_settled :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    push |-> plan_decided_q || ((plan_age != '0) && !plan_age[ROUND_W-1]));
+    push |-> plan_decided_q || plan_passed);
 
-  // Last round of a window that the plan took over as late, until the plan has checked it
-  logic   handoff_q;
-  round_t handoff_last_q;
+  // Cycles for which the current round has been past the planned window's last layer
+  logic [2:0] passed_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      handoff_q <= 1'b0;
-      handoff_last_q <= '0;
-    end else if (behind_take && behind_late_next) begin
-      handoff_q <= 1'b1;
-      handoff_last_q <= behind_last_q;
-    end else if (plan_check_valid_q) begin
-      handoff_q <= 1'b0;
+      passed_cycles_q <= '0;
+    end else if (!plan_check_valid_q || plan_past_q || push || !plan_passed) begin
+      passed_cycles_q <= '0;
+    end else if (passed_cycles_q != '1) begin
+      passed_cycles_q <= passed_cycles_q + 3'd1;
     end
   end
 
-  // A window late behind the plan had the last round that the plan finds for it
-  a_behind_handoff :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-    plan_check_valid_q && handoff_q |-> (plan_last_q == handoff_last_q));
+  // A window leaves the plan for the queue within a few cycles of the round boundary that passes
+  // its last layer, so the queue tracks the deadlines of every window that can be late
+  a_passed_queued :
+  assert property (@(posedge clk_i) disable iff (checks_off) passed_cycles_q < 3'd4);
 
-  // The window behind the planned one ends after it
-  a_behind_after_plan :
+  // Readout rounds that the layout shows for the planned window's patch, inside its span, and
+  // whether the layout shows one patch with two readout rounds
+  round_t plan_span;
+  logic   readout_in_plan;
+  logic   readout_conflict;
+
+  assign plan_span = plan_last_q - plan_first_q;
+
+  always_comb begin
+    readout_in_plan  = 1'b0;
+    readout_conflict = 1'b0;
+    for (int p = 0; p < int'(PATCHES); p++) begin
+      if (layout_sched_patch_i[p].valid && layout_sched_patch_i[p].measure_valid) begin
+        if ((layout_sched_patch_i[p].alloc_round == plan_alloc_q) &&
+            (layout_sched_patch_i[p].measure_round - plan_first_q <= plan_span)) begin
+          readout_in_plan = 1'b1;
+        end
+        for (int q = p + 1; q < int'(PATCHES); q++) begin
+          if (layout_sched_patch_i[q].valid && layout_sched_patch_i[q].measure_valid &&
+              (layout_sched_patch_i[q].alloc_round == layout_sched_patch_i[p].alloc_round) &&
+              (layout_sched_patch_i[q].measure_round != layout_sched_patch_i[p].measure_round))
+          begin
+            readout_conflict = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A window is queued as a window with a buffer only while no queued or promoted MEASURE of its
+  // patch names a round in its span
+  a_push_readout_known :
   assert property (@(posedge clk_i) disable iff (checks_off)
-    plan_check_valid_q && behind_valid_q |-> (behind_gap != '0) && !behind_gap[ROUND_W-1]);
+    push && !plan_final_q |-> !readout_in_plan);
+
+  // The layout shows each patch with one readout round
+  a_patch_readout_single :
+  assert property (@(posedge clk_i) disable iff (checks_off) !readout_conflict);
 
   // Windows end here only with the decoder idle and no job offered
   a_retire_idle :
@@ -324,8 +367,9 @@ endmodule
 
 // Binding into every scheduler tile
 bind psc_sched_tile psc_sched_tile_checker #(
-    .TILE (TILE),
-    .SLOTS(SLOTS)
+    .TILE   (TILE),
+    .SLOTS  (SLOTS),
+    .PATCHES(PATCHES)
 ) u_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
@@ -348,15 +392,16 @@ bind psc_sched_tile psc_sched_tile_checker #(
     .link_limit_q               (link_limit_q),
     .plan_link_hit_q            (plan_link_hit_q),
     .link_sched_round_i         (link_sched_round_i),
+    .built_last_q               (built_last_q),
     .plan_due                   (plan_due),
     .plan_decided_q             (plan_decided_q),
+    .plan_past_q                (plan_past_q),
+    .plan_final_q               (plan_final_q),
+    .plan_alloc_q               (plan_alloc_q),
     .plan_last_q                (plan_last_q),
-    .behind_valid_q             (behind_valid_q),
-    .behind_last_q              (behind_last_q),
-    .behind_take                (behind_take),
-    .behind_late_next           (behind_late_next),
     .queue_full                 (queue_full),
     .push                       (push),
+    .layout_sched_patch_i       (layout_sched_patch_i),
     .cover_match                (cover_match),
     .head_q                     (head_q),
     .head_onehot_q              (head_onehot_q),

@@ -99,8 +99,8 @@ module psc_top
   logic [NUM_TILES-1:0] promoted;
   layout_rec_t [NUM_TILES-1:0] shadow_rec;
   layout_rec_t [NUM_TILES-1:0] active_rec;
-  logic [NUM_TILES-1:0] sched_measure_valid;
-  round_t [NUM_TILES-1:0] sched_measure_round;
+  link_patch_t [NUM_TILES-1:0] sched_active_patch;
+  link_patch_t [NUM_TILES-1:0] sched_open_patch;
 
   // Result slots and checked commands
   logic slot_free;
@@ -314,16 +314,22 @@ module psc_top
       .layout_link_later_o        (layout_later)
   );
 
-  // Take the readout round of the open patch, else of the first queued MEASURE
+  // Give the scheduler the ALLOC and readout rounds of the active patch and of every queued one,
+  // so that a readout round of the active patch hides no queued MEASURE
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
-      if (active_rec[t].live && active_rec[t].readout_valid) begin
-        sched_measure_valid[t] = 1'b1;
-        sched_measure_round[t] = active_rec[t].readout_round;
-      end else begin
-        sched_measure_valid[t] = layout_measure_valid[t];
-        sched_measure_round[t] = layout_measure_round[t];
-      end
+      sched_active_patch[t] = '{
+          valid: active_rec[t].live,
+          alloc_round: active_rec[t].first_round,
+          measure_valid: active_rec[t].readout_valid,
+          measure_round: active_rec[t].readout_round
+      };
+      sched_open_patch[t] = '{
+          valid: layout_live[t],
+          alloc_round: layout_alloc_round[t],
+          measure_valid: layout_measure_valid[t],
+          measure_round: layout_measure_round[t]
+      };
     end
   end
 
@@ -520,8 +526,9 @@ module psc_top
       .build_sched_built_valid_i      (built_valid),
       .build_sched_built_i            (built),
       .build_sched_released_round_i   (build_released),
-      .layout_sched_measure_valid_i   (sched_measure_valid),
-      .layout_sched_measure_round_i   (sched_measure_round),
+      .layout_sched_active_i          (sched_active_patch),
+      .layout_sched_open_i            (sched_open_patch),
+      .layout_sched_later_i           (layout_later),
       .sched_dec_job_valid_o          (job_valid),
       .sched_dec_job_ready_i          (dec_job_ready),
       .sched_dec_job_o                (job),

@@ -25,9 +25,11 @@ module psc_win_sched
     input built_round_t [NUM_TILES-1:0] build_sched_built_i,
     input round_t       [NUM_TILES-1:0] build_sched_released_round_i,
 
-    // Readout round of the tile's open or next patch, once its MEASURE is accepted
-    input logic   [NUM_TILES-1:0] layout_sched_measure_valid_i,
-    input round_t [NUM_TILES-1:0] layout_sched_measure_round_i,
+    // ALLOC and readout rounds of each tile's active patch, of its open or first queued patch and
+    // of the patches queued behind the first queued MEASURE
+    input link_patch_t [NUM_TILES-1:0]                    layout_sched_active_i,
+    input link_patch_t [NUM_TILES-1:0]                    layout_sched_open_i,
+    input link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_sched_later_i,
 
     // Tile decoders, decoder t serves tile t
     output logic      [NUM_TILES-1:0] sched_dec_job_valid_o,
@@ -87,12 +89,15 @@ module psc_win_sched
     output fault_record_t                        sched_health_seam_fault_o
 );
 
-  // Windows queued per tile. The link receiver never overwrites a round after the release point,
-  // so the built rounds stay within RING_SLOTS - 2 rounds of the oldest window's first round, and
-  // the first rounds of one tile's windows are at least 2 rounds apart: at most 31 windows. The
+  // Windows queued per tile. A window is queued once built or once the current round has passed
+  // its last layer. The link receiver never overwrites a round after the release point, so the
+  // built rounds stay within RING_SLOTS - 2 rounds of the oldest window's first round, and under
+  // the ring occupancy rule the oldest window is aborted before the current round gets that far.
+  // The first rounds of one tile's windows are at least 2 rounds apart: at most 31 windows. The
   // checker asserts that a window due for the queue always finds room.
   localparam int unsigned WindowSlots = 32;
-  localparam int unsigned LateEventsW = $clog2(WindowSlots + 3);
+  localparam int unsigned LateEventsW = $clog2(WindowSlots + 2);
+  localparam int unsigned TilePatches = LATER_PATCHES + 2;
 
   localparam int unsigned FaultDepth = 4;
   localparam int unsigned EndDepth = 4;
@@ -101,7 +106,7 @@ module psc_win_sched
   localparam int unsigned SeamEntries = NUM_LATE_SOURCES - NUM_TILES;
   localparam int unsigned SeamLateW = $clog2(2 * SeamEntries + 1);
   localparam int unsigned DoneCountW = $clog2(NUM_TILES + 2);
-  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 2) + 2 * SeamEntries + 1);
+  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + 2 * SeamEntries + 1);
   localparam int unsigned PendingW = 10;
   localparam int unsigned FaultW = $bits(fault_record_t);
   localparam int unsigned EndW = $bits(window_end_t);
@@ -249,6 +254,7 @@ module psc_win_sched
   round_t [NUM_TILES-1:0] cover_last;
   logic [NUM_TILES-1:0] tile_late;
   logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
+  link_patch_t [NUM_TILES-1:0][TilePatches-1:0] tile_patches;
 
   // Rebuild requests of the tile and seam windows, one builder port per tile
   logic [NUM_TILES-1:0] tile_rebuild_valid;
@@ -281,9 +287,14 @@ module psc_win_sched
   end
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    // List the active patch first, then the queued ones in command order
+    assign tile_patches[t] = {layout_sched_later_i[t], layout_sched_open_i[t],
+        layout_sched_active_i[t]};
+
     psc_sched_tile #(
-        .TILE (tile_t'(t)),
-        .SLOTS(WindowSlots)
+        .TILE   (tile_t'(t)),
+        .SLOTS  (WindowSlots),
+        .PATCHES(TilePatches)
     ) u_tile (
         .clk_i                          (clk_i),
         .rst_ni                         (rst_ni),
@@ -294,8 +305,7 @@ module psc_win_sched
         .build_sched_built_valid_i      (build_sched_built_valid_i[t]),
         .build_sched_built_i            (build_sched_built_i[t]),
         .build_sched_released_round_i   (build_sched_released_round_i[t]),
-        .layout_sched_measure_valid_i   (layout_sched_measure_valid_i[t]),
-        .layout_sched_measure_round_i   (layout_sched_measure_round_i[t]),
+        .layout_sched_patch_i           (tile_patches[t]),
         .cmd_tile_alloc_valid_i         (alloc_valid[t]),
         .cmd_tile_alloc_round_i         (alloc_round_q),
         .cmd_tile_alloc_distance_i      (alloc_distance_q),

@@ -14,8 +14,7 @@ module psc_formal_commit
     input logic         build_sched_built_valid_i,
     input built_round_t build_sched_built_i,
     input round_t       build_sched_released_round_i,
-    input logic         layout_sched_measure_valid_i,
-    input round_t       layout_sched_measure_round_i,
+    input link_patch_t [LATER_PATCHES+1:0] layout_sched_patch_i,
 
     input logic      cmd_tile_alloc_valid_i,
     input round_t    cmd_tile_alloc_round_i,
@@ -41,7 +40,7 @@ module psc_formal_commit
 );
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned LateEventsW = $clog2(Slots + 3);
+  localparam int unsigned LateEventsW = $clog2(Slots + 2);
 
   logic                             sched_dec_job_valid;
   dec_job_t                         sched_dec_job;
@@ -72,8 +71,7 @@ module psc_formal_commit
       .build_sched_built_valid_i      (build_sched_built_valid_i),
       .build_sched_built_i            (build_sched_built_i),
       .build_sched_released_round_i   (build_sched_released_round_i),
-      .layout_sched_measure_valid_i   (layout_sched_measure_valid_i),
-      .layout_sched_measure_round_i   (layout_sched_measure_round_i),
+      .layout_sched_patch_i           (layout_sched_patch_i),
       .cmd_tile_alloc_valid_i         (cmd_tile_alloc_valid_i),
       .cmd_tile_alloc_round_i         (cmd_tile_alloc_round_i),
       .cmd_tile_alloc_distance_i      (cmd_tile_alloc_distance_i),
