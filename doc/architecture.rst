@@ -699,39 +699,52 @@ holds, it aborts that tile's oldest window rather than overwrite the slot.
 
 The scheduler keeps the windows of each tile in a queue of 32 entries, each
 with its own deadline compare, because a window of a later patch with a
-smaller distance can fall due before an older window. The ring occupancy rule
+smaller distance can fall due before an older window. A window is added to the
+queue when its last layer has been built, and at the latest in the round after
+its last layer, whether or not its rounds have arrived. From then on it turns
+late and is aborted at its own rounds, whatever the windows ahead of it wait
+for and whichever patch they belong to. The tile decoder takes the oldest
+window only once the builder has built its last layer. The ring occupancy rule
 bounds the queue: the link receiver never lets the built rounds run more than
-62 rounds past the oldest window's first round, and the first rounds of one
-tile's windows lie at least two rounds apart. A window is added to the queue
-when its last layer has been built or when it reaches its hard deadline. A
-window that could still be the final one of its patch stays in the plan until
-its readout round is known, the builder has built past its span or its hard
-deadline comes. At the hard deadline its last round is before the current
-round, and a MEASURE that the scheduler has not yet seen names a round after
-the current round plus ``CMD_LEAD``, so no readout round can fall into its
-span any more and it is queued as an aborted window.
+62 rounds past the oldest window's first round, under the rule the oldest
+window reaches its hard deadline before the current round gets that far, and
+the first rounds of one tile's windows lie at least two rounds apart.
+
+A window whose readout round is not known stays in the plan until the builder
+has built past its span or the current round has passed its last layer,
+because a readout round inside its span would make it the final window. Once
+the current round has passed its last layer the window is settled: the
+scheduler knows the readout round of every queued MEASURE, and a MEASURE that
+is still to come names a round after the current round plus ``CMD_LEAD``, so
+no readout round can fall into its span any more.
 
 The planned window has a deadline compare of its own. The first window of a
 patch is planned from the accepted ALLOC command, with the round A and the
 distance that it names, and not from the built round A. A window whose first
 rounds wait until they are erased is therefore late and aborted at the same
-rounds as any other window, although the builder has not started it. The
-readout round comes from the READOUT tag or, earlier, from the queued
-MEASURE of the layout table, and each goes to the patch whose ALLOC round it
-follows. Behind the planned patch, a tile holds one further patch and queues
-up to two more accepted ALLOCs, more than the layout table's four queued
-commands per tile can name.
+rounds as any other window, although the builder has not started it. Behind
+the planned patch, a tile holds one further patch and queues up to two more
+accepted ALLOCs, more than the layout table's four queued commands per tile
+can name.
 
-A second deadline compare tracks the window behind the planned one in its
-patch, whose last round follows from the plan: d rounds after the planned
-window's last round when both are full windows, the end of the span that a
-split shapes, or the readout round where that comes first. While the planned
-window waits for a missing round, this compare makes the window behind late
-on time, and the plan takes its late flag over when it steps on, so
-``hold_logical_clock_o`` does not drop in between. Its hard deadline comes
-after the planned window's, when the window has become the plan. Behind the
-last window of a span the compare runs only when no further split is queued,
-and behind the final window of a patch there is none.
+The readout rounds come from the layout table, which gives the scheduler the
+ALLOC and readout rounds of each tile's active patch, of its open or first
+queued patch and of the patches queued behind the first queued MEASURE, the
+ranges that the link receiver also takes. The scheduler matches them to the
+planned and the held patch by the ALLOC round, so a readout round of the
+patch that the builder is still in hides no MEASURE of a later patch. The
+READOUT tag of the built round gives the same round again.
+
+No window behind the planned one needs a compare of its own. The planned
+window's last layer is not before the current round, and every window behind
+it, in its own patch or a later one, ends later still, so none of them can be
+late. A planned window whose last layer the current round has just passed can
+be late at that boundary when ``SOFT_DEADLINE`` is one round, and its late
+flag passes to its queue entry with the push, so ``hold_logical_clock_o``
+does not drop in between. Each tile takes the current round through a flop of
+its own, which keeps the timer's fan-out out of the deadline compares, and
+raises its late flag from the compare of the same cycle, so the flop adds no
+cycle to the rise of ``hold_logical_clock_o``.
 
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard

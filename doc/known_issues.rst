@@ -261,6 +261,20 @@ Weaknesses found by tests and reasoning
        not merged (design review, Review of a scheduler redesign). Offsets of
        a few bits in place of 24-bit rounds in the per-window compares were
        not tried.
+   * - Window queue beyond the ring occupancy rule
+     - A tile window enters its tile's queue of 32 windows at the latest in
+       the round after its last layer, also before its rounds have arrived,
+       so the queue holds every window from the oldest pending one up to the
+       current round. Under the ring occupancy rule the oldest window reaches
+       its hard deadline within 62 rounds of its first round, and the queue
+       never fills. Beyond the rule, a tile whose packets stop arriving keeps
+       its oldest window until its hard deadline or until the link receiver
+       needs its raw slot for an erasure, which can be more than 62 rounds,
+       and windows that commit only 2 rounds (d = 3 between close splits)
+       could then fill the queue. The window due next then waits in the plan
+       with its own deadline compare, the windows behind it have none until
+       the queue has room, and the tile checker's queue room assertion fails.
+       Found by reasoning, not reached by a test.
    * - Seam window behind an aborted one
      - ``top_undecided_seam`` aborts seam window 20..25 at 34 while seam
        window 23..28 has been late since 33, but tile 1's windows that wait
@@ -279,17 +293,6 @@ Weaknesses found by tests and reasoning
        window waits for both tiles' rows of its last layer. The bench fails
        a run in which a window that the plan lets commit gives no commit
        record within that round, so a slower decode shows as a failure.
-   * - Windows behind a span end
-     - Each tile tracks the deadlines of the one window behind its planned
-       window before that window is planned. It does not do so behind the
-       last window of a span while a further split of the tile is queued, or
-       behind the final window of a patch while any split is queued, and a
-       window further back is tracked only once it is next. If the planned
-       window is aborted at the boundary at which an untracked window behind
-       it turns late, hold can drop for a few cycles. A window of a later
-       patch with a smaller distance, and so a shorter default
-       SOFT_DEADLINE, can be late with hold low while it is untracked. Found
-       by reasoning, not reached by a test.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small

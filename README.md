@@ -124,7 +124,7 @@ reference model has tests of its own (`model`).
   and 17 writes,
   allocation and readout time boundaries, windows planned and dispatched in
   order with soft and hard deadlines, also for a window whose extent is not
-  yet decided and for the window behind it, frames from the cut parities, readout
+  yet decided and for every window behind it, frames from the cut parities, readout
   outcomes, FRAME and FENCE replies, and the 32-slot result FIFO with the
   specified result order.
 - A tile allocated again in the round after its readout, with the new
