@@ -198,7 +198,7 @@ module psc_sched_tile
   logic layout_next_hit;
   round_t layout_plan_round;
   round_t layout_next_round;
-  logic tag_readout;
+  logic tag_readout_q;
   logic tag_to_plan;
   logic tag_to_next;
   logic layout_to_plan;
@@ -282,21 +282,30 @@ module psc_sched_tile
   assign layout_to_next = next_valid_q && !next_readout_known_q && layout_next_hit;
   assign layout_to_plan = plan_valid_q && !plan_readout_known_q && layout_plan_hit;
 
-  // Give a READOUT tag to the patch whose ALLOC round it follows, the held patch first
+  // Give a READOUT tag to the patch whose ALLOC round it follows, the held patch first. The tag
+  // is taken a cycle late, with its round in the last built round, so that the compares start
+  // from flops.
   logic tag_after_next;
   logic tag_after_plan;
 
-  assign tag_after_next = reached(next_alloc_q, build_sched_built_i.round);
-  assign tag_after_plan = reached(plan_alloc_q, build_sched_built_i.round);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_readout_q <= 1'b0;
+    end else begin
+      tag_readout_q <= build_sched_built_valid_i && build_sched_built_i.tag.readout;
+    end
+  end
 
-  assign tag_readout = build_sched_built_valid_i && build_sched_built_i.tag.readout;
-  assign tag_to_next = tag_readout && next_valid_q && tag_after_next;
-  assign tag_to_plan = tag_readout && plan_valid_q && !tag_to_next && tag_after_plan;
+  assign tag_after_next = reached(next_alloc_q, built_last_q);
+  assign tag_after_plan = reached(plan_alloc_q, built_last_q);
+
+  assign tag_to_next = tag_readout_q && next_valid_q && tag_after_next;
+  assign tag_to_plan = tag_readout_q && plan_valid_q && !tag_to_next && tag_after_plan;
 
   assign learn_to_plan = tag_to_plan || layout_to_plan;
   assign learn_to_next = tag_to_next || layout_to_next;
-  assign learn_plan_round = tag_to_plan ? build_sched_built_i.round : layout_plan_round;
-  assign learn_next_round = tag_to_next ? build_sched_built_i.round : layout_next_round;
+  assign learn_plan_round = tag_to_plan ? built_last_q : layout_plan_round;
+  assign learn_next_round = tag_to_next ? built_last_q : layout_next_round;
 
   // Queue each accepted ALLOC of the tile, so that the first window of a patch is planned and
   // timed before its ALLOC round is built
