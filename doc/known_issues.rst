@@ -59,7 +59,11 @@ here, stays out of the test gate, and runs in ``make known``.
        limit, 73, is not counted, while tile 6's window 13..19, which commits
        its last layer, waits for round 15 until 74. Every other check of the
        four tests passes: results, commit records, fault logs and the other
-       counters. Seen in the simulator, seed 1.
+       counters. Seen in the simulator and in Verilator, seed 1. In the
+       Verilator run of ``top_seam_unqueued_late`` tile 6's window 13..19
+       also gives no commit record by the end of round 74, in which the plan
+       lets it commit after round 15 is erased (Deadline plan assumptions,
+       below), while its hard deadline is 119.
    * - ``top_lost_start_d3``, ``top_lost_start_d5``,
        ``top_lost_start_d5_long``
      - The deadline plan lets each window commit in the round in which its
