@@ -699,39 +699,52 @@ holds, it aborts that tile's oldest window rather than overwrite the slot.
 
 The scheduler keeps the windows of each tile in a queue of 32 entries, each
 with its own deadline compare, because a window of a later patch with a
-smaller distance can fall due before an older window. The ring occupancy rule
+smaller distance can fall due before an older window. A window is added to the
+queue when its last layer has been built, and at the latest in the round after
+its last layer, whether or not its rounds have arrived. From then on it turns
+late and is aborted at its own rounds, whatever the windows ahead of it wait
+for and whichever patch they belong to. The tile decoder takes the oldest
+window only once the builder has built its last layer. The ring occupancy rule
 bounds the queue: the link receiver never lets the built rounds run more than
-62 rounds past the oldest window's first round, and the first rounds of one
-tile's windows lie at least two rounds apart. A window is added to the queue
-when its last layer has been built or when it reaches its hard deadline. A
-window that could still be the final one of its patch stays in the plan until
-its readout round is known, the builder has built past its span or its hard
-deadline comes. At the hard deadline its last round is before the current
-round, and a MEASURE that the scheduler has not yet seen names a round after
-the current round plus ``CMD_LEAD``, so no readout round can fall into its
-span any more and it is queued as an aborted window.
+62 rounds past the oldest window's first round, under the rule the oldest
+window reaches its hard deadline before the current round gets that far, and
+the first rounds of one tile's windows lie at least two rounds apart.
+
+A window whose readout round is not known stays in the plan until the builder
+has built past its span or the current round has passed its last layer,
+because a readout round inside its span would make it the final window. Once
+the current round has passed its last layer the window is settled: the
+scheduler knows the readout round of every queued MEASURE, and a MEASURE that
+is still to come names a round after the current round plus ``CMD_LEAD``, so
+no readout round can fall into its span any more.
 
 The planned window has a deadline compare of its own. The first window of a
 patch is planned from the accepted ALLOC command, with the round A and the
 distance that it names, and not from the built round A. A window whose first
 rounds wait until they are erased is therefore late and aborted at the same
-rounds as any other window, although the builder has not started it. The
-readout round comes from the READOUT tag or, earlier, from the queued
-MEASURE of the layout table, and each goes to the patch whose ALLOC round it
-follows. Behind the planned patch, a tile holds one further patch and queues
-up to two more accepted ALLOCs, more than the layout table's four queued
-commands per tile can name.
+rounds as any other window, although the builder has not started it. Behind
+the planned patch, a tile holds one further patch and queues up to two more
+accepted ALLOCs, more than the layout table's four queued commands per tile
+can name.
 
-A second deadline compare tracks the window behind the planned one in its
-patch, whose last round follows from the plan: d rounds after the planned
-window's last round when both are full windows, the end of the span that a
-split shapes, or the readout round where that comes first. While the planned
-window waits for a missing round, this compare makes the window behind late
-on time, and the plan takes its late flag over when it steps on, so
-``hold_logical_clock_o`` does not drop in between. Its hard deadline comes
-after the planned window's, when the window has become the plan. Behind the
-last window of a span the compare runs only when no further split is queued,
-and behind the final window of a patch there is none.
+The readout rounds come from the layout table, which gives the scheduler the
+ALLOC and readout rounds of each tile's active patch, of its open or first
+queued patch and of the patches queued behind the first queued MEASURE, the
+ranges that the link receiver also takes. The scheduler matches them to the
+planned and the held patch by the ALLOC round, so a readout round of the
+patch that the builder is still in hides no MEASURE of a later patch. The
+READOUT tag of the built round gives the same round again.
+
+No window behind the planned one needs a compare of its own. The planned
+window's last layer is not before the current round, and every window behind
+it, in its own patch or a later one, ends later still, so none of them can be
+late. A planned window whose last layer the current round has just passed can
+be late at that boundary when ``SOFT_DEADLINE`` is one round, and its late
+flag passes to its queue entry with the push, so ``hold_logical_clock_o``
+does not drop in between. Each tile takes the current round through a flop of
+its own, which keeps the timer's fan-out out of the deadline compares, and
+raises its late flag from the compare of the same cycle, so the flop adds no
+cycle to the rise of ``hold_logical_clock_o``.
 
 The scheduler offers a job only when the tile decoder was ready in the cycle
 before, and keeps it offered until it is taken. A window in flight at its hard
@@ -788,31 +801,52 @@ found on both tiles: on each, the tile window whose commit region holds the
 seam window's last layer, and L is the later of those two windows' last
 layers (interface specification, section Window deadlines).
 
-The seam scheduler finds these windows by asking the tile schedulers for the
-window that commits a given round. It asks one question per cycle, in turn
-for the current seam window of each seam job queue entry and for the merge's
-next window, whose last layer is d rounds later or E. A tile keeps the first
-round, commit length and last layer of its last 32 queued windows, also after
-they have left the queue, and answers two cycles later. Those 32 windows reach
-back past every round that a seam window can still need before the link
-replaces its rows. The question leaves the seam scheduler from a flop. An
-entry whose tile has not yet queued that window asks again in its next turn,
-16 cycles later, and the window's deadlines start once both tiles have
-answered.
+The seam scheduler knows E of a merge from the start. It keeps the length of
+every accepted MERGE in a queue of its owner, the lower tile of the merge, and
+the entry takes E as S plus that length when the owner builds S. The seam
+windows of a merge, and which of them is final, are therefore fixed also while
+the owner's builder still waits for a lost round before E. A MERGE can be
+accepted after the oldest one of its tile has left the timed queue and before
+the built round of its S arrives, so a queue must hold one more length than a
+timed queue holds commands. It holds eight, so that its read select never
+passes its slots. Tile 7 owns no merge and has no queue.
 
-Each entry tracks the deadlines of its current window and of the merge's next
-window, so the next window is late from its own L + SOFT while the current one
-still waits or runs. The next window's deadlines start once the current window
-is decided, that is once the split round is known or the owner has committed
-past the current window's full 2d layers, because only then is it sure that
-the merge has a next window. When the merge moves on, the next window's late
-flag and lookups become the current window's, and hold does not fall between
-the two. A window that has passed its hard deadline is aborted only once the
-tiles have answered for the merge's next window, if it has one. L does not
-decrease from one seam window of a merge to the next, so a window further back
-is late only while the next window is late too, and it is tracked before the
-next window can end. A window that passes its hard deadline before it is
-decided stays late until it is decided, and is then aborted.
+The seam scheduler finds the tile windows by asking the tile schedulers for
+the window whose commit region holds a given round. It asks one question per
+cycle, in turn for two windows of each seam job queue entry, and asks again
+all the time. A tile keeps the first round, commit length and last layer of
+its last 32 queued windows, also after they have left the queue, and answers
+two cycles later. Those 32 windows reach back past every round that a seam
+window can still need before the link replaces its rows. A tile queues each of
+its windows at the latest about 3 cycles after the boundary that passes the
+window's last layer, so a tile that does not find the window has not passed
+that last layer before, and the seam window is not late. The entry then keeps
+the answer that it has and asks again in its next turn, 16 cycles later. The
+question leaves the seam scheduler from a flop. With a ``SOFT_DEADLINE`` of 1,
+a seam window can turn late at the boundary that passes the last layer of its
+later tile window, and it then raises its own late flag up to 25 cycles after
+that boundary. Hold stays up meanwhile, because that tile window is late from
+the same boundary, unless it has committed, and then it was queued and found
+before.
+
+Each entry tracks the deadlines of two windows of its merge: the current
+window and the front window, which is the first window after the current one
+that is not yet known to be late. L does not decrease from one seam window of
+a merge to the next, so every window between the two is late, and the entry
+keeps their number. When the front window turns late, it is counted in
+``WINDOW_LATE`` and the front moves on to the next window of the merge, whose
+lookups start afresh. When the merge moves on to a window behind the front,
+that window takes over with its late flag set and is looked up again for its
+hard deadline. When it moves on to the front window, the front's lookups and
+late flag become the current window's, and the deadline compare starts from
+them in the same cycle, so a window that turns late at the boundary of the
+advance still raises hold in time. Hold therefore does not fall between two
+windows of a merge. A window ends, by a commit or an abort, only once both
+tiles have answered for the front window since it last moved, so that the late
+flag of the window that takes over is known. This wait takes at most 24
+cycles, and the new lookups of a window behind the front 25. A window in a
+seam decoder is aborted at once at its hard deadline, and the decoder holds
+its done through the wait.
 
 Any free seam decoder takes the oldest waiting seam window of any merge. The
 seam job queue entry keeps the merge's carry row, one bit per seam node and

@@ -232,6 +232,20 @@ Weaknesses found by tests and reasoning
        not merged (design review, Review of a scheduler redesign). Offsets of
        a few bits in place of 24-bit rounds in the per-window compares were
        not tried.
+   * - Window queue beyond the ring occupancy rule
+     - A tile window enters its tile's queue of 32 windows at the latest in
+       the round after its last layer, also before its rounds have arrived,
+       so the queue holds every window from the oldest pending one up to the
+       current round. Under the ring occupancy rule the oldest window reaches
+       its hard deadline within 62 rounds of its first round, and the queue
+       never fills. Beyond the rule, a tile whose packets stop arriving keeps
+       its oldest window until its hard deadline or until the link receiver
+       needs its raw slot for an erasure, which can be more than 62 rounds,
+       and windows that commit only 2 rounds (d = 3 between close splits)
+       could then fill the queue. The window due next then waits in the plan
+       with its own deadline compare, the windows behind it have none until
+       the queue has room, and the tile checker's queue room assertion fails.
+       Found by reasoning, not reached by a test.
    * - Seam window behind an aborted one
      - ``top_undecided_seam`` aborts seam window 20..25 at 34 while seam
        window 23..28 has been late since 33, but tile 1's windows that wait
@@ -260,17 +274,6 @@ Weaknesses found by tests and reasoning
        cycles per graph, window 11..20 of tile 0 commits in round 28 against
        the plan's 26 and its hard deadline of 30, and window 16..25 in 32
        against 28 and 35 (both simulators, seed 1).
-   * - Windows behind a span end
-     - Each tile tracks the deadlines of the one window behind its planned
-       window before that window is planned. It does not do so behind the
-       last window of a span while a further split of the tile is queued, or
-       behind the final window of a patch while any split is queued, and a
-       window further back is tracked only once it is next. If the planned
-       window is aborted at the boundary at which an untracked window behind
-       it turns late, hold can drop for a few cycles. A window of a later
-       patch with a smaller distance, and so a shorter default
-       SOFT_DEADLINE, can be late with hold low while it is untracked. Found
-       by reasoning, not reached by a test.
    * - Restarted windows and hold
      - A window restarted after an uncorrectable word waits for its rebuild
        (390 to 720 cycles) and a clear pass of the decoder, so at small
@@ -312,17 +315,16 @@ Weaknesses found by tests and reasoning
        commit record on this design, but tile 0's decoder is then slow enough
        that the window of its second patch can miss its own deadline, which
        the model does not predict, so those rates are not used.
-   * - Seam windows further back
-     - The seam scheduler keeps deadlines for the current and the next seam
-       window of each merge. A window further back counts as late through
-       the next window, whose L is no earlier, and is looked up before the
-       next window can end. While a tile has not yet queued the tile window
-       that commits the next seam window's last layer, that seam window has
-       no deadline of its own, and hold then relies on the tile scheduler's
-       deadline of that tile window. A window in a seam decoder is aborted at once at its
-       hard deadline, and if its abort comes back before the tiles have
-       answered for the next window (up to 19 cycles), the next window's late
-       flag is found afresh. Found by reasoning, not tested.
+   * - Merge whose owner has not built S
+     - A seam job queue entry is made when the owner of a merge builds round
+       S. While the owner's builder still waits for a lost round before S,
+       the merge's seam windows have no deadlines. The entry finds and counts
+       every window that is late by then, but a seam window that passes its
+       hard deadline in that time is aborted only when the entry is made. If
+       the owner's tile windows have meanwhile been aborted at their own hard
+       deadlines, hold can be low while such a seam window is late. That
+       needs ``HARD_DEADLINE`` below the replay deadline of the lost round.
+       Found by reasoning, not tested.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam

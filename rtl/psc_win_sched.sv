@@ -25,9 +25,11 @@ module psc_win_sched
     input built_round_t [NUM_TILES-1:0] build_sched_built_i,
     input round_t       [NUM_TILES-1:0] build_sched_released_round_i,
 
-    // Readout round of the tile's open or next patch, once its MEASURE is accepted
-    input logic   [NUM_TILES-1:0] layout_sched_measure_valid_i,
-    input round_t [NUM_TILES-1:0] layout_sched_measure_round_i,
+    // ALLOC and readout rounds of each tile's active patch, of its open or first queued patch and
+    // of the patches queued behind the first queued MEASURE
+    input link_patch_t [NUM_TILES-1:0]                    layout_sched_active_i,
+    input link_patch_t [NUM_TILES-1:0]                    layout_sched_open_i,
+    input link_patch_t [NUM_TILES-1:0][LATER_PATCHES-1:0] layout_sched_later_i,
 
     // Tile decoders, decoder t serves tile t
     output logic      [NUM_TILES-1:0] sched_dec_job_valid_o,
@@ -87,12 +89,15 @@ module psc_win_sched
     output fault_record_t                        sched_health_seam_fault_o
 );
 
-  // Windows queued per tile. The link receiver never overwrites a round after the release point,
-  // so the built rounds stay within RING_SLOTS - 2 rounds of the oldest window's first round, and
-  // the first rounds of one tile's windows are at least 2 rounds apart: at most 31 windows. The
+  // Windows queued per tile. A window is queued once built or once the current round has passed
+  // its last layer. The link receiver never overwrites a round after the release point, so the
+  // built rounds stay within RING_SLOTS - 2 rounds of the oldest window's first round, and under
+  // the ring occupancy rule the oldest window is aborted before the current round gets that far.
+  // The first rounds of one tile's windows are at least 2 rounds apart: at most 31 windows. The
   // checker asserts that a window due for the queue always finds room.
   localparam int unsigned WindowSlots = 32;
-  localparam int unsigned LateEventsW = $clog2(WindowSlots + 3);
+  localparam int unsigned LateEventsW = $clog2(WindowSlots + 2);
+  localparam int unsigned TilePatches = LATER_PATCHES + 2;
 
   localparam int unsigned FaultDepth = 4;
   localparam int unsigned EndDepth = 4;
@@ -101,7 +106,7 @@ module psc_win_sched
   localparam int unsigned SeamEntries = NUM_LATE_SOURCES - NUM_TILES;
   localparam int unsigned SeamLateW = $clog2(2 * SeamEntries + 1);
   localparam int unsigned DoneCountW = $clog2(NUM_TILES + 2);
-  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 2) + 2 * SeamEntries + 1);
+  localparam int unsigned LateCountW = $clog2(NUM_TILES * (WindowSlots + 1) + 2 * SeamEntries + 1);
   localparam int unsigned PendingW = 10;
   localparam int unsigned FaultW = $bits(fault_record_t);
   localparam int unsigned EndW = $bits(window_end_t);
@@ -176,9 +181,14 @@ module psc_win_sched
   // Merges
   // ---------------------------------------------------------------------------
 
-  // Learn the split round E = S + L of each accepted MERGE on both of its tiles
+  // Learn the split round E = S + L of each accepted MERGE on both of its tiles, and pass the
+  // MERGE to the seam scheduler
   logic [NUM_TILES-1:0] split_valid;
   round_t split_round;
+  logic merge_accept;
+  tile_t merge_tile_a;
+  tile_t merge_tile_b;
+  logic [MERGE_LEN_W-1:0] merge_length;
 
   if (SURGERY_EN) begin : g_merge
     logic merge_valid_q;
@@ -223,12 +233,20 @@ module psc_win_sched
     end
 
     assign split_round = split_round_q;
-    assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
+    assign merge_accept = merge_valid_q;
+    assign merge_tile_a = merge_tile_a_q;
+    assign merge_tile_b = merge_tile_b_q;
+    assign merge_length = merge_length_q;
+    assign unused_cmd = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
   end else begin : g_no_merge
     logic unused_cmd;
 
     assign split_valid = '0;
     assign split_round = '0;
+    assign merge_accept = 1'b0;
+    assign merge_tile_a = '0;
+    assign merge_tile_b = '0;
+    assign merge_length = '0;
     assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.tile_b, cmd_sched_cmd_i.basis,
         cmd_sched_cmd_i.length, cmd_sched_cmd_i.reserved};
   end
@@ -249,6 +267,7 @@ module psc_win_sched
   round_t [NUM_TILES-1:0] cover_last;
   logic [NUM_TILES-1:0] tile_late;
   logic [NUM_TILES-1:0][LateEventsW-1:0] tile_late_events;
+  link_patch_t [NUM_TILES-1:0][TilePatches-1:0] tile_patches;
 
   // Rebuild requests of the tile and seam windows, one builder port per tile
   logic [NUM_TILES-1:0] tile_rebuild_valid;
@@ -281,9 +300,14 @@ module psc_win_sched
   end
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+    // List the active patch first, then the queued ones in command order
+    assign tile_patches[t] = {layout_sched_later_i[t], layout_sched_open_i[t],
+        layout_sched_active_i[t]};
+
     psc_sched_tile #(
-        .TILE (tile_t'(t)),
-        .SLOTS(WindowSlots)
+        .TILE   (tile_t'(t)),
+        .SLOTS  (WindowSlots),
+        .PATCHES(TilePatches)
     ) u_tile (
         .clk_i                          (clk_i),
         .rst_ni                         (rst_ni),
@@ -294,8 +318,7 @@ module psc_win_sched
         .build_sched_built_valid_i      (build_sched_built_valid_i[t]),
         .build_sched_built_i            (build_sched_built_i[t]),
         .build_sched_released_round_i   (build_sched_released_round_i[t]),
-        .layout_sched_measure_valid_i   (layout_sched_measure_valid_i[t]),
-        .layout_sched_measure_round_i   (layout_sched_measure_round_i[t]),
+        .layout_sched_patch_i           (tile_patches[t]),
         .cmd_tile_alloc_valid_i         (alloc_valid[t]),
         .cmd_tile_alloc_round_i         (alloc_round_q),
         .cmd_tile_alloc_distance_i      (alloc_distance_q),
@@ -516,6 +539,10 @@ module psc_win_sched
         .sched_hard_field_i         (hard_field_q),
         .sched_hard_floor_i         (hard_floor_q),
         .sched_ahead_rounds_i       (ahead_rounds_q),
+        .merge_seam_valid_i         (merge_accept),
+        .merge_seam_tile_a_i        (merge_tile_a),
+        .merge_seam_tile_b_i        (merge_tile_b),
+        .merge_seam_length_i        (merge_length),
         .build_sched_built_valid_i  (build_sched_built_valid_i),
         .build_sched_built_i        (build_sched_built_i),
         .tile_seam_committed_round_i(committed_round),
@@ -575,7 +602,8 @@ module psc_win_sched
     assign unused_seam = ^{seam_sched_row_error_i, seam_sched_carry_i, seam_rebuild_grant, seam_rebuilt_valid,
         seam_rebuild_busy, seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
-        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last};
+        health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last,
+        merge_accept, merge_tile_a, merge_tile_b, merge_length};
   end
 
   // ---------------------------------------------------------------------------
