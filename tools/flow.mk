@@ -171,3 +171,4 @@ TEST_STAMPS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS), \
 
 include tools/synth.mk
 include tools/gate.mk
+include tools/pnr.mk

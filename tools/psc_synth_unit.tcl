@@ -31,7 +31,8 @@ read_sdc $sdc_file
 # The reset input is the top's unbuffered synchronized reset, treated as at the top
 set_ideal_network [get_ports rst_ni]
 
-synthesize
+# Inner stages guide the equivalence check of the netlist and leave it as it is
+synthesize -stages $out_dir/stages
 puts "synth: synthesis done"
 
 report_results > $out_dir/results.rpt
@@ -39,4 +40,5 @@ report_cell_usage -flat > $out_dir/cells.rpt
 report_checks -path_count 1 > $out_dir/worst.rpt
 report_checks -path_count 20 -format end > $out_dir/worst_ends.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+write_netlist $out_dir/$top.v
 puts "synth: reports written to $out_dir"

@@ -50,21 +50,22 @@ endef
 $(eval $(call synth_rules,A,1))
 $(eval $(call synth_rules,B,0))
 
-# Synthesis of one unit alone, with the settings of the top and four threads
+# Synthesis of one unit alone, with the settings of the top and four threads; the folder of a
+# unit is named by its module
 SYNTH_UNIT ?= psc_tile_decoder
 SYNTH_UNIT_SDC ?= syn/psc_unit.sdc
 SYNTH_UNIT_STAMP = $(SYNTH_BUILD)/unit/$(SYNTH_UNIT)/summary.txt
 
-$(SYNTH_UNIT_STAMP): $(RTL_FILES) $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) tools/psc_synth_unit.tcl tools/psc_file_list.tcl \
+$(SYNTH_BUILD)/unit/%/summary.txt: $(RTL_FILES) $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) tools/psc_synth_unit.tcl tools/psc_file_list.tcl \
   tools/synth_report.py $(SYNTH_LIBS)
 	@command -v $(GATESYN) > /dev/null || { echo "$(GATESYN) not found on PATH: synthesis cannot run"; exit 1; }
 	@rm -rf $(dir $@)
 	@mkdir -p $(dir $@)
-	@echo "synth $(SYNTH_UNIT): gatesyn on $(SYNTH_UNIT) alone, log $(dir $@)synth.log"
+	@echo "synth $*: gatesyn on $* alone, log $(dir $@)synth.log"
 	@start=$$(date +%s); rc=0; \
-	timeout -k 10 $(SYNTH_TIMEOUT) $(GATESYN) tools/psc_synth_unit.tcl $(dir $@) $(SYNTH_UNIT) $(SYNTH_FLIST) \
+	timeout -k 10 $(SYNTH_TIMEOUT) $(GATESYN) tools/psc_synth_unit.tcl $(dir $@) $* $(SYNTH_FLIST) \
 	  $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) $(SYNTH_LIBS) > $(dir $@)synth.log 2>&1 || rc=$$?; \
-	echo "synth $(SYNTH_UNIT): gatesyn exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	echo "synth $*: gatesyn exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then tail -n 30 $(dir $@)synth.log; exit 1; fi
-	@python3 tools/synth_report.py --unit $(SYNTH_UNIT) --dir $(dir $@) --out $@.tmp
+	@python3 tools/synth_report.py --unit $* --dir $(dir $@) --out $@.tmp
 	@mv $@.tmp $@
