@@ -168,6 +168,18 @@ synth: $(SYNTH_STAMPS)
 synth-unit: $(SYNTH_UNIT_STAMP)
 	@cat $^
 
+# Layout of each unit of psc_top to routed wires, one at a time, the proof of each routed
+# netlist, then the netlist runs of the top (outside CI)
+.PHONY: pnr pnr-unit pnr-eq pnr-eq-unit
+pnr: $(call pnr_one_at_a_time,$(PNR_SUMMARIES)) $(call pnr_one_at_a_time,$(PNR_EQ_STAMPS)) gate-reset .WAIT gate-top
+	@cat $(PNR_SUMMARIES)
+
+pnr-unit: $(PNR_BUILD)/$(PNR_UNIT)/summary.txt
+
+pnr-eq: $(call pnr_one_at_a_time,$(PNR_EQ_STAMPS))
+
+pnr-eq-unit: $(PNR_BUILD)/$(PNR_UNIT)/eq/eq.ok
+
 clean:
 	rm -rf $(BUILD)
 
@@ -184,6 +196,9 @@ help:
 	@echo "make synth-unit synthesis and timing of SYNTH_UNIT alone (psc_tile_decoder by default)"
 	@echo "make gate-reset netlists of B, then A, from X: control outputs known after reset (outside CI)"
 	@echo "make gate-top   top_smoke's case on the netlist of A (outside CI)"
+	@echo "make pnr        layout of every unit, proofs of the routed netlists, gate-reset and gate-top (outside CI)"
+	@echo "make pnr-unit   layout of PNR_UNIT to routed wires, with its figures (outside CI)"
+	@echo "make pnr-eq     proof of each routed netlist against its RTL, after a self-test (outside CI)"
 	@echo "make perf-decoder  engine time at d = 13, p = 0.1 % over 1,000 windows (outside CI)"
 	@echo "make ci         lint, test, elab and mutants"
 	@echo "make tools      tool versions"
