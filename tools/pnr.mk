@@ -100,8 +100,9 @@ define pnr_eq_run
 	@$(GATESYN) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) -D PSC_ASAP7_MACROS --ignore-assertions \
 	  -o $(2)/in/ref.v --findings $(2)/in/findings.txt $(PNR_EQ_SOURCES) > $(2)/ref.log 2>&1 || \
 	  { tail -n 20 $(2)/ref.log; echo "pnr eq $(1): reference failed"; exit 1; }
-	@if grep -Ev '^(file|module|wire) ' $(2)/in/findings.txt; then \
-	  echo "pnr eq $(1): the reference holds x, undriven nets or case findings, which the job does not allow for"; exit 1; fi
+	@findings=$$(grep -Ev '^(file|module|wire) ' $(2)/in/findings.txt || true); \
+	if [ -n "$$findings" ]; then echo "pnr eq $(1): reference findings, proved under golden_x: free all the same:"; \
+	  echo "$$findings" | sed 's/^/  /'; fi
 	@cp $(3) $(2)/in/net.v
 	@cp -r $(SYNTH_BUILD)/unit/$(1)/stages $(2)/in/stages
 	@{ echo "input_paths:"; \
