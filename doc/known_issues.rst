@@ -13,9 +13,22 @@ Features not built yet
 
    * - item
      - reason
-   * - layout flow
-     - ``make pnr`` is not written, so no routed netlist has been simulated
-       or proved equal to the RTL.
+   * - Layout of the top
+     - ``make pnr`` lays out the nine units of ``PNR_UNITS`` alone, because
+       ``psc_top`` has over a million cells. The wires and clock tree
+       between the units, the reset synchronizer, the three event mergers
+       and the top's own logic have not been laid out, and the 400 ps port
+       budgets of each unit have not been checked against real wires.
+   * - Layout of variant B
+     - The units are laid out with their default parameters, which are
+       those of variant A. Variant B has not been laid out or proved.
+   * - Layout past routing
+     - The flow stops after detailed routing. Fill, GDS, and sign-off DRC
+       and LVS have not been run, so the only DRC figure is the router's.
+   * - ``make pnr`` not run whole
+     - ``make pnr`` was not run whole with the layouts of the README's
+       layout section. Its ``gate-reset`` and ``gate-top`` runs need the
+       netlists of ``make synth``, whose last figures are of an older tree.
 
 Failing tests
 -------------
@@ -251,8 +264,11 @@ Weaknesses found by tests and reasoning
        which buffers and repairs nets of high fan-out, met the clock in
        every run. The tile scheduler's deadline compare from the current
        round (``psc_sched_deadline``) misses by 83 ps alone and was not
-       worked on. ``make synth-unit`` always builds variant A. No placement
-       has been run.
+       worked on. ``make synth-unit`` always builds variant A. Laid out
+       alone with the top's clock and port budgets, every unit meets setup
+       and hold at the slow and fast corners after routing (``make
+       pnr-unit``, the README's layout section), the frame unit, scheduler
+       and builder included. The top has not been laid out whole.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of
@@ -450,14 +466,23 @@ Weaknesses found by tests and reasoning
        taps of the bench (the deadline plan's hold check, the round boundary
        record and the seam decoder port taps) and the grown models. The
        per-run processor time was not measured.
-   * - Reset recovery and removal not timed
-     - The constraints time the recovery and removal checks of the
-       synchronized reset ``rst_n`` at every register, but synthesis treats
-       that net as ideal, because it is unbuffered before layout. No layout
-       has been run, so these checks have not been timed with a reset tree at
-       either corner, and the cycle counts that the interface specification
-       gives from the release of reset assume that every register leaves
-       reset at the same edge.
+   * - Reset recovery and removal timed per unit only
+     - Synthesis treats the synchronized reset ``rst_n`` as an ideal net.
+       The layout of each unit builds its own reset tree from the unit's
+       reset input, with the 400 ps input budget, and meets recovery and
+       removal at every register at both corners (``make pnr-unit``: worst
+       recovery slack 506.7 ps in the builder at the slow corner, worst
+       removal slack 32.2 ps in the health and register unit at the fast
+       corner). The tree from the reset synchronizer to the units has not
+       been laid out, so the release of reset at one edge across the whole
+       top, which the cycle counts of the interface specification assume,
+       rests on that budget.
+   * - Routed netlists from reset
+     - The equivalence check of a routed unit lets the registers of the
+       reference start in whatever state matches the netlist, so it proves
+       the logic, not the state after reset. The routed netlists have not
+       been simulated, and ``make gate-reset`` runs only the netlist of
+       ``make synth``.
    * - Netlist checks are zero-delay
      - The cell models run without their specify blocks, so the netlist
        runs check logic and X propagation, not timing.

@@ -179,6 +179,10 @@ make synth         # synthesis of both variants on ASAP7 at 480 MHz (outside CI)
 make synth-unit    # synthesis of one unit alone, SYNTH_UNIT=psc_tile_decoder by default
 make gate-reset    # netlists of B, then A, from X: control outputs known after reset (outside CI)
 make gate-top      # top_smoke's case on the netlist of A (outside CI)
+make pnr-unit      # layout of one unit to routed wires, PNR_UNIT=psc_health_csr by default (outside CI)
+make pnr-eq-unit   # equivalence check of that unit's routed netlist against its RTL (outside CI)
+make pnr-eq        # the check's self-test, then the equivalence check of every routed unit (outside CI)
+make pnr           # layout and equivalence check of every unit, gate-reset and gate-top (outside CI)
 ```
 
 `make ci` runs everything under one make, so `make -j N ci` runs at most N
@@ -225,7 +229,7 @@ RVT) at 480 MHz (2,083 ps), with every 39-bit RAM whose depth is a multiple of
 words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
-clock and before buffering; no placement has been run. The figures below are
+clock and before buffering. The layout section gives the units after routing. The figures below are
 of the tree before this release's changes to the tile and seam schedulers, the
 seam decoder's row reader and the frame unit; not run again since.
 
@@ -259,6 +263,71 @@ each unit. The tool's layout estimate, which adds wires, the clock tree and
 buffers and repairs the nets of high fan-out, met the clock in both, but it is
 not a sign-off figure. On this machine with nothing else running, A took 139 s
 and B 106 s. `tools/README.rst` names the tool and its options.
+
+## Layout
+
+`psc_top` has over a million cells, so `make pnr` lays it out unit by unit,
+as the requirements allow for a block past 40,000 cells. Each of the nine
+units in `PNR_UNITS` is synthesized alone, as `make synth-unit` does, and
+taken through the stock OpenROAD-flow-scripts on ASAP7 to detailed routing,
+one layout at a time. Every unit uses the same layout settings,
+`syn/config.mk`, and the same constraints, `syn/psc_unit.sdc`. The flow
+repairs timing at the slow corner. The routed design is then extracted once
+and timed on its wires with propagated clocks at the slow corner (SS,
+0.63 V, 100 C) and the fast one (FF, 0.77 V, 25 C).
+
+The clock is 480 MHz (2,083 ps) at both corners. Every input but the clock
+has a maximum delay of 400 ps and a minimum of 20 ps, and every output a
+maximum of 400 ps and a minimum of -15 ps, which stand for the other unit's
+register and the wire between them. The reset input is timed as a data input,
+so the recovery and removal checks of every register count in the setup and
+hold slack, with the reset tree that the flow builds.
+
+`make pnr-unit` fails on an unrouted net, a violation left by the router,
+negative setup or hold slack at either corner, a gap in the constraints, or a
+report that is missing or cannot be parsed. `make pnr-eq-unit` then proves the
+routed netlist equal to the unit's RTL, with the RAM macros compared at their
+pins and the registers of the reference free to start in any state, and
+passes only on a proof. `make pnr-eq` runs a self-test first, in which an
+output buffer of one routed netlist is turned into an inverter and must be
+found unequal. `tools/README.rst` names the tools and options.
+
+The table gives the results of `make pnr-unit` and `make pnr-eq-unit` on each
+unit (`make pnr-eq` for the self-test, which found the changed netlist
+unequal). The RTL is that of commit 9c2fbb0 ("Evaluate the union-find
+checker's cluster walk only at a growth step end"), with the units' default
+parameters, which are those of variant A. Slacks are in ps, and the layout time
+and memory are those of the flow on four threads, on a machine shared with
+other jobs.
+
+| unit | cells (macros) | routed nets | router DRC | setup, slow | hold, slow | setup, fast | hold, fast | equivalence | layout time, memory |
+|---|---|---|---|---|---|---|---|---|---|
+| `psc_health_csr` | 11,089 | 11,695 of 11,695 | 0 | 577.7 | 46.0 | 1,149.4 | 13.9 | equal, 3 s | 26 s, 0.3 GB |
+| `psc_cmd_ctrl` | 32,133 | 32,478 of 32,478 | 0 | 660.6 | 62.6 | 1,248.0 | 28.9 | equal, 9 s | 40 s, 0.7 GB |
+| `psc_link_rx` | 101,400 | 105,545 of 105,545 | 0 | 231.2 | 65.5 | 1,005.6 | 22.2 | equal, 35 s | 105 s, 1.5 GB |
+| `psc_frame_out` | 127,548 | 128,391 of 128,391 | 0 | 117.5 | 77.1 | 902.5 | 30.5 | equal, 69 s | 107 s, 1.9 GB |
+| `psc_win_sched` | 207,177 | 221,691 of 221,691 | 0 | 94.6 | 57.8 | 811.9 | 23.2 | equal, 85 s | 155 s, 3.0 GB |
+| `psc_det_build` | 136,930 | 140,623 of 140,623 | 0 | 37.9 | 66.7 | 726.4 | 25.9 | equal, 41 s | 116 s, 2.1 GB |
+| `psc_win_store` | 35,635 (9) | 37,313 of 37,313 | 0 | 160.0 | 57.3 | 773.2 | 8.9 | equal, 8 s | 54 s, 1.0 GB |
+| `psc_seam_decoder` | 64,242 (16) | 65,168 of 65,168 | 0 | 102.5 | 58.9 | 959.1 | 17.7 | equal, 24 s | 83 s, 1.4 GB |
+| `psc_tile_decoder` | 76,995 (16) | 77,845 of 77,845 | 0 | 347.2 | 50.7 | 1,077.4 | 18.0 | equal, 28 s | 85 s, 1.6 GB |
+
+Every unit is routed with no violation and meets setup and hold at both
+corners, and every routed netlist was proved equal to its RTL. The cells
+exclude fillers, taps and decaps. Three units that miss the clock after
+synthesis alone (the frame unit by 92.5 ps, the scheduler by 61.1 ps and the
+builder by 10.1 ps, ideal clock and before buffering) meet it after the
+flow's repair. Of the reset checks, the smallest recovery slack is 506.7 ps
+(builder, slow corner) and the smallest removal slack 32.2 ps (health and
+register unit, fast corner).
+
+These runs do not cover the top. The wires and clock tree between the units,
+the reset synchronizer, the three event mergers and the top's own logic
+have not been laid out, and the port delays are budgets, not measured
+wires. Variant B has not been laid out. The flow stops at routing, so there
+is no fill, GDS or sign-off DRC and LVS. The netlist runs of `make pnr`
+(`gate-reset`, `gate-top`) were not run with these layouts, and the figures
+of the next section are older. `doc/known_issues.rst` lists these gaps.
 
 ## Netlist simulation
 
