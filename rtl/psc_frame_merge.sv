@@ -108,6 +108,7 @@ module psc_frame_merge
   slot_mask_t folded_q;
   slot_mask_t formed_q;
   slot_mask_t value_q;
+  slot_mask_t sample_value_q;
   slot_mask_t untrusted_q;
   slot_mask_t byproduct_q;
   logic [Slots-1:0][1:0] closure_q;
@@ -728,7 +729,7 @@ module psc_frame_merge
   assign merge_queue_split_clear_o = split_clear;
   assign merge_queue_hold_o = active_q;
   assign merge_queue_form_o = form;
-  assign merge_queue_form_value_o = value_q;
+  assign merge_queue_form_value_o = value_q ^ sample_value_q;
   assign merge_queue_form_untrusted_o = form_untrusted;
 
   // Record state
@@ -749,6 +750,7 @@ module psc_frame_merge
       folded_q <= '0;
       formed_q <= '0;
       value_q <= '0;
+      sample_value_q <= '0;
       untrusted_q <= '0;
       byproduct_q <= '0;
       closure_q <= '0;
@@ -772,6 +774,7 @@ module psc_frame_merge
           folded_q[s] <= 1'b0;
           formed_q[s] <= 1'b0;
           value_q[s] <= 1'b0;
+          sample_value_q[s] <= 1'b0;
           untrusted_q[s] <= 1'b0;
           byproduct_q[s] <= 1'b0;
           closure_q[s] <= '0;
@@ -824,10 +827,12 @@ module psc_frame_merge
             formed_q[s] <= 1'b1;
           end
 
-          value_q[s] <= value_q[s] ^ (start_hit[s] && event_product) ^
+          // Add a frame sample a cycle late, because the frame terms settle late in the state
+          // stage; the value of a record is value_q ^ sample_value_q
+          sample_value_q[s] <= sample_value[s];
+          value_q[s] <= value_q[s] ^ sample_value_q[s] ^ (start_hit[s] && event_product) ^
               (start_change[s] && (start_product_q[s] ^ event_product)) ^
-              (seam_hit[s] && !seam_q.aborted && seam_q.outcome_cut) ^ sample_value[s] ^
-              fold_add[s];
+              (seam_hit[s] && !seam_q.aborted && seam_q.outcome_cut) ^ fold_add[s];
           untrusted_q[s] <= untrusted_q[s] || sample_lost[s];
           byproduct_q[s] <= byproduct_q[s] ^ (split_hit[s] && frame_merge_event_i.parity[0]) ^
               (split_change[s] && (split_product_q[s] ^ frame_merge_event_i.parity[0])) ^
