@@ -259,6 +259,20 @@ module psc_det_build_checker
     assume property (@(posedge clk_i) disable iff (checks_off)
       build_cmd_promote_o[t] |-> ##2 cmd_build_promote_done_i[t]);
 
+    // The lane's newest round moves only with a promote, and is the round that is built
+    a_lane_round_promote :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_cmd_promote_o[t] |-> (lane_round[t] == build_cmd_promote_round_o[t]));
+
+    a_lane_round_stable :
+    assert property (@(posedge clk_i) disable iff (checks_off) !build_cmd_promote_o[t] |-> $stable(
+        lane_round[t]
+    ));
+
+    a_lane_round_built :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      build_sched_built_valid_o[t] |-> (lane_round[t] == build_sched_built_o[t].round));
+
     // Track the detector words of the row being written
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -143,9 +143,10 @@ module psc_det_lane
   stab_t last_good_q;
   logic [SEAM_STAB_BITS-1:0] fill_seam;
 
-  // Built round
+  // Built round, and the newest round that the lane has started
   logic built_valid_q;
   built_round_t built_q;
+  round_t lane_round_q;
 
   // Look up the slot of the waited round
   // The slot states come from flops of the link receiver, so the first request is loaded in
@@ -493,12 +494,23 @@ module psc_det_lane
     end
   end
 
+  // Keep the newest started round in a flop of its own, for the slot check of the rebuild. It
+  // equals the round in build, else the last built round, because round_q only moves at the end
+  // of a round or while the lane is free.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_round_q <= '0;
+    end else if (round_start) begin
+      lane_round_q <= round_q;
+    end
+  end
+
 
   assign build_link_released_round_o = released_q;
   assign build_cmd_promote_o = promote_q;
   assign build_cmd_promote_round_o = round_q;
   assign build_sched_built_valid_o = built_valid_q;
   assign build_sched_built_o = built_q;
-  assign lane_rebuild_round_o = (state_q == LANE_BUILD) ? round_q : built_q.round;
+  assign lane_rebuild_round_o = lane_round_q;
 
 endmodule
