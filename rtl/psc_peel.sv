@@ -184,6 +184,9 @@ module psc_peel
   logic adj_en;
   logic adj_valid_in;
   node_t adj_node;
+  layer_tag_t [2:0] walk_tags;
+  layer_tag_t [2:0] pop_tags;
+  layer_tag_t [2:0] adj_tags;
   logic adj_valid;
   // Peeling reads the growth from the node words and needs no weights
   /* verilator lint_off UNUSEDSIGNAL */
@@ -537,6 +540,18 @@ module psc_peel
   end
 
   assign adj_node = adj_walk_q ? walk_adj_node : node_f1;
+
+  // Look up the tags of both node sources, below, own and above, and select after the lookups,
+  // so that the walk select does not wait in front of the layer decode
+  assign walk_tags = {
+    tags_above[walk_adj_node.layer],
+    engine_peel_tags_i[walk_adj_node.layer],
+    tags_below[walk_adj_node.layer]
+  };
+  assign pop_tags = {
+    tags_above[node_f1.layer], engine_peel_tags_i[node_f1.layer], tags_below[node_f1.layer]
+  };
+  assign adj_tags = adj_walk_q ? walk_tags : pop_tags;
   assign adj_valid_in = adj_walk_q ? walk_adj_valid : node_valid_f1;
   assign adj_en = adj_walk_q ? (!adj_valid || walk_adj_advance) : (!adj_valid || node_done_f2);
 
@@ -554,9 +569,9 @@ module psc_peel
       .num_layers_i   (engine_peel_job_i.num_layers),
       .commit_layers_i(engine_peel_job_i.commit_layers),
       .final_window_i (engine_peel_job_i.final_window),
-      .tag_below_i    (tags_below[adj_node.layer]),
-      .tag_i          (engine_peel_tags_i[adj_node.layer]),
-      .tag_above_i    (tags_above[adj_node.layer]),
+      .tag_below_i    (adj_tags[0]),
+      .tag_i          (adj_tags[1]),
+      .tag_above_i    (adj_tags[2]),
       .erasure_i      ('0),
       .valid_o        (adj_valid),
       .node_present_o (adj_present),
