@@ -49,6 +49,8 @@ module psc_uf_queue
   logic [QUEUE_ADDR_W-1:0] write_ptr_q;
   logic [QUEUE_ADDR_W-1:0] read_ptr_q;
   logic [QUEUE_ADDR_W:0] words_q;
+  logic [QUEUE_ADDR_W:0] words_up;
+  logic [QUEUE_ADDR_W:0] words_down;
   logic read_pending_q;
 
   logic write_pair;
@@ -145,7 +147,11 @@ module psc_uf_queue
     end
   end
 
-  // Word pointers
+  // Word pointers; a cycle writes or reads at most one word, so the count steps from sums of the
+  // flops alone and the late write and read flags only select
+  assign words_up   = words_q + (QUEUE_ADDR_W + 1)'(1);
+  assign words_down = words_q - (QUEUE_ADDR_W + 1)'(1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
@@ -165,7 +171,11 @@ module psc_uf_queue
       if (read_word) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      words_q <= words_q + (QUEUE_ADDR_W + 1)'(write_word) - (QUEUE_ADDR_W + 1)'(read_word);
+      if (write_word) begin
+        words_q <= words_up;
+      end else if (read_word) begin
+        words_q <= words_down;
+      end
     end
   end
 
