@@ -62,7 +62,6 @@ module psc_adj_gen
   logic [NODE_EDGES-1:0] zero_weight;
   logic [NODE_EDGES-1:0][DIST_W-1:0] qubit_row;
   logic [NODE_EDGES-1:0][DIST_W-1:0] qubit_col;
-  logic [NODE_EDGES-1:0][LAYER_COUNT_W-1:0] edge_layer;
   logic [NODE_EDGES-1:0] committed;
   logic [NODE_EDGES-1:0] cut;
   logic [NODE_EDGES-1:0] carry;
@@ -232,7 +231,6 @@ module psc_adj_gen
 
     // The upper node owns a spacelike edge between two nodes
     assign owner[k] = !Up || (far_kind[k] != FAR_NODE);
-    assign edge_layer[k] = {1'b0, node_i.layer};
   end
 
   // Timelike edges: the lower layer owns, an erased round on either end zeroes the weight
@@ -241,14 +239,12 @@ module psc_adj_gen
   assign owner[EDGE_TD] = (far_kind[EDGE_TD] != FAR_NODE);
   assign zero_weight[EDGE_TD] = tag_i.erased || (((far_kind[EDGE_TD] == FAR_NODE)
       || (far_kind[EDGE_TD] == FAR_SEAM)) && tag_below_i.erased);
-  assign edge_layer[EDGE_TD] = {1'b0, far_node[EDGE_TD].layer};
 
   assign qubit_row[EDGE_TU] = '0;
   assign qubit_col[EDGE_TU] = '0;
   assign owner[EDGE_TU] = 1'b1;
   assign zero_weight[EDGE_TU] = tag_i.erased || (((far_kind[EDGE_TU] == FAR_NODE)
       || (far_kind[EDGE_TU] == FAR_SEAM)) && tag_above_i.erased);
-  assign edge_layer[EDGE_TU] = {1'b0, node_i.layer};
 
   assign seam[EDGE_TD] = (far_kind[EDGE_TD] == FAR_SEAM);
   assign seam[EDGE_TU] = (far_kind[EDGE_TU] == FAR_SEAM);
@@ -258,24 +254,49 @@ module psc_adj_gen
   assign low_boundary[EDGE_TU] = 1'b0;
 
   // Commit region, logical cut and carry row. The carry edge is flagged from both ends: as TU of
-  // its layer c - 1 node and as TD of its layer c node.
+  // its layer c - 1 node and as TD of its layer c node. The timelike flags are written out from
+  // the rules of the far kind, so that the tag bits, which come late from the layer lookups, meet
+  // them in a few gates.
+  logic layer_below_commit;
+  logic layer_at_commit;
+  logic layer_under_commit;
+  logic down_exists;
+  logic down_open;
+  logic up_exists;
+  logic up_node;
+
+  assign layer_below_commit = ({1'b0, node_i.layer} < commit_layers_i);
+  assign layer_at_commit = ({1'b0, node_i.layer} == commit_layers_i);
+  assign layer_under_commit = ({1'b0, node_i.layer} == commit_layers_i - 1'b1);
+
+  // Time down ends on a node or the seam when no time boundary and no first layer stops it. A
+  // node end counts as the layer below, and a seam end of layer c, whose layer c - 1 is the split
+  // round E, is committed too; both carry at layer c.
+  assign down_exists = node_present && (tag_i.bottom[graph_i] || !layer_first);
+  assign down_open = node_present && !tag_i.bottom[graph_i] && !layer_first
+      && !tag_below_i.absent[graph_i];
+
+  // Time up ends on a node unless a boundary, the last layer or the facing row of round S above
+  // stops it
+  assign up_exists = node_present && (tag_i.top[graph_i] || !layer_last || !final_window_i);
+  assign up_node = node_present && !tag_i.top[graph_i] && !layer_last
+      && !tag_above_i.absent[graph_i] && !facing_above;
+
   for (genvar k = 0; k < NODE_EDGES; k++) begin : g_commit
-    // A timelike edge down counts as the layer below only when it ends on a node
-    logic [LAYER_COUNT_W-1:0] commit_layer;
-    logic split_edge;
-
-    // Commit a seam edge down from layer c too: its layer c - 1 is the split round E
-    assign split_edge = (k == int'(EDGE_TD)) && (far_kind[k] == FAR_SEAM)
-        && ({1'b0, node_i.layer} == commit_layers_i);
-
     assign exists[k] = (far_kind[k] != FAR_NONE);
-    assign commit_layer = ((k == int'(EDGE_TD)) && (far_kind[k] != FAR_NODE)) ? {1'b0, node_i.layer}
-        : edge_layer[k];
-    assign committed[k] = exists[k] && ((commit_layer < commit_layers_i) || split_edge);
     assign cut[k] = committed[k] && low_boundary[k];
-    assign carry[k] = (committed[k] && (far_kind[k] == FAR_NODE)
-        && (((k == int'(EDGE_TU)) && ({1'b0, node_i.layer} == commit_layers_i - 1'b1))
-        || ((k == int'(EDGE_TD)) && ({1'b0, node_i.layer} == commit_layers_i)))) || split_edge;
+
+    if (k == int'(EDGE_TD)) begin : g_down
+      assign committed[k] = down_exists && (layer_below_commit || (layer_at_commit
+          && !tag_i.bottom[graph_i] && !tag_below_i.absent[graph_i]));
+      assign carry[k] = down_open && layer_at_commit;
+    end else if (k == int'(EDGE_TU)) begin : g_up
+      assign committed[k] = up_exists && layer_below_commit;
+      assign carry[k] = up_node && layer_under_commit;
+    end else begin : g_spacelike
+      assign committed[k] = exists[k] && layer_below_commit;
+      assign carry[k] = 1'b0;
+    end
   end
 
   // Register the outputs
