@@ -184,8 +184,11 @@ module psc_peel
   logic adj_en;
   logic adj_valid_in;
   node_t adj_node;
-  layer_tag_t [2:0] walk_tags;
-  layer_tag_t [2:0] pop_tags;
+  typedef logic [MAX_LAYERS-1:0] layer_hot_t;
+
+  layer_hot_t walk_layer_hot;
+  layer_hot_t pop_layer_hot;
+  layer_hot_t adj_layer_hot;
   layer_tag_t [2:0] adj_tags;
   logic adj_valid;
   // Peeling reads the growth from the node words and needs no weights
@@ -541,17 +544,21 @@ module psc_peel
 
   assign adj_node = adj_walk_q ? walk_adj_node : node_f1;
 
-  // Look up the tags of both node sources, below, own and above, and select after the lookups,
-  // so that the walk select does not wait in front of the layer decode
-  assign walk_tags = {
-    tags_above[walk_adj_node.layer],
-    engine_peel_tags_i[walk_adj_node.layer],
-    tags_below[walk_adj_node.layer]
-  };
-  assign pop_tags = {
-    tags_above[node_f1.layer], engine_peel_tags_i[node_f1.layer], tags_below[node_f1.layer]
-  };
-  assign adj_tags = adj_walk_q ? walk_tags : pop_tags;
+  // Decode the layer of both node sources and look up the tags below, at and above the node by
+  // the decoded layer, so that neither the walk select nor a layer bit drives every lookup
+  assign walk_layer_hot = layer_hot_t'(1) << walk_adj_node.layer;
+  assign pop_layer_hot = layer_hot_t'(1) << node_f1.layer;
+  assign adj_layer_hot = adj_walk_q ? walk_layer_hot : pop_layer_hot;
+
+  always_comb begin
+    adj_tags = '0;
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      if (adj_layer_hot[l]) begin
+        adj_tags = adj_tags | {tags_above[l], engine_peel_tags_i[l], tags_below[l]};
+      end
+    end
+  end
+
   assign adj_valid_in = adj_walk_q ? walk_adj_valid : node_valid_f1;
   assign adj_en = adj_walk_q ? (!adj_valid || walk_adj_advance) : (!adj_valid || node_done_f2);
 
