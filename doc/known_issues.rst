@@ -221,10 +221,19 @@ Weaknesses found by tests and reasoning
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
    * - Timing at 480 MHz
-     - ``make synth`` of the tree before this release's changes to the tile
-       and seam schedulers, the seam decoder's row reader and the frame unit
-       (slow corner, ideal clock, before buffering; not run again since) misses the clock by 185.7 ps in variant A and by 107.0 ps
-       in B; the README's synthesis section gives the worst path of each unit.
+     - ``make synth`` misses the clock by 85.5 ps in variant A and by
+       137.6 ps in B (slow corner, ideal clock, before buffering). The run is
+       of the tree with the peeling stage's decoded tag lookup and the
+       adjacency generator's written-out commit flags, before this release's
+       changes to the tile and seam schedulers, the seam decoder's row reader
+       and the frame unit were merged, and was not repeated after that merge.
+       The README's synthesis section gives the worst path of each unit.
+       The paths that miss are the tile scheduler's span rule (planned
+       window's first round to its last layer, -85.5 ps in A and -137.6 ps
+       in B), the union-find row reader's word mask from the job's layer
+       count (-52.4 ps in A, -27.8 ps in B), and in B alone the link
+       receiver's replay scan (-56.5 ps), the frame unit's intake
+       (-46.2 ps) and the window store's queue count (-20.6 ps).
        Each unit's paths have had two attempts or more, measured by
        ``make synth-unit`` (the unit alone, with the top's clock and port
        budgets) and by whole-top runs: the link receiver (split into its
@@ -232,27 +241,31 @@ Weaknesses found by tests and reasoning
        decoded once), the tile decoder (detector words and touched lists on
        macros, the row reader's header fields taken with the request, the
        clear pass's writes and the side-write port registered, the walk
-       select in a flop of its own), the seam scheduler (one-hot grants and
+       select in a flop of its own, the peeling tags looked up before the
+       walk select and then by a decoded layer, the timelike commit flags
+       written out from the far-kind rules, the union-find queue's word
+       count stepped by a select), the seam scheduler (one-hot grants and
        per-entry tile masks), the tile scheduler (the committed round without
        an adder chain, the link abort compare a cycle early, a one-hot head),
        the seam store and the round timer (decoded claim writes, the period
        compare against a count), the window store (write data and SECDED
-       encode in stage 1) and the frame unit (per-patch counts loaded a
-       cycle late, the park queue's empty flag from its marks). Each fixed
-       the path it was aimed at, alone and at the top, but the worst path of
-       a unit moves from run to run: between two whole-top runs of nearly the
-       same tree a unit's worst path moved by up to 250 ps, and the paths
-       that miss in the final run (seam scheduler entry valid to its cover
-       entries, -185.7 ps in A; the union-find queue's push count to its
-       words, -107.0 ps in B; the frame unit's merge stage, the window
-       store's queue count, the builder's rebuild words) are mostly paths
-       that met in earlier runs. The best whole-top figures of this release
-       were -129.4 ps (A) and -107.0 ps (B). The tool's layout estimate,
-       which buffers and repairs nets of high fan-out, met the clock in
-       every run. The tile scheduler's deadline compare from the current
-       round (``psc_sched_deadline``) misses by 83 ps alone and was not
-       worked on. ``make synth-unit`` always builds variant A. No placement
-       has been run.
+       encode in stage 1), the builder (the newest round in a flop of its
+       own) and the frame unit (per-patch counts loaded a cycle late, the
+       park queue's empty flag from its marks, a merge record's frame sample
+       added a cycle late). Each fixed the path it was aimed at, alone and at
+       the top, but the worst path of a unit moves from run to run: between
+       two whole-top runs of nearly the same tree a unit's worst path moved
+       by up to 250 ps, and the link receiver went from +84.1 ps to -56.5 ps
+       in B with no change to it. The row reader's path runs from the job's
+       layer count through the scan-candidate priority encoder into a decode
+       of the chosen layer that drives about 100 loads, and was not worked
+       on. The best whole-top figures of this release are -85.5 ps (A, this
+       run) and -107.0 ps (B, an earlier tree). The tool's layout estimate,
+       which buffers and repairs nets of high
+       fan-out, met the clock in every run. The tile scheduler's deadline
+       compare from the current round (``psc_sched_deadline``) misses by
+       83 ps alone and was not worked on. ``make synth-unit`` always builds
+       variant A. No placement has been run.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of

@@ -226,39 +226,41 @@ words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
 clock and before buffering; no placement has been run. The figures below are
-of the tree before this release's changes to the tile and seam schedulers, the
-seam decoder's row reader and the frame unit; not run again since.
+of the tree after the changes to the peeling stage's tag lookup and the
+adjacency generator's commit flags, and before this release's changes to the
+tile and seam schedulers, the seam decoder's row reader and the frame unit
+were merged; not run again since.
 
 | variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack | layout estimate of the tool |
 |---|---|---|---|---|---|---|
-| A | 1,129,662 (220,144) | 612,120 um2, 446,407 um2 | 129 x 2048x39, 20 x 256x32, 20 x 128x64 | -185.7 ps | -22,582 ps | met, 47 ps to spare |
-| B | 877,288 (176,510) | 489,029 um2, 359,809 um2 | 104 x 2048x39, 16 x 256x32, 16 x 128x64 | -107.0 ps | -11,454 ps | met, 28 ps to spare |
+| A | 1,138,772 (221,460) | 613,530 um2, 446,407 um2 | 129 x 2048x39, 20 x 256x32, 20 x 128x64 | -85.5 ps | -1,954 ps | met, 28 ps to spare |
+| B | 869,206 (175,641) | 488,029 um2, 359,809 um2 | 104 x 2048x39, 16 x 256x32, 16 x 128x64 | -137.6 ps | -7,854 ps | met, 54 ps to spare |
 
 Worst path of each unit that misses, from the same runs:
 
 | variant | unit | slack | logic depth | path |
 |---|---|---|---|---|
-| A | scheduler | -185.7 ps | 26 | seam scheduler entry valid to a cover entry's last round (`valid_q` to `cover_last_q`) |
-| A | frame unit | -97.1 ps | 30 | merge unit's split stage to a kept merge's partner flag |
-| A | window store | -95.0 ps | 31 | builder lane state to a bank's queue count |
-| A | decoders | -81.2 ps | 24 | peeling walk select to the adjacency generator's committed flags |
-| B | decoders | -107.0 ps | 18 | union-find queue's push count to its word registers |
-| B | scheduler | -72.7 ps | 28 | planned window's first round to the span rule's last layer |
-| B | builder | -69.6 ps | 25 | lane state to a rebuild's detector word |
-| B | window store | -14.2 ps | 26 | lane state to a bank's stage-1 write data |
+| A | scheduler | -85.5 ps | 26 | planned window's first round to the span rule's last layer (`plan_first_q` to `behind_last_q`) |
+| A | decoders | -52.4 ps | 26 | union-find job's layer count to the row reader's word mask (`job_q` to `words_q`) |
+| B | scheduler | -137.6 ps | 28 | planned window's first round to the span rule's last layer |
+| B | link receiver | -56.5 ps | 26 | replay scan's deadline to its erase slots |
+| B | frame unit | -46.2 ps | 36 | intake's pending end round to its committed flags |
+| B | decoders | -27.8 ps | 24 | union-find job's layer count to the row reader's word mask |
+| B | window store | -20.6 ps | 38 | builder lane's round to a bank's queue count |
 
-Every other unit meets the clock in both variants (link receiver +84.1 and
-+129.2 ps, command controller +289.9 and +149.2 ps, builder +14.8 ps in A,
-frame unit +19.5 ps in B). Both variants miss 480 MHz before placement. The
-registers fell from 317,977 (A) and 252,925 (B) in the last release, mostly
-because the decoders' detector words and touched lists moved onto macros.
-Between two whole-top runs of nearly the same tree the worst path of a unit
-moved by up to 250 ps, so the paths above are the ones this run shows, not a
-fixed list; `doc/known_issues.rst` (Timing at 480 MHz) gives the attempts on
-each unit. The tool's layout estimate, which adds wires, the clock tree and
-buffers and repairs the nets of high fan-out, met the clock in both, but it is
-not a sign-off figure. On this machine with nothing else running, A took 139 s
-and B 106 s. `tools/README.rst` names the tool and its options.
+Every other unit meets the clock in both variants (link receiver +66.2 ps in
+A, command controller +157.8 and +261.6 ps, builder +31.8 and +14.2 ps,
+window store +157.1 ps in A, frame unit +16.0 ps in A). Both variants miss
+480 MHz before placement. The peeling path to the adjacency generator's
+committed flags, -81.2 ps in the run before, no longer shows among the
+decoders' worst paths. Between two whole-top runs of nearly the same tree the
+worst path of a unit moved by up to 250 ps (the link receiver went from +84.1
+to -56.5 ps in B with no change to it), so the paths above are the ones this
+run shows, not a fixed list; `doc/known_issues.rst` (Timing at 480 MHz) gives
+the attempts on each unit. The tool's layout estimate, which adds wires, the
+clock tree and buffers and repairs the nets of high fan-out, met the clock in
+both, but it is not a sign-off figure. With other jobs on the machine, A took
+343 s and B 276 s. `tools/README.rst` names the tool and its options.
 
 ## Netlist simulation
 
