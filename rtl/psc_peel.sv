@@ -184,6 +184,12 @@ module psc_peel
   logic adj_en;
   logic adj_valid_in;
   node_t adj_node;
+  typedef logic [MAX_LAYERS-1:0] layer_hot_t;
+
+  layer_hot_t walk_layer_hot;
+  layer_hot_t pop_layer_hot;
+  layer_hot_t adj_layer_hot;
+  layer_tag_t [2:0] adj_tags;
   logic adj_valid;
   // Peeling reads the growth from the node words and needs no weights
   /* verilator lint_off UNUSEDSIGNAL */
@@ -537,6 +543,22 @@ module psc_peel
   end
 
   assign adj_node = adj_walk_q ? walk_adj_node : node_f1;
+
+  // Decode the layer of both node sources and look up the tags below, at and above the node by
+  // the decoded layer, so that neither the walk select nor a layer bit drives every lookup
+  assign walk_layer_hot = layer_hot_t'(1) << walk_adj_node.layer;
+  assign pop_layer_hot = layer_hot_t'(1) << node_f1.layer;
+  assign adj_layer_hot = adj_walk_q ? walk_layer_hot : pop_layer_hot;
+
+  always_comb begin
+    adj_tags = '0;
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      if (adj_layer_hot[l]) begin
+        adj_tags = adj_tags | {tags_above[l], engine_peel_tags_i[l], tags_below[l]};
+      end
+    end
+  end
+
   assign adj_valid_in = adj_walk_q ? walk_adj_valid : node_valid_f1;
   assign adj_en = adj_walk_q ? (!adj_valid || walk_adj_advance) : (!adj_valid || node_done_f2);
 
@@ -554,9 +576,9 @@ module psc_peel
       .num_layers_i   (engine_peel_job_i.num_layers),
       .commit_layers_i(engine_peel_job_i.commit_layers),
       .final_window_i (engine_peel_job_i.final_window),
-      .tag_below_i    (tags_below[adj_node.layer]),
-      .tag_i          (engine_peel_tags_i[adj_node.layer]),
-      .tag_above_i    (tags_above[adj_node.layer]),
+      .tag_below_i    (adj_tags[0]),
+      .tag_i          (adj_tags[1]),
+      .tag_above_i    (adj_tags[2]),
       .erasure_i      ('0),
       .valid_o        (adj_valid),
       .node_present_o (adj_present),
