@@ -419,7 +419,8 @@ package psc_tb_top_pkg;
       number = 0;
       while ($fgets(line, fd) != 0) begin
         number++;
-        while (line.len() != 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r")) begin
+        // Compare byte codes: the simulator reads the literal "\r" as the letter r
+        while (line.len() != 0 && (line[line.len()-1] == 8'h0a || line[line.len()-1] == 8'h0d)) begin
           line = line.substr(0, line.len() - 2);
         end
         if (line.len() == 0 || line[0] == "#") begin
