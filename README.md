@@ -214,7 +214,7 @@ the mutants run against (`top_mutant`, `top_aborts`, `top_park_end`,
 | reaction time, same run | at most 3,840 cycles | mean 1,791, max 3,425 cycles over 276 merges, same run | `make test-top_backlog` |
 | recovery: 1,995 rounds, eight tiles, 1 % of packets corrupted, random single-bit upsets in every RAM kind, variant A with four merges at a time and B without | no frame update lost, every affected round replayed or erased | both variants pass in the simulator: in each, 146 corrupted packets, every one replayed, none erased; single-bit upset reads 117 (A) and 112 (B), each counted; every frame and outcome equal to the model's; hold never asserted; engine time p99 1,145 (A) and 1,115 (B); reaction time max 2,851 cycles over 276 merges (A). Measured before the last changes of the frame unit, the scrubber and the touched list, not run again since | `make test-top_recovery` |
 | restart cost in the decoder, done record to job ready, d = 3 to 13 (seed 1) | none stated | after a node-table or detector-word error mean 40.4, max 229 cycles; after a row error mean 9, max 10; after an abort mean 1,027, max 4,100 where the test's planted upsets overflow the upset notes and force the sweep (seed 1; the table upsets now include detector words, and the clear pass writes one cycle later) | `make test-decoder_faults` |
-| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit; 2 in the union-find engine since M004's line is gone) | all killed, at most two waived | 30 of 31 killed; M024 survives and is waived with its reason in `dv/mutants/waivers.tsv` (an equivalence proof by eqy, `make mutant-proofs`, did not finish in 40 minutes) | `make mutants` |
+| mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit; 2 in the union-find engine and the frame unit, whose lines of M004 and M035 are gone) | all killed, at most two waived | 29 of 30 killed; M024 survives and is waived with its reason in `dv/mutants/waivers.tsv` (an equivalence proof by eqy, `make mutant-proofs`, did not finish in 40 minutes) | `make mutants` |
 | single faults around a merge and split, d = 3 and 5, ZZ and XX | every determined outcome right | 3,940 faults, 0 wrong outcomes, 0 frames off by a logical | `make model-full` (model test `test_seam_replay`; `make test` runs the 1,392 faults at d = 3) |
 | formal proofs, two tiles at d = 3 | the five properties of the requirements | commit order, layout changes at round boundaries and frame updates proved by k-induction (depth 6, 6 and 4); chain bound and cluster parity checked on the union stage for 20 cycles only, not proved | `make formal` |
 | line and branch coverage of the RTL over the CI Verilator runs | 90 % of lines and of branches | lines 98.9 %, branch points 98.7 % over 163 Verilator runs, each source line or branch point counted once over its instances; every unit at 95 % or more of both; all 63 cover points of the test plan hit. Counted once per instance, 82.9 % of branch points (`doc/known_issues.rst`) | `make coverage` |
