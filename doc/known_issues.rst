@@ -144,11 +144,11 @@ Weaknesses found by tests and reasoning
        simulation only.
    * - Coverage per instance
      - ``make coverage`` counts a line or a branch point as covered when any
-       instance of its module takes it, and over the 163 Verilator runs of the
-       CI gate the design RTL has 98.9 % of its lines and 98.7 % of its
+       instance of its module takes it, and over the 178 Verilator runs of the
+       CI gate the design RTL has 99.0 % of its lines and 98.9 % of its
        branch points covered, with every one of the 63 cover points of the
        test plan hit. Counted once for every instance under every testbench
-       top and variant, 82.9 % of the branch points are taken (the report
+       top and variant, 83.2 % of the branch points are taken (the report
        prints this figure too). The gap is mostly the design copies under the
        register testbench, which has no upset injector, so their rebuild and
        error paths stay untaken, and branches that a variant's parameter
@@ -447,20 +447,6 @@ Weaknesses found by tests and reasoning
        an erasure follows a round tick, so the link testbench accepts a
        window of up to 96 cycles and treats a request for a round whose
        packet is on the link near the tick as optional.
-   * - CI time
-     - The CI gate now shares one Verilator build among the tests of one
-       top, file list and parameters (15 builds in place of 27), and the
-       single-fault replays at d = 5 run only in ``make model-full``. Even so,
-       a ``bash .ci/run`` in a clean clone had used 249 CPU minutes after 37
-       minutes on 8 cores, with 15 of the top-level Verilator runs done, so
-       the run misses both the 30-minute aim and the 200-CPU-minute budget of
-       two cores. The top-level runs took several times longer per round
-       than the 58 CPU seconds that ``top_static_a`` took before (for example
-       323 s of wall time for ``top_static_b`` on the loaded machine). The
-       cause was not found. The suspects are the new per-cycle checks and
-       taps of the bench (the deadline plan's hold check, the round boundary
-       record and the seam decoder port taps) and the grown models. The
-       per-run processor time was not measured.
    * - Reset recovery and removal timed per unit only
      - Synthesis treats the synchronized reset ``rst_n`` as an ideal net.
        The layout of each unit builds its own reset tree from the unit's
