@@ -359,8 +359,8 @@ not run on the netlist, and the bench refuses a case that needs them.
 | `gate-reset`, A | 1,129,662 | self-test passes; 54,096 checks pass, no assertion fails | 11 s, 2.5 GB |
 | `gate-top`, A, `smoke_a.vec` | 1,129,662 | 2,208 checks at the ports pass, as on the RTL, no assertion fails | 15 s, 2.4 GB |
 
-These runs used the netlists of the synthesis section's runs, of the tree
-before this release's changes to the schedulers, the seam decoder's row reader
+These runs used the netlists of an earlier `make synth` than the synthesis
+section's, of the tree before this release's changes to the schedulers, the seam decoder's row reader
 and the frame unit; not run again since. The cells run without delays, so no
 timing is checked.
 
