@@ -25,7 +25,15 @@ set_reset_inputs rst_ni
 
 set sources [read_file_list $file_list]
 puts "synth: [llength $sources] sources, top $top"
-read_rtl -top $top -define PSC_ASAP7_MACROS -ignore_assertions {*}$sources
+# Parameters of the unit's top, NAME=VALUE words from the make variable SYNTH_UNIT_PARAMS
+set parameter_options {}
+if {[info exists ::env(PSC_SYNTH_UNIT_PARAMS)]} {
+  foreach assignment $::env(PSC_SYNTH_UNIT_PARAMS) {
+    lappend parameter_options -parameter $assignment
+  }
+}
+puts "synth: parameters of $top: [expr {[llength $parameter_options] ? $parameter_options : {defaults}}]"
+read_rtl -top $top -define PSC_ASAP7_MACROS -ignore_assertions {*}$parameter_options {*}$sources
 read_sdc $sdc_file
 
 # The reset input is the top's unbuffered synchronized reset, treated as at the top

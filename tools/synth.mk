@@ -54,6 +54,9 @@ $(eval $(call synth_rules,B,0))
 # unit is named by its module
 SYNTH_UNIT ?= psc_tile_decoder
 SYNTH_UNIT_SDC ?= syn/psc_unit.sdc
+# Parameters of the unit's top as NAME=VALUE words, such as SURGERY_EN=0 for variant B; a run
+# with other parameters than the last one needs a build folder of its own
+SYNTH_UNIT_PARAMS ?=
 SYNTH_UNIT_STAMP = $(SYNTH_BUILD)/unit/$(SYNTH_UNIT)/summary.txt
 
 $(SYNTH_BUILD)/unit/%/summary.txt: $(RTL_FILES) $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) tools/psc_synth_unit.tcl tools/psc_file_list.tcl \
@@ -63,7 +66,7 @@ $(SYNTH_BUILD)/unit/%/summary.txt: $(RTL_FILES) $(SYNTH_UNIT_SDC) $(SYNTH_SETTIN
 	@mkdir -p $(dir $@)
 	@echo "synth $*: gatesyn on $* alone, log $(dir $@)synth.log"
 	@start=$$(date +%s); rc=0; \
-	timeout -k 10 $(SYNTH_TIMEOUT) $(GATESYN) tools/psc_synth_unit.tcl $(dir $@) $* $(SYNTH_FLIST) \
+	PSC_SYNTH_UNIT_PARAMS="$(SYNTH_UNIT_PARAMS)" timeout -k 10 $(SYNTH_TIMEOUT) $(GATESYN) tools/psc_synth_unit.tcl $(dir $@) $* $(SYNTH_FLIST) \
 	  $(SYNTH_UNIT_SDC) $(SYNTH_SETTINGS) $(SYNTH_LIBS) > $(dir $@)synth.log 2>&1 || rc=$$?; \
 	echo "synth $*: gatesyn exit $$rc after $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then tail -n 30 $(dir $@)synth.log; exit 1; fi
