@@ -21,7 +21,7 @@ module psc_sched_span
     input round_t    plan_span_readout_i,
     input round_t    plan_span_built_last_i,
 
-    // Planned window, one cycle after the plan and the split queue's head last changed
+    // Planned window, two cycles after the plan and the split queue's head last changed
     output logic                       span_plan_valid_o,
     output logic   [LAYER_COUNT_W-1:0] span_plan_commit_layers_o,
     output logic   [LAYER_COUNT_W-1:0] span_plan_num_layers_o,
@@ -131,8 +131,32 @@ module psc_sched_span
   end
 
   // ---------------------------------------------------------------------------
-  // Commit rule and final window, in one stage
+  // Stage 1: distances and sums of the rule
   // ---------------------------------------------------------------------------
+
+  // Keep every subtract and add of the rule in this stage, from flops, and the rest of the rule in
+  // the next one. Each of them still takes most of the cycle after synthesis, which leaves no room
+  // for the case select and the final window's wide select behind it.
+  typedef struct packed {
+    logic    split_far;
+    layers_t left;
+    logic    readout_behind;
+    logic    readout_in_full;
+    logic    readout_in_last;
+    logic    readout_in_before;
+    layers_t readout_layers;
+    round_t  end_full;
+    round_t  end_last;
+    logic    built_full;
+    logic    built_last;
+    logic    built_before;
+  } rule_t;
+
+  layers_t distance_layers;
+  layers_t twice_distance;
+
+  assign distance_layers = layers_t'(plan_span_distance_i);
+  assign twice_distance  = {distance_layers[LAYER_COUNT_W-2:0], 1'b0};
 
   // Distances from the first round, the split and the built rounds; a split after the known
   // readout round belongs to a later patch
@@ -140,9 +164,8 @@ module psc_sched_span
   round_t readout_after_split;
   round_t built_ahead;
   round_t built_after_split;
-  logic split_applies;
-  logic split_far;
-  layers_t left;
+  logic   split_applies;
+  rule_t  rule;
 
   assign readout_ahead = round_diff(plan_span_readout_i, plan_span_first_i);
   assign readout_after_split = round_diff(plan_span_readout_i, split_head);
@@ -151,65 +174,76 @@ module psc_sched_span
 
   assign split_applies = split_head_valid && !split_ahead[ROUND_W-1] &&
       !(plan_span_readout_known_i && readout_after_split[ROUND_W-1]);
-  assign split_far = !split_applies || (split_ahead[ROUND_W-2:LAYER_COUNT_W-1] != '0);
-  assign left = layers_t'(split_ahead[LAYER_COUNT_W-2:0]) + layers_t'(1);
+
+  // Reduce each distance to the tests of the rule, and form the last round of two cases
+  assign rule.split_far = !split_applies || (split_ahead[ROUND_W-2:LAYER_COUNT_W-1] != '0);
+  assign rule.left = layers_t'(split_ahead[LAYER_COUNT_W-2:0]) + layers_t'(1);
+  assign rule.readout_behind = readout_ahead[ROUND_W-1];
+  assign rule.readout_in_full = !at_least(readout_ahead, twice_distance);
+  assign rule.readout_in_last = !at_least(readout_after_split, distance_layers + layers_t'(1));
+  assign rule.readout_in_before = (readout_after_split == '0);
+  assign rule.readout_layers = layers_t'(readout_ahead) + layers_t'(1);
+  assign rule.end_full = round_add(plan_span_first_i, round_t'(twice_distance) - round_t'(1), 1'b0);
+  assign rule.end_last = round_add(split_head, round_t'(plan_span_distance_i), 1'b0);
+  assign rule.built_full = at_least(built_ahead, twice_distance - layers_t'(1));
+  assign rule.built_last = at_least(built_after_split, distance_layers);
+  assign rule.built_before = !built_after_split[ROUND_W-1];
+
+  // The stage is valid only when the plan and the split head held through it. The built tests
+  // follow the built rounds a cycle late, which only delays a decision.
+  logic  rule_stable;
+  logic  rule_valid_q;
+  rule_t rule_q;
+
+  assign rule_stable = plan_span_valid_i && !plan_span_update_i && !split_stale && !split_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_valid_q <= 1'b0;
+      rule_q <= '0;
+    end else begin
+      rule_valid_q <= rule_stable;
+      rule_q <= rule;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: commit rule and final window
+  // ---------------------------------------------------------------------------
 
   // Pick the case of the rule: a window of 2d rounds, the last window of the span ending at
   // E + d, or the window before it ending at E
-  layers_t distance_layers;
-  layers_t twice_distance;
-  logic    case_full;
-  logic    case_last;
+  logic case_full;
+  logic case_last;
 
-  assign distance_layers = layers_t'(plan_span_distance_i);
-  assign twice_distance = {distance_layers[LAYER_COUNT_W-2:0], 1'b0};
-  assign case_full = split_far || (left >= twice_distance);
-  assign case_last = !case_full && (left <= layers_t'(MAX_LAYERS) - distance_layers);
+  assign case_full = rule_q.split_far || (rule_q.left >= twice_distance);
+  assign case_last = !case_full && (rule_q.left <= layers_t'(MAX_LAYERS) - distance_layers);
 
-  // Last round of each case, its reach of the readout round and of the built rounds
-  round_t  end_full;
-  round_t  end_last;
-  logic    readout_in_full;
-  logic    readout_in_last;
-  logic    readout_in_before;
-  logic    built_full;
-  logic    built_last;
-  logic    built_before;
-  logic    readout_in_span;
   round_t  span_end;
-  logic    span_built;
   layers_t span_commit;
   layers_t span_layers;
-
-  assign end_full = round_add(plan_span_first_i, round_t'(twice_distance) - round_t'(1), 1'b0);
-  assign end_last = round_add(split_head, round_t'(plan_span_distance_i), 1'b0);
-
-  assign readout_in_full = !at_least(readout_ahead, twice_distance);
-  assign readout_in_last = !at_least(readout_after_split, distance_layers + layers_t'(1));
-  assign readout_in_before = (readout_after_split == '0);
-  assign built_full = at_least(built_ahead, twice_distance - layers_t'(1));
-  assign built_last = at_least(built_after_split, distance_layers);
-  assign built_before = !built_after_split[ROUND_W-1];
+  logic    readout_in_span;
+  logic    span_built;
 
   always_comb begin
     if (case_full) begin
-      span_end = end_full;
+      span_end = rule_q.end_full;
       span_commit = distance_layers;
       span_layers = twice_distance;
-      readout_in_span = readout_in_full;
-      span_built = built_full;
+      readout_in_span = rule_q.readout_in_full;
+      span_built = rule_q.built_full;
     end else if (case_last) begin
-      span_end = end_last;
-      span_commit = left;
-      span_layers = left + distance_layers;
-      readout_in_span = readout_in_last;
-      span_built = built_last;
+      span_end = rule_q.end_last;
+      span_commit = rule_q.left;
+      span_layers = rule_q.left + distance_layers;
+      readout_in_span = rule_q.readout_in_last;
+      span_built = rule_q.built_last;
     end else begin
       span_end = split_head;
-      span_commit = left - distance_layers;
-      span_layers = left;
-      readout_in_span = readout_in_before;
-      span_built = built_before;
+      span_commit = rule_q.left - distance_layers;
+      span_layers = rule_q.left;
+      readout_in_span = rule_q.readout_in_before;
+      span_built = rule_q.built_before;
     end
   end
 
@@ -217,7 +251,7 @@ module psc_sched_span
   // round is known or the built rounds have passed its span without a READOUT tag
   logic final_d;
 
-  assign final_d = plan_span_readout_known_i && !readout_ahead[ROUND_W-1] && readout_in_span;
+  assign final_d = plan_span_readout_known_i && !rule_q.readout_behind && readout_in_span;
 
   logic    valid_q;
   logic    final_q;
@@ -237,12 +271,12 @@ module psc_sched_span
       layers_q <= '0;
       commit_q <= '0;
     end else begin
-      valid_q <= plan_span_valid_i && !plan_span_update_i && !split_stale && !split_change;
+      valid_q <= rule_valid_q && rule_stable;
       final_q <= final_d;
-      past_q <= plan_span_readout_known_i && readout_ahead[ROUND_W-1];
+      past_q <= plan_span_readout_known_i && rule_q.readout_behind;
       decided_q <= plan_span_readout_known_i || span_built;
       last_q <= final_d ? plan_span_readout_i : span_end;
-      layers_q <= final_d ? layers_t'(readout_ahead) + layers_t'(1) : span_layers;
+      layers_q <= final_d ? rule_q.readout_layers : span_layers;
       commit_q <= span_commit;
     end
   end

@@ -233,7 +233,7 @@ module psc_sched_tile
 
   // Register the link request, its round moved to a first round, and compare it with the planned
   // window's first round in the same cycle. The result is read only while the plan stage is
-  // valid, and that stage drops for a cycle after every plan update, so the first round it was
+  // valid, and that stage drops for two cycles after every plan update, so the first round it was
   // compared with is still the planned one.
   round_t link_limit;
 
@@ -328,9 +328,9 @@ module psc_sched_tile
 
   assign alloc_head = patch_t'(alloc_word);
 
-  // Plan stage 1: commit region ending exactly at the next split round, final window test, last
-  // layer and layer count; the window is decided once the readout round is known or the built
-  // rounds have passed its span without a READOUT tag
+  // Plan stages 1 and 2: commit region ending exactly at the next split round, final window test,
+  // last layer and layer count; the window is decided once the readout round is known or the
+  // built rounds have passed its span without a READOUT tag
   psc_sched_span u_span (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
@@ -358,7 +358,7 @@ module psc_sched_tile
 
   assign push_elapsed = round_q - plan_last_q;
 
-  // Plan stage 2: the last layer has been built, or the current round has passed it
+  // Plan stage 3: the last layer has been built, or the current round has passed it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plan_ready_q  <= 1'b0;
