@@ -727,6 +727,17 @@ the planned patch, a tile holds one further patch and queues up to two more
 accepted ALLOCs, more than the layout table's four queued commands per tile
 can name.
 
+The commit rule of the planned window takes two cycles. The first registers
+the distances from the window's first round to the next split, the readout
+round and the built rounds, and the second picks the case of the rule and
+tests for the final window. After every change of the plan or of the next
+split, the window's last layer, its deadline compare and its push therefore
+wait three cycles, and a decision from the built rounds follows them two
+cycles late. A window whose plan and next split hold through the boundary
+that passes its last layer is pushed two cycles after that boundary. A
+readout round or a split learned in the cycles just before the boundary
+delays the push by up to three cycles.
+
 The readout rounds come from the layout table, which gives the scheduler the
 ALLOC and readout rounds of each tile's active patch, of its open or first
 queued patch and of the patches queued behind the first queued MEASURE, the
