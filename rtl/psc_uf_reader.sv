@@ -110,8 +110,10 @@ module psc_uf_reader
   logic [ROW_WORD_W-1:0] next_word;
   logic [ROW_WORDS-1:0] carry_words;
   logic [MAX_LAYERS-1:0] need_scan;
-  logic [MAX_LAYERS-1:0] scan_candidates;
+  logic [MAX_LAYERS-1:0] scan_left_q;
+  logic [MAX_LAYERS-1:0] scan_pick;
   logic [LAYER_W-1:0] next_scan;
+  logic [ROW_WORDS-1:0] scan_words;
   logic [MAX_LAYERS-1:0] split_owner;
   logic [MAX_LAYERS-1:0] split_partner;
   logic [MAX_LAYERS-1:0] peer_candidates;
@@ -159,15 +161,25 @@ module psc_uf_reader
     end
   end
 
+  // Pick the lowest layer left to scan. The layers are registered as the scan starts and each is
+  // cleared when it is picked, which keeps the layer count and the search off the words_q load.
   always_comb begin
-    scan_candidates = '0;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      scan_candidates[l] = need_scan[l] && (LAYER_COUNT_W'(l) >= layer_q);
+    logic [MAX_LAYERS-1:0] below;
+    below = '0;
+    for (int l = 1; l < MAX_LAYERS; l++) begin
+      below[l] = below[l-1] || scan_left_q[l-1];
     end
-    next_scan = '0;
-    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
-      if (scan_candidates[l]) begin
-        next_scan = LAYER_W'(l);
+    scan_pick = scan_left_q & ~below;
+  end
+
+  // Encode the pick and select its summary
+  always_comb begin
+    next_scan  = '0;
+    scan_words = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (scan_pick[l]) begin
+        next_scan  = next_scan | LAYER_W'(l);
+        scan_words = scan_words | header_q[l].summary;
       end
     end
   end
@@ -412,7 +424,7 @@ module psc_uf_reader
         facing_det_q <= '0;
         closure_q <= '0;
       end
-      if ((state_q == RQ_SCAN_SELECT) && (scan_candidates != '0)) begin
+      if ((state_q == RQ_SCAN_SELECT) && (scan_left_q != '0)) begin
         erasure_q <= '0;
       end
       if (store_dec_rsp_valid_i && (state_q != RQ_DRAIN) && !store_dec_rsp_i.uncorrectable) begin
@@ -480,6 +492,7 @@ module psc_uf_reader
       scan_valid_q <= 1'b0;
       scan_finished_q <= 1'b0;
       scan_acked_q <= '0;
+      scan_left_q <= '0;
     end else if (stop_i && (state_q != RQ_DRAIN)) begin
       state_q <= RQ_DRAIN;
       scan_valid_q <= 1'b0;
@@ -535,6 +548,7 @@ module psc_uf_reader
           if (peer_candidates == '0) begin
             rows_done_q <= 1'b1;
             layer_q <= '0;
+            scan_left_q <= need_scan;
             state_q <= RQ_SCAN_SELECT;
           end else begin
             layer_q <= LAYER_COUNT_W'(next_peer);
@@ -548,14 +562,14 @@ module psc_uf_reader
           end
         end
         RQ_SCAN_SELECT: begin
-          if (scan_candidates == '0) begin
+          if (scan_left_q == '0) begin
             scan_finished_q <= 1'b1;
             state_q <= RQ_IDLE;
           end else begin
             layer_q <= LAYER_COUNT_W'(next_scan);
-            words_q <= header_q[next_scan].summary
-                & ROW_WORDS'({ERASURE_WORDS{1'b1}} << ROW_WORD_ERASURE);
+            words_q <= scan_words & ROW_WORDS'({ERASURE_WORDS{1'b1}} << ROW_WORD_ERASURE);
             words_loaded_q <= 1'b1;
+            scan_left_q <= scan_left_q & ~scan_pick;
             state_q <= RQ_SCAN_FETCH;
           end
         end
