@@ -116,8 +116,10 @@ module psc_uf_reader
   logic [ROW_WORDS-1:0] scan_words;
   logic [MAX_LAYERS-1:0] split_owner;
   logic [MAX_LAYERS-1:0] split_partner;
-  logic [MAX_LAYERS-1:0] peer_candidates;
+  logic [MAX_LAYERS-1:0] peer_left_q;
+  logic [MAX_LAYERS-1:0] peer_pick;
   logic [LAYER_W-1:0] next_peer;
+  logic peer_north;
   tile_t peer_tile;
   logic [HCOL_W-1:0] hcol_last;
   logic [DET_STRIDE-1:0] hcol_mask;
@@ -161,16 +163,19 @@ module psc_uf_reader
     end
   end
 
-  // Pick the lowest layer left to scan. The layers are registered as the scan starts and each is
-  // cleared when it is picked, which keeps the layer count and the search off the words_q load.
-  always_comb begin
+  // Lowest set bit of a layer mask, one-hot
+  function automatic logic [MAX_LAYERS-1:0] lowest_layer(input logic [MAX_LAYERS-1:0] layers);
     logic [MAX_LAYERS-1:0] below;
     below = '0;
     for (int l = 1; l < MAX_LAYERS; l++) begin
-      below[l] = below[l-1] || scan_left_q[l-1];
+      below[l] = below[l-1] || layers[l-1];
     end
-    scan_pick = scan_left_q & ~below;
-  end
+    return layers & ~below;
+  endfunction
+
+  // Pick the lowest layer left to scan. The layers are registered as the scan starts and each is
+  // cleared when it is picked, which keeps the layer count and the search off the words_q load.
+  assign scan_pick = lowest_layer(scan_left_q);
 
   // Encode the pick and select its summary
   always_comb begin
@@ -192,26 +197,33 @@ module psc_uf_reader
           && (header_q[l].tag.seam_phase == SEAM_SPLIT) && !header_q[l].tag.erased;
       split_owner[l] = split && header_q[l].tag.seam_owner;
       split_partner[l] = split && !header_q[l].tag.seam_owner;
-      peer_candidates[l] = split_partner[l] && (LAYER_COUNT_W'(l) >= layer_q);
     end
-    next_peer = '0;
-    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
-      if (peer_candidates[l]) begin
-        next_peer = LAYER_W'(l);
+  end
+
+  // Pick the lowest partner layer left to read, registered and cleared as for the scan
+  assign peer_pick = lowest_layer(peer_left_q);
+
+  // Encode the pick and select its side
+  always_comb begin
+    next_peer  = '0;
+    peer_north = 1'b0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (peer_pick[l]) begin
+        next_peer  = next_peer | LAYER_W'(l);
+        peer_north = peer_north || (header_q[l].tag.merged_side == SIDE_NORTH);
       end
     end
   end
 
   // Owner tile: west of a partner on a ZZ seam, north of it on an XX seam
-  assign peer_tile = (header_q[next_peer].tag.merged_side == SIDE_NORTH)
-      ? job_i.tile - tile_t'(GridCols) : job_i.tile - 1'b1;
+  assign peer_tile = peer_north ? job_i.tile - tile_t'(GridCols) : job_i.tile - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_req_valid_q <= 1'b0;
       peer_wait_q <= 1'b0;
     end else begin
-      if ((state_q == RQ_PEER_SELECT) && (peer_candidates != '0) && !stop_i) begin
+      if ((state_q == RQ_PEER_SELECT) && (peer_left_q != '0) && !stop_i) begin
         peer_req_valid_q <= 1'b1;
       end else if (peer_dec_req_ready_i) begin
         peer_req_valid_q <= 1'b0;
@@ -224,8 +236,29 @@ module psc_uf_reader
     end
   end
 
+  // Load the layers left to read and scan as each pass starts, and clear each layer as it is
+  // picked. A stop is left off these enables to keep its fan-out down. The masks are read only in
+  // the select states, and each pass loads its mask before it reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_left_q <= '0;
+      scan_left_q <= '0;
+    end else begin
+      if ((state_q == RQ_DET_WAIT) && (pending_count_q == '0)) begin
+        peer_left_q <= split_partner;
+      end else if (state_q == RQ_PEER_SELECT) begin
+        peer_left_q <= peer_left_q & ~peer_pick;
+      end
+      if ((state_q == RQ_PEER_SELECT) && (peer_left_q == '0)) begin
+        scan_left_q <= need_scan;
+      end else if (state_q == RQ_SCAN_SELECT) begin
+        scan_left_q <= scan_left_q & ~scan_pick;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if ((state_q == RQ_PEER_SELECT) && (peer_candidates != '0)) begin
+    if ((state_q == RQ_PEER_SELECT) && (peer_left_q != '0)) begin
       dec_peer_req_o <= '{tile: peer_tile, slot: job_i.first_round[SLOT_W-1:0] + SLOT_W'(next_peer)};
     end
   end
@@ -492,7 +525,6 @@ module psc_uf_reader
       scan_valid_q <= 1'b0;
       scan_finished_q <= 1'b0;
       scan_acked_q <= '0;
-      scan_left_q <= '0;
     end else if (stop_i && (state_q != RQ_DRAIN)) begin
       state_q <= RQ_DRAIN;
       scan_valid_q <= 1'b0;
@@ -545,10 +577,9 @@ module psc_uf_reader
           end
         end
         RQ_PEER_SELECT: begin
-          if (peer_candidates == '0) begin
+          if (peer_left_q == '0) begin
             rows_done_q <= 1'b1;
             layer_q <= '0;
-            scan_left_q <= need_scan;
             state_q <= RQ_SCAN_SELECT;
           end else begin
             layer_q <= LAYER_COUNT_W'(next_peer);
@@ -569,7 +600,6 @@ module psc_uf_reader
             layer_q <= LAYER_COUNT_W'(next_scan);
             words_q <= scan_words & ROW_WORDS'({ERASURE_WORDS{1'b1}} << ROW_WORD_ERASURE);
             words_loaded_q <= 1'b1;
-            scan_left_q <= scan_left_q & ~scan_pick;
             state_q <= RQ_SCAN_FETCH;
           end
         end
