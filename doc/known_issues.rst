@@ -239,10 +239,12 @@ Weaknesses found by tests and reasoning
        the top, but the worst path of a unit moves from run to run: between
        two whole-top runs of nearly the same tree a unit's worst path moved
        by up to 250 ps, and the link receiver went from +84.1 ps to -56.5 ps
-       in B with no change to it. The row reader's path runs from the job's
-       layer count through the scan-candidate priority encoder into a decode
-       of the chosen layer that drives about 100 loads, and was not worked
-       on. The best whole-top figures of this release are -85.5 ps (A, this
+       in B with no change to it. The row reader's scan and peer selects,
+       which took the job's layer count through a priority encoder into a
+       decode of the chosen layer, now pick a one-hot layer from a register
+       of the layers left. On the netlist of ``make synth-unit`` of the tile
+       decoder, the worst path into the reader's word mask went from
+       +351.5 ps to +879.7 ps. The whole top has not been run since. The best whole-top figures of this release are -85.5 ps (A, this
        run) and -107.0 ps (B, an earlier tree). The tool's layout estimate,
        which buffers and repairs nets of high fan-out, met the clock in every run. The tile scheduler's deadline
        compare from the current round (``psc_sched_deadline``) misses by
