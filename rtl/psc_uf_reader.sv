@@ -110,12 +110,16 @@ module psc_uf_reader
   logic [ROW_WORD_W-1:0] next_word;
   logic [ROW_WORDS-1:0] carry_words;
   logic [MAX_LAYERS-1:0] need_scan;
-  logic [MAX_LAYERS-1:0] scan_candidates;
+  logic [MAX_LAYERS-1:0] scan_left_q;
+  logic [MAX_LAYERS-1:0] scan_pick;
   logic [LAYER_W-1:0] next_scan;
+  logic [ROW_WORDS-1:0] scan_words;
   logic [MAX_LAYERS-1:0] split_owner;
   logic [MAX_LAYERS-1:0] split_partner;
-  logic [MAX_LAYERS-1:0] peer_candidates;
+  logic [MAX_LAYERS-1:0] peer_left_q;
+  logic [MAX_LAYERS-1:0] peer_pick;
   logic [LAYER_W-1:0] next_peer;
+  logic peer_north;
   tile_t peer_tile;
   logic [HCOL_W-1:0] hcol_last;
   logic [DET_STRIDE-1:0] hcol_mask;
@@ -159,15 +163,28 @@ module psc_uf_reader
     end
   end
 
-  always_comb begin
-    scan_candidates = '0;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      scan_candidates[l] = need_scan[l] && (LAYER_COUNT_W'(l) >= layer_q);
+  // Lowest set bit of a layer mask, one-hot
+  function automatic logic [MAX_LAYERS-1:0] lowest_layer(input logic [MAX_LAYERS-1:0] layers);
+    logic [MAX_LAYERS-1:0] below;
+    below = '0;
+    for (int l = 1; l < MAX_LAYERS; l++) begin
+      below[l] = below[l-1] || layers[l-1];
     end
-    next_scan = '0;
-    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
-      if (scan_candidates[l]) begin
-        next_scan = LAYER_W'(l);
+    return layers & ~below;
+  endfunction
+
+  // Pick the lowest layer left to scan. The layers are registered as the scan starts and each is
+  // cleared when it is picked, which keeps the layer count and the search off the words_q load.
+  assign scan_pick = lowest_layer(scan_left_q);
+
+  // Encode the pick and select its summary
+  always_comb begin
+    next_scan  = '0;
+    scan_words = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (scan_pick[l]) begin
+        next_scan  = next_scan | LAYER_W'(l);
+        scan_words = scan_words | header_q[l].summary;
       end
     end
   end
@@ -180,26 +197,33 @@ module psc_uf_reader
           && (header_q[l].tag.seam_phase == SEAM_SPLIT) && !header_q[l].tag.erased;
       split_owner[l] = split && header_q[l].tag.seam_owner;
       split_partner[l] = split && !header_q[l].tag.seam_owner;
-      peer_candidates[l] = split_partner[l] && (LAYER_COUNT_W'(l) >= layer_q);
     end
-    next_peer = '0;
-    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
-      if (peer_candidates[l]) begin
-        next_peer = LAYER_W'(l);
+  end
+
+  // Pick the lowest partner layer left to read, registered and cleared as for the scan
+  assign peer_pick = lowest_layer(peer_left_q);
+
+  // Encode the pick and select its side
+  always_comb begin
+    next_peer  = '0;
+    peer_north = 1'b0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (peer_pick[l]) begin
+        next_peer  = next_peer | LAYER_W'(l);
+        peer_north = peer_north || (header_q[l].tag.merged_side == SIDE_NORTH);
       end
     end
   end
 
   // Owner tile: west of a partner on a ZZ seam, north of it on an XX seam
-  assign peer_tile = (header_q[next_peer].tag.merged_side == SIDE_NORTH)
-      ? job_i.tile - tile_t'(GridCols) : job_i.tile - 1'b1;
+  assign peer_tile = peer_north ? job_i.tile - tile_t'(GridCols) : job_i.tile - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_req_valid_q <= 1'b0;
       peer_wait_q <= 1'b0;
     end else begin
-      if ((state_q == RQ_PEER_SELECT) && (peer_candidates != '0) && !stop_i) begin
+      if ((state_q == RQ_PEER_SELECT) && (peer_left_q != '0) && !stop_i) begin
         peer_req_valid_q <= 1'b1;
       end else if (peer_dec_req_ready_i) begin
         peer_req_valid_q <= 1'b0;
@@ -212,8 +236,29 @@ module psc_uf_reader
     end
   end
 
+  // Load the layers left to read and scan as each pass starts, and clear each layer as it is
+  // picked. A stop is left off these enables to keep its fan-out down. The masks are read only in
+  // the select states, and each pass loads its mask before it reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_left_q <= '0;
+      scan_left_q <= '0;
+    end else begin
+      if ((state_q == RQ_DET_WAIT) && (pending_count_q == '0)) begin
+        peer_left_q <= split_partner;
+      end else if (state_q == RQ_PEER_SELECT) begin
+        peer_left_q <= peer_left_q & ~peer_pick;
+      end
+      if ((state_q == RQ_PEER_SELECT) && (peer_left_q == '0)) begin
+        scan_left_q <= need_scan;
+      end else if (state_q == RQ_SCAN_SELECT) begin
+        scan_left_q <= scan_left_q & ~scan_pick;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if ((state_q == RQ_PEER_SELECT) && (peer_candidates != '0)) begin
+    if ((state_q == RQ_PEER_SELECT) && (peer_left_q != '0)) begin
       dec_peer_req_o <= '{tile: peer_tile, slot: job_i.first_round[SLOT_W-1:0] + SLOT_W'(next_peer)};
     end
   end
@@ -412,7 +457,7 @@ module psc_uf_reader
         facing_det_q <= '0;
         closure_q <= '0;
       end
-      if ((state_q == RQ_SCAN_SELECT) && (scan_candidates != '0)) begin
+      if ((state_q == RQ_SCAN_SELECT) && (scan_left_q != '0)) begin
         erasure_q <= '0;
       end
       if (store_dec_rsp_valid_i && (state_q != RQ_DRAIN) && !store_dec_rsp_i.uncorrectable) begin
@@ -532,7 +577,7 @@ module psc_uf_reader
           end
         end
         RQ_PEER_SELECT: begin
-          if (peer_candidates == '0) begin
+          if (peer_left_q == '0) begin
             rows_done_q <= 1'b1;
             layer_q <= '0;
             state_q <= RQ_SCAN_SELECT;
@@ -548,13 +593,12 @@ module psc_uf_reader
           end
         end
         RQ_SCAN_SELECT: begin
-          if (scan_candidates == '0) begin
+          if (scan_left_q == '0) begin
             scan_finished_q <= 1'b1;
             state_q <= RQ_IDLE;
           end else begin
             layer_q <= LAYER_COUNT_W'(next_scan);
-            words_q <= header_q[next_scan].summary
-                & ROW_WORDS'({ERASURE_WORDS{1'b1}} << ROW_WORD_ERASURE);
+            words_q <= scan_words & ROW_WORDS'({ERASURE_WORDS{1'b1}} << ROW_WORD_ERASURE);
             words_loaded_q <= 1'b1;
             state_q <= RQ_SCAN_FETCH;
           end
