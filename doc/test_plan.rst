@@ -354,7 +354,7 @@ The model's deadline plan also takes the builder from one patch of a tile to
 the next in order, so a window of the next patch waits for a lost round at the
 end of the patch before it, and it aborts a seam window at its ring limit, F +
 63 - ``AHEAD_ROUNDS``, when that comes before L + HARD. In the tests from
-``top_queued_measure_b`` to ``top_seam_unqueued_late`` the ``WINDOW_DONE`` and
+``top_queued_measure_b`` to ``top_seam_owner_wait`` the ``WINDOW_DONE`` and
 ``WINDOW_LATE`` counters are compared with the model too. A window counts as
 late when it has not ended by the boundary of its late round, so at SOFT 1
 every window counts, because the last packet of a window moves the current
@@ -413,6 +413,18 @@ round to L + 1 before the window can commit.
        limit, 73, with ``FAULT_SEAM_ABORT``, so the merge outcome and the
        readout outcomes of tiles 6 and 2 are untrusted. ``WINDOW_LATE`` reads
        3, with tile 6's windows 10..15 and 13..19.
+   * - ``top_seam_owner_wait``
+     - Variant A, SOFT 1, HARD 2, ``REPLAY_DEADLINE`` 15, ``CMD_LEAD`` 4.
+       Tiles 0 and 1 run d = 3 patches in X from 6 and 7, merged ZZ from
+       S = 12 to E = 24 and read out at 40. Tile 0's round 11 is never sent,
+       so its builder reaches S only when that round is erased at 26, and its
+       windows from 6..11 to 18..23 are aborted at 13, 16, 19, 22 and 25.
+       Seam window 12..17 takes L = 21 from tile 1's window 16..21 and is
+       late in 22 and aborted at 23. Seam window 15..20 takes L = 24 from
+       tile 1's window 19..24 and is late in 25 and aborted at 26. Each
+       gives ``FAULT_SEAM_ABORT`` with tile 0 and round 12, hold is high in
+       rounds 22 and 25 and low in 26 and 27, and the merge outcome is
+       untrusted.
    * - ``top_lost_start_d3``
      - Variant B, d = 3, default deadlines (SOFT 3, HARD 8), noiseless, tile 0
        read out at 40 and tile 1 at 44. Tile 0's rounds 6 to 16 are never

@@ -2122,16 +2122,42 @@ def seam_unqueued_late_scenario(name, seed):
     return scenario, scenario.last_round + DRAIN_ROUNDS
 
 
+def seam_owner_wait_scenario(name, seed):
+    """Variant A with REPLAY_DEADLINE 15, SOFT 1 and HARD 2. Tiles 0 and 1 run d = 3 patches
+    in X from 6 and 7, merged ZZ from S = 12 to E = 24 and read out at 40. Tile 0's round 11
+    is dropped and erased at 26, so the owner's builder reaches S only then, while its tile
+    windows are aborted at their hard deadlines (6..11 at 13 up to 18..23 at 25). The seam
+    window 12..17 takes L = 21 from tile 1's window 16..21, so it is late from 22 and aborted
+    at 23, and the seam window 15..20 takes L = 24 from tile 1's window 19..24, so it is late
+    from 25 and aborted at 26. Hold must be high in rounds 22 and 25 and low in 26 and 27."""
+    scenario = Scenario(name, "A", seed)
+    deadline_registers(scenario, 0x00000201, link_timing=0x00020F22, cmd_lead=4)
+    timed(scenario, 0, OP_ALLOC, 0, 6, "X", 3)
+    timed(scenario, 0, OP_ALLOC, 1, 7, "X", 3)
+    scenario.command(0, OP_MERGE, tile_a=0, tile_b=1, basis=BASIS_VALUES["Z"], length=12,
+                     round=12)
+
+    # Send the MEASUREs behind the SPLIT, which a MEASURE after E would find closed
+    split_send = 24 - MERGE_LEAD
+    scenario.command(split_send, OP_SPLIT, tile_a=0, tile_b=1, basis=BASIS_VALUES["X"],
+                     round=24)
+    timed(scenario, split_send, OP_MEASURE, 0, 40, "X")
+    timed(scenario, split_send, OP_MEASURE, 1, 40, "X")
+    scenario.dropped.append((0, 11))
+    return scenario, scenario.last_round + DRAIN_ROUNDS
+
+
 WINDOW_DEADLINE_SCENARIOS = {
     "queued_measure_b": lambda seed: queued_measure_scenario("queued_measure_b", seed),
     "queued_measure_d5": lambda seed: queued_measure_d5_scenario("queued_measure_d5", seed),
     "span_end_late": lambda seed: span_end_late_scenario("span_end_late", seed),
     "seam_unqueued_late": lambda seed: seam_unqueued_late_scenario("seam_unqueued_late",
                                                                    seed),
+    "seam_owner_wait": lambda seed: seam_owner_wait_scenario("seam_owner_wait", seed),
 }
 SCENARIOS.update(WINDOW_DEADLINE_SCENARIOS)
 DEFAULT_SEEDS.update({"queued_measure_b": 310, "queued_measure_d5": 311, "span_end_late": 312,
-                      "seam_unqueued_late": 313})
+                      "seam_unqueued_late": 313, "seam_owner_wait": 314})
 
 
 # Patches whose first rounds are all lost

@@ -838,6 +838,27 @@ class DeadlinePlanTest(unittest.TestCase):
         self.assertEqual(model.surgery.merge_results[(2, 14)].completed, 73)
         self.assertEqual(model.by_measure[(6, 19)].untrusted, 1)
 
+    def test_seam_windows_before_the_owner_builds_s(self):
+        # Owner's round 11 is erased at 26, so its builder reaches S = 12 only then
+        model, windows = self.plan("seam_owner_wait")
+        for first, end in ((6, 13), (9, 16), (12, 19), (15, 22), (18, 25)):
+            self.assertEqual(self.verdict(windows, "tile", 0, first), (end - 1, end, True))
+        self.assertFalse(any(item.aborted for key, item in windows.items() if key[1] == 1))
+
+        # Expect L from tile 1's windows 16..21 and 19..24, and aborts at L + HARD
+        self.assertEqual(windows[("seam", 0, 12)].last_layer, 21)
+        self.assertEqual(windows[("seam", 0, 15)].last_layer, 24)
+        self.assertEqual(self.verdict(windows, "seam", 0, 12), (22, 23, True))
+        self.assertEqual(self.verdict(windows, "seam", 0, 15), (25, 26, True))
+        self.assertEqual(sorted(model.seam_aborts), [(0, 12, 12, 23), (0, 12, 15, 26)])
+        self.assertEqual(sorted(model.faults()).count((FAULT_SEAM_ABORT, 0, 12)), 2)
+
+        # Expect hold in rounds 22 and 25 and none in 26 and 27
+        hold = set(model.deadline_plan.hold_rounds())
+        self.assertTrue({22, 25} <= hold)
+        self.assertFalse({26, 27} & hold)
+        self.assertEqual(model.surgery.merge_results[(0, 12)].untrusted, 1)
+
     def test_windows_before_the_first_arriving_round(self):
         # Expect each window to end once its last layer is built
         model, windows = self.plan("lost_start_d3")

@@ -484,21 +484,27 @@ TOP_TESTS += $(TOP_LONG_MERGE_TESTS)
 # while a SPLIT is queued, and window 21..26 of its next patch is late from 29 until it commits
 # in 32. Variant A, REPLAY_DEADLINE 59, AHEAD_ROUNDS 4 and HARD 100: an XX merge of tiles 6 and
 # 2 from 14 to 17 with tile 6's round 15 lost, so seam window 14..17 is late from 23 and
-# aborted at its ring limit 73, and WINDOW_LATE reads 3
+# aborted at its ring limit 73, and WINDOW_LATE reads 3. Variant A, REPLAY_DEADLINE 15, SOFT 1
+# and HARD 2: a ZZ merge of tiles 0 and 1 from 12 to 24 whose owner's round 11 is lost, so the
+# owner builds S only at 26. Seam window 12..17 (L = 21) is late in 22 and aborted at 23, and
+# 15..20 (L = 24) late in 25 and aborted at 26, each with FAULT_SEAM_ABORT, while hold is low in
+# 26 and 27
 TOP_WINDOW_DEADLINE_SCENARIOS := queued_measure_b queued_measure_d5 span_end_late \
-  seam_unqueued_late
+  seam_unqueued_late seam_owner_wait
 TOP_SCENARIOS += $(TOP_WINDOW_DEADLINE_SCENARIOS)
 $(foreach s,$(TOP_WINDOW_DEADLINE_SCENARIOS),$(eval $(call top_vector_rule,$(s))))
 $(eval $(call top_test,top_queued_measure_b,0,$(call top_vec,queued_measure_b),,1))
 $(eval $(call top_test,top_queued_measure_d5,0,$(call top_vec,queued_measure_d5),,1))
 $(eval $(call top_test,top_span_end_late,1,$(call top_vec,span_end_late),,1))
 $(eval $(call top_test,top_seam_unqueued_late,1,$(call top_vec,seam_unqueued_late),,1))
+$(eval $(call top_test,top_seam_owner_wait,1,$(call top_vec,seam_owner_wait),,1))
 TOP_WINDOW_DEADLINE_TESTS := top_queued_measure_b top_queued_measure_d5 top_span_end_late \
-  top_seam_unqueued_late
+  top_seam_unqueued_late top_seam_owner_wait
 top_queued_measure_b_VL_BUILD := top_static_b
 top_queued_measure_d5_VL_BUILD := top_static_b
 top_span_end_late_VL_BUILD := top_static_a
 top_seam_unqueued_late_VL_BUILD := top_static_a
+top_seam_owner_wait_VL_BUILD := top_static_a
 TOP_TESTS += $(TOP_WINDOW_DEADLINE_TESTS)
 
 # Tests that fail for a reason in the known issues; they stay out of the test gate

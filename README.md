@@ -50,7 +50,7 @@ adjacency generator behind one job interface.
 | window scheduler `psc_win_sched` | built, tile and seam windows, seam-window rebuilds | top-level tests; formal proof of commit order |
 | frame and outcome unit `psc_frame_out` | built in intake, frame state and outcome stages, with per-tile park queues and replacement of repeated raw events | top-level tests; `frame_park` (park queue against a reference queue across the round wrap, filled to its depth); formal proof that frame updates are neither lost nor duplicated |
 | seam decoders `psc_seam_decoder` | built (variant A) | top-level merge tests (seam commit records against the model) |
-| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, `top_park_end`, 26 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_seam_tie_d3`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`), 19 tests of the release fixes (`top_alloc_erased_*`, `top_live_change_*`, `top_wait_others`, `top_late_unstarted`, `top_seam_soft`, `top_rebuild_header`, `top_rebuild_before`, `top_seam_rebuild`, `top_rebuild_readout`, `top_rebuild_pair`, `top_rebuild_pair_readout`, `top_seam_pair`, `top_seam_pair_owner`, `top_rebuild_alloc_pair`, `top_rebuild_alloc_erased`), 6 tests written for coverage (`top_replay_full_a`, `top_queue_double_a`, `top_restart_all_a`, `top_restart_all_b`, `top_rebuild_lanes_a`, `top_rebuild_lanes_b`) 5 frame unit tests (`top_split_erased_pair`, `top_later_split_lost`, `top_kept_range_tail`, `top_park_backlog`, and `top_park_ring_abort`, which fails as Known issues states), 3 tests of concurrent long merges (`top_long_merges_three`, `top_long_merges_four`, `top_long_merges_noise`), 3 tests of windows behind an undecided window (`top_undecided_hold`, `top_undecided_abort`, `top_undecided_seam`), 3 tests of patches whose first rounds are lost (`top_lost_start_d3`, `top_lost_start_d5`, `top_lost_start_d5_long`), 2 tests of windows of a patch that commit before its ALLOC takes effect (`top_held_merge_start`, `top_held_final_window`), 4 tests of window deadlines behind a readout, a span end and a seam partner's unqueued window (`top_queued_measure_b`, `top_queued_measure_d5`, `top_span_end_late`, `top_seam_unqueued_late`), and 14 register tests (`top_regs_*`, among them `top_regs_merges_a`, `top_regs_eight_b`, `top_regs_park_a` and `top_regs_realloc_a`, which run the model's scenarios through the register testbench) |
+| top level `psc_top` | built, both variants | `top_static_a`, `top_static_b`, `top_eight_d13`, `top_realloc`, `top_alloc_behind_wait`, `top_frame_exact`, `top_slots`, `top_aborts`, `top_reset`, `top_random_init`, `top_smoke`, `top_mutant`, `top_park_end`, 26 merge tests (`top_merge_*`, `top_review_*`, `top_split_*`, `top_chain_commit_seam`, `top_seam_abort_pending`, `top_seam_late_owner`, `top_seam_tie_d3`, `top_backlog_short`), 35 recovery tests (`top_upset_*`, `top_*_double_*`, `top_replay_erased_*`, `top_missing_erased_*`, `top_herald_*`, `top_readout_erased_*`, `top_soft_late_*`, `top_hard_abort_*`, `top_split_erased`, `top_restart_*`, `top_recovery_short_*`), 19 tests of the release fixes (`top_alloc_erased_*`, `top_live_change_*`, `top_wait_others`, `top_late_unstarted`, `top_seam_soft`, `top_rebuild_header`, `top_rebuild_before`, `top_seam_rebuild`, `top_rebuild_readout`, `top_rebuild_pair`, `top_rebuild_pair_readout`, `top_seam_pair`, `top_seam_pair_owner`, `top_rebuild_alloc_pair`, `top_rebuild_alloc_erased`), 6 tests written for coverage (`top_replay_full_a`, `top_queue_double_a`, `top_restart_all_a`, `top_restart_all_b`, `top_rebuild_lanes_a`, `top_rebuild_lanes_b`) 5 frame unit tests (`top_split_erased_pair`, `top_later_split_lost`, `top_kept_range_tail`, `top_park_backlog`, and `top_park_ring_abort`, which fails as Known issues states), 3 tests of concurrent long merges (`top_long_merges_three`, `top_long_merges_four`, `top_long_merges_noise`), 3 tests of windows behind an undecided window (`top_undecided_hold`, `top_undecided_abort`, `top_undecided_seam`), 3 tests of patches whose first rounds are lost (`top_lost_start_d3`, `top_lost_start_d5`, `top_lost_start_d5_long`), 2 tests of windows of a patch that commit before its ALLOC takes effect (`top_held_merge_start`, `top_held_final_window`), 5 tests of window deadlines behind a readout, a span end, a seam partner's unqueued window and a seam owner that has not built S (`top_queued_measure_b`, `top_queued_measure_d5`, `top_span_end_late`, `top_seam_unqueued_late`, `top_seam_owner_wait`), and 14 register tests (`top_regs_*`, among them `top_regs_merges_a`, `top_regs_eight_b`, `top_regs_park_a` and `top_regs_realloc_a`, which run the model's scenarios through the register testbench) |
 
 The top-level tests drive the ports with models of the readout front end
 (packets from the NumPy noise generator, backpressure, corrupted first
