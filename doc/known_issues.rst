@@ -353,7 +353,10 @@ Weaknesses found by tests and reasoning
        the owner's tile windows have meanwhile been aborted at their own hard
        deadlines, hold can be low while such a seam window is late. That
        needs ``HARD_DEADLINE`` below the replay deadline of the lost round.
-       Found by reasoning, not tested.
+       ``top_seam_owner_wait`` fails on it in both simulators: hold is low
+       for most of rounds 22 and 25 while a seam window is late, and high for
+       15 cycles in round 26, when the seam windows are aborted, while none
+       can be late.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam

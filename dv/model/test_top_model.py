@@ -924,7 +924,7 @@ class GeneratorTest(unittest.TestCase):
                 "eight_static_b", "rebuild_lanes_a", "rebuild_lanes_b", "split_erased_pair", "later_split_lost",
                 "kept_range_tail", "park_backlog", "park_ring_abort",
                 "queued_measure_b", "queued_measure_d5", "span_end_late",
-                "seam_unqueued_late",
+                "seam_unqueued_late", "seam_owner_wait",
                 "undecided_hold", "undecided_abort", "undecided_seam",
                 "lost_start_d3", "lost_start_d5", "lost_start_d5_long",
                 "held_merge_start", "held_final_window") + tuple(

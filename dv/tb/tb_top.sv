@@ -261,11 +261,21 @@ module tb_top;
   longint plan_hold_errors;
   longint plan_commit_errors;
 
+  // Wrong hold cycles by block round: how many, and the first one
+  longint plan_low_cycles[longint];
+  longint plan_low_first[longint];
+  longint plan_high_cycles[longint];
+  longint plan_high_first[longint];
+
   function automatic void plan_deadline_checks(scenario_c sc);
     plan_late_checked = 0;
     plan_idle_checked = 0;
     plan_hold_errors = 0;
     plan_commit_errors = 0;
+    plan_low_cycles.delete();
+    plan_low_first.delete();
+    plan_high_cycles.delete();
+    plan_high_first.delete();
     u_harness.round_cycle.delete();
     sb.plan_aborts(start_cycle, BoundarySpread);
   endfunction
@@ -286,6 +296,7 @@ module tb_top;
     longint late_at;
     longint end_at;
     longint committed;
+    longint wrong_round;
     bit sure_late;
     bit maybe_late;
     if (rst_n && started && sb != null && sb.sc.window_deadlines.size() != 0 &&
@@ -324,6 +335,12 @@ module tb_top;
             report_c::fail($sformatf("hold_logical_clock_o is low in round %0d while a window is late",
                                      round_at(cycle)));
           end
+          wrong_round = block_round_at(cycle);
+          if (!plan_low_cycles.exists(wrong_round)) begin
+            plan_low_cycles[wrong_round] = 0;
+            plan_low_first[wrong_round] = cycle;
+          end
+          plan_low_cycles[wrong_round]++;
         end
       end else if (!maybe_late) begin
         plan_idle_checked++;
@@ -333,6 +350,12 @@ module tb_top;
             report_c::fail($sformatf("hold_logical_clock_o is high in round %0d while no window can be late",
                                      round_at(cycle)));
           end
+          wrong_round = block_round_at(cycle);
+          if (!plan_high_cycles.exists(wrong_round)) begin
+            plan_high_cycles[wrong_round] = 0;
+            plan_high_first[wrong_round] = cycle;
+          end
+          plan_high_cycles[wrong_round]++;
         end
       end
     end
@@ -400,6 +423,16 @@ module tb_top;
     $display("hold against the deadline plan of %0d windows: %0d cycles checked high, %0d low, %0d wrong, %0d commits missing or at their hard deadline",
              sc.window_deadlines.size(), plan_late_checked, plan_idle_checked, plan_hold_errors,
              plan_commit_errors);
+
+    // List the wrong cycles by the block's round, counted from its boundary
+    foreach (plan_low_cycles[r]) begin
+      $display("hold low in block round %0d while a window is late: %0d cycles, the first %0d cycles after the boundary",
+               r, plan_low_cycles[r], plan_low_first[r] - block_boundary(round_t'(r)));
+    end
+    foreach (plan_high_cycles[r]) begin
+      $display("hold high in block round %0d while no window can be late: %0d cycles, the first %0d cycles after the boundary",
+               r, plan_high_cycles[r], plan_high_first[r] - block_boundary(round_t'(r)));
+    end
     report_c::check(plan_idle_checked != 0, "deadline plan: no cycle had no late window");
     if (plan_late) begin
       report_c::check(plan_late_checked != 0,
