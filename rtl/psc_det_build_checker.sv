@@ -43,6 +43,7 @@ module psc_det_build_checker
     input logic   [NUM_TILES-1:0] rebuild_select,
     input round_t [NUM_TILES-1:0] rebuild_round,
     input round_t [NUM_TILES-1:0] lane_round,
+    input logic   [NUM_TILES-1:0] lane_far,
 
     // Rebuild stops at a lost header pair whose layout is not known
     input logic [NUM_TILES-1:0] layout_stop,
@@ -273,6 +274,11 @@ module psc_det_build_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
       build_sched_built_valid_o[t] |-> (lane_round[t] == build_sched_built_o[t].round));
 
+    // The rebuild's lap test finds the lane a ring or more ahead exactly as a subtraction would
+    a_lane_far :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      lane_far[t] == ((lane_round[t] - rebuild_round[t]) >= round_t'(RING_SLOTS)));
+
     // Track the detector words of the row being written
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -436,6 +442,16 @@ bind psc_det_build psc_det_build_checker #(
       g_lane[0].u_rebuild.round_q
     }),
     .lane_round(lane_rebuild_round),
+    .lane_far({
+      g_lane[7].u_rebuild.lane_far,
+      g_lane[6].u_rebuild.lane_far,
+      g_lane[5].u_rebuild.lane_far,
+      g_lane[4].u_rebuild.lane_far,
+      g_lane[3].u_rebuild.lane_far,
+      g_lane[2].u_rebuild.lane_far,
+      g_lane[1].u_rebuild.lane_far,
+      g_lane[0].u_rebuild.lane_far
+    }),
     .layout_stop({
       g_lane[7].u_rebuild.layout_stop,
       g_lane[6].u_rebuild.layout_stop,

@@ -85,6 +85,19 @@ module psc_det_rebuild
 
   typedef logic [NUM_GRAPHS-1:0][STAB_BITS-1:0] stab_t;
 
+  // Test whether lap a is lap b plus one, modulo 2^18, without a carry chain. The bits that
+  // differ must be the run from bit 0 that an increment of b flips, and a must hold only the
+  // run's top bit of it, or be zero where the run covers every bit.
+  function automatic logic lap_follows(lap_t a, lap_t b);
+    lap_t flipped;
+    lap_t run_top;
+    logic run;
+    flipped = a ^ b;
+    run_top = flipped & ~(flipped >> 1);
+    run = flipped[0] && (((flipped >> 1) & ~flipped) == '0);
+    return run && (((a & flipped) == run_top) || ((flipped == '1) && (a == '0)));
+  endfunction
+
   rebuild_state_e state_q;
   round_t round_q;
   logic [LAYER_COUNT_W-1:0] rows_left_q;
@@ -141,6 +154,8 @@ module psc_det_rebuild
   // Slot check
   round_t lane_ahead;
   round_t release_ahead;
+  logic lane_borrow;
+  logic lane_far;
   logic slot_reused;
   logic write_blocked;
   logic stop_start;
@@ -178,7 +193,14 @@ module psc_det_rebuild
   // taken.
   assign lane_ahead = lane_rebuild_round_i - round_q;
   assign release_ahead = link_rebuild_released_round_i - round_q;
-  assign slot_reused = (lane_ahead >= round_t'(RING_SLOTS))
+
+  // Find the lane a ring or more ahead by laps: with a borrow out of the slot bits, the lane's
+  // round is less than a ring ahead only if its lap follows the round's lap
+  assign lane_borrow = lane_rebuild_round_i[SLOT_W-1:0] < round_q[SLOT_W-1:0];
+  assign lane_far = lane_borrow ?
+      !lap_follows(lane_rebuild_round_i[ROUND_W-1:SLOT_W], round_q[ROUND_W-1:SLOT_W])
+      : (lane_rebuild_round_i[ROUND_W-1:SLOT_W] != round_q[ROUND_W-1:SLOT_W]);
+  assign slot_reused = lane_far
       || (!release_ahead[ROUND_W-1] && link_rebuild_claimed_i[round_q[SLOT_W-1:0]]);
   assign write_blocked = req_valid_q && req_write_q && !hold_q && slot_reused;
 

@@ -123,6 +123,10 @@ package psc_pkg;
   typedef logic [NODE_ADDR_W-1:0] node_addr_t;
   typedef logic [CODE_W-1:0] code_word_t;
 
+  // Lap of the ring: the bits of a round above its slot
+  localparam int unsigned LAP_W = ROUND_W - SLOT_W;
+  typedef logic [LAP_W-1:0] lap_t;
+
   typedef enum logic {
     GRAPH_Z = 1'b0,
     GRAPH_X = 1'b1

@@ -129,6 +129,9 @@ module psc_store_bank
   logic [QueuePtrW-1:0] queue_head_q;
   logic [QueuePtrW-1:0] queue_tail_q;
   logic [QueueCountW-1:0] queue_count_q;
+  logic [QueueCountW-1:0] queue_count_up;
+  logic [QueueCountW-1:0] queue_count_down;
+  logic [QueueCountW-1:0] queue_count_next;
   logic queue_push;
   logic queue_pop;
   logic queue_drop;
@@ -357,6 +360,21 @@ module psc_store_bank
   assign queue_drop = (queue_count_q != '0) && queue_cancel_q[queue_head_q];
   assign queue_pop = write_back_grant_s0 || queue_drop;
 
+  // Step the count by selecting among its neighbours, which the push and pop settle late in the
+  // cycle, rather than adding them
+  assign queue_count_up = queue_count_q + QueueCountW'(1);
+  assign queue_count_down = queue_count_q - QueueCountW'(1);
+
+  always_comb begin
+    if (queue_push && !queue_pop) begin
+      queue_count_next = queue_count_up;
+    end else if (queue_pop && !queue_push) begin
+      queue_count_next = queue_count_down;
+    end else begin
+      queue_count_next = queue_count_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_head_q  <= '0;
@@ -369,7 +387,7 @@ module psc_store_bank
       if (queue_pop) begin
         queue_head_q <= (queue_head_q == QueuePtrW'(WriteBackDepth - 1)) ? '0 : queue_head_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + QueueCountW'(queue_push) - QueueCountW'(queue_pop);
+      queue_count_q <= queue_count_next;
     end
   end
 
