@@ -150,7 +150,7 @@ module psc_link_scan
   end
 
   // ---------------------------------------------------------------------------
-  // Scan stage 1: distances from the release point, slots in round order
+  // Scan stage 1: distances from the release point
   // ---------------------------------------------------------------------------
 
   // Form the request ages from the registers of the boundary
@@ -189,8 +189,7 @@ module psc_link_scan
         base = slots_scan_base_i[t];
         age  = round_diff(scan_round_q, base);
         scan1_base_q[t] <= base;
-        scan1_empty_q[t] <= (slots_scan_empty_i[t] >> base[SLOT_W-1:0]) |
-            (slots_scan_empty_i[t] << (KW'(RING_SLOTS) - KW'(base[SLOT_W-1:0])));
+        scan1_empty_q[t] <= slots_scan_empty_i[t];
         scan1_request_none_q[t] <= age[ROUND_W-1] || (age > round_t'(WindowHigh));
         scan1_request_shift_q[t] <= ShiftW'(WindowHigh) - ShiftW'(age);
         scan1_age_q[t] <= age[ROUND_W-1] ? '0 : ((age >= round_t'(1 << AgeW)) ? '1 : AgeW'(age));
@@ -227,6 +226,7 @@ module psc_link_scan
       slot_mask_t live;
       slot_mask_t due;
       slot_mask_t erase;
+      slot_mask_t empty;
       logic [SLOT_W-1:0] shift;
       logic [AgeW:0] erase_limit;
       erase_limit = {1'b0, scan1_age_q[t]} - (AgeW + 1)'(scan1_deadline_q);
@@ -238,14 +238,20 @@ module psc_link_scan
         end
         due[k] = !erase_limit[AgeW] && ((AgeW + 1)'(k) <= erase_limit);
       end
+      // Put the empty slots in round order here rather than at the scan's start. There the
+      // base's low bits would drive the rotation as well as the distances, a fan-out that misses
+      // the clock.
+      shift = scan1_base_q[t][SLOT_W-1:0];
+      empty = (scan1_empty_q[t] >> shift) | (scan1_empty_q[t] << (KW'(RING_SLOTS) - KW'(shift)));
       scan2_request_d[t] = scan1_request_none_q[t] ? '0 :
           RING_SLOTS'(window >> scan1_request_shift_q[t]);
-      scan2_request_d[t] = scan2_request_d[t] & live & scan1_empty_q[t];
+      scan2_request_d[t] = scan2_request_d[t] & live & empty;
 
-      // Map erasures back to slots here, so that the rotation stays off the slot state's paths
-      erase = due & live & scan1_empty_q[t];
-      shift = scan1_base_q[t][SLOT_W-1:0];
-      scan2_erase_slots_d[t] = (erase << shift) | (erase >> (KW'(RING_SLOTS) - KW'(shift)));
+      // Map erasures back to slots here, so that the rotation stays off the slot state's paths.
+      // The empty slots join after the rotation, as they are still in slot order.
+      erase = due & live;
+      scan2_erase_slots_d[t] = ((erase << shift) | (erase >> (KW'(RING_SLOTS) - KW'(shift))))
+          & scan1_empty_q[t];
     end
   end
 
