@@ -15,24 +15,43 @@ module psc_frame_hold
     input  frame_held_t              data_i,
     input  logic                     pop_i,
     output frame_held_t              data_o,
+    output round_t                   last_round_o,
+    output round_t                   segment_round_o,
     output logic                     empty_o,
     output logic                     full_o,
     output logic        [CountW-1:0] count_o
 );
+
+  localparam int unsigned CarryW = FRAME_PARK_ROUND_W + 1;
+
+  typedef logic [CarryW-1:0] round_carry_t;
 
   frame_hold_entry_t push_entry;
   frame_hold_entry_t head_entry;
   frame_hold_entry_t [FRAME_HOLD_DEPTH-1:0] entries;
   logic [FRAME_HOLD_DEPTH-1:0] held;
 
+  // Add the last round and the merge start round in the low bits, with their carries
+  park_round_t push_first;
+  park_round_t push_before;
+  round_carry_t push_last;
+  round_carry_t push_segment;
+
+  assign push_first = data_i.record.first_round[FRAME_PARK_ROUND_W-1:0];
+  assign push_before = push_first - park_round_t'(1);
+  assign push_last = round_carry_t'(push_before) + round_carry_t'(data_i.record.commit_layers);
+  assign push_segment = round_carry_t'(push_first) + round_carry_t'(data_i.record.segment_layer);
+
   assign push_entry = '{
           untrusted: data_i.untrusted,
-          first_round: data_i.record.first_round[FRAME_PARK_ROUND_W-1:0],
-          commit_layers: data_i.record.commit_layers,
+          first_round: push_first,
+          last_round: push_last[FRAME_PARK_ROUND_W-1:0],
+          last_carry: push_last[FRAME_PARK_ROUND_W],
           final_window: data_i.record.final_window,
           cut_parity: data_i.record.cut_parity,
           segment_valid: data_i.record.segment_valid,
-          segment_layer: data_i.record.segment_layer,
+          segment_round: push_segment[FRAME_PARK_ROUND_W-1:0],
+          segment_carry: push_segment[FRAME_PARK_ROUND_W],
           cut_parity_late: data_i.record.cut_parity_late,
           facing_parity: data_i.record.facing_parity,
           offset_parity: data_i.record.offset_parity,
@@ -66,13 +85,14 @@ module psc_frame_hold
       .held_o(held)
   );
 
-  // Keep the high round bits of the newest pushed record, and the same less one
+  // Keep the high round bits of the newest pushed record, and the same less and plus one
   localparam int unsigned HighW = ROUND_W - FRAME_PARK_ROUND_W;
 
   typedef logic [HighW-1:0] round_high_t;
 
   round_high_t newest_high_q;
   round_high_t newest_high_less_q;
+  round_high_t newest_high_more_q;
   park_round_t newest_low_q;
   round_high_t push_high;
 
@@ -82,32 +102,56 @@ module psc_frame_hold
     if (!rst_ni) begin
       newest_high_q <= '0;
       newest_high_less_q <= '0;
+      newest_high_more_q <= '0;
       newest_low_q <= '0;
     end else if (push_i) begin
       newest_high_q <= push_high;
       newest_high_less_q <= push_high - round_high_t'(1);
-      newest_low_q <= data_i.record.first_round[FRAME_PARK_ROUND_W-1:0];
+      newest_high_more_q <= push_high + round_high_t'(1);
+      newest_low_q <= push_first;
     end
   end
 
-  // Extend the head's round against the newest one; low bits above the newest's belong to the
-  // range of high bits before
+  // Extend the head's rounds against the newest one; low bits above the newest's belong to the
+  // range of high bits before. The round before the head borrows also from a low part of zero
   logic head_wrapped;
+  logic before_wrapped;
+  round_high_t first_high;
+  round_high_t last_high;
+  round_high_t segment_high;
 
   assign head_wrapped = (head_entry.first_round > newest_low_q);
+  assign before_wrapped = head_wrapped || (head_entry.first_round == '0);
+  assign first_high = head_wrapped ? newest_high_less_q : newest_high_q;
+
+  assign last_high = before_wrapped ?
+      (head_entry.last_carry ? newest_high_q : newest_high_less_q) :
+      (head_entry.last_carry ? newest_high_more_q : newest_high_q);
+  assign segment_high = head_wrapped ?
+      (head_entry.segment_carry ? newest_high_q : newest_high_less_q) :
+      (head_entry.segment_carry ? newest_high_more_q : newest_high_q);
+
+  assign last_round_o = {last_high, head_entry.last_round};
+  assign segment_round_o = {segment_high, head_entry.segment_round};
+
+  // Give back the layer counts from the rounds; only the checkers read them
+  logic [LAYER_COUNT_W-1:0] head_layers;
+  logic [LAYER_W-1:0] head_segment_layer;
+
+  assign head_layers = LAYER_COUNT_W'(head_entry.last_round - head_entry.first_round +
+      park_round_t'(1));
+  assign head_segment_layer = LAYER_W'(head_entry.segment_round - head_entry.first_round);
 
   assign data_o = '{
           untrusted: head_entry.untrusted,
           record: '{
               tile: TILE,
-              first_round: {
-                head_wrapped ? newest_high_less_q : newest_high_q, head_entry.first_round
-              },
-              commit_layers: head_entry.commit_layers,
+              first_round: {first_high, head_entry.first_round},
+              commit_layers: head_layers,
               final_window: head_entry.final_window,
               cut_parity: head_entry.cut_parity,
               segment_valid: head_entry.segment_valid,
-              segment_layer: head_entry.segment_layer,
+              segment_layer: head_segment_layer,
               cut_parity_late: head_entry.cut_parity_late,
               facing_parity: head_entry.facing_parity,
               offset_parity: head_entry.offset_parity,

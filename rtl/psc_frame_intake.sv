@@ -98,6 +98,8 @@ module psc_frame_intake
   logic [NUM_TILES-1:0] commit_hold;
   commit_rec_t [NUM_TILES-1:0] commit_in;
   logic [NUM_TILES-1:0] commit_in_untrusted;
+  round_t [NUM_TILES-1:0] commit_in_segment;
+  round_t [NUM_TILES-1:0] commit_in_last;
   commit_rec_t [NUM_TILES-1:0] commit_q;
   logic [NUM_TILES-1:0] commit_untrusted_q;
   round_t [NUM_TILES-1:0] segment_round_q;
@@ -186,15 +188,14 @@ module psc_frame_intake
   end
 
   // Register each record with the round of its merge start and its last committed round; the
-  // last round is added here, because the apply select of a record that waits for the merge unit
-  // arrives late in its cycle
+  // last round is registered here, because the apply select of a record that waits for the merge
+  // unit arrives late in its cycle
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_commit_in
     always_ff @(posedge clk_i) begin
       if (commit_load[t]) begin
         commit_q[t] <= commit_in[t];
-        segment_round_q[t] <= commit_in[t].first_round + round_t'(commit_in[t].segment_layer);
-        commit_last_q[t] <= commit_in[t].first_round + round_t'(commit_in[t].commit_layers) -
-            round_t'(1);
+        segment_round_q[t] <= commit_in_segment[t];
+        commit_last_q[t] <= commit_in_last[t];
       end
     end
   end
@@ -354,6 +355,8 @@ module psc_frame_intake
   logic [NUM_TILES-1:0] drain_open;
   frame_held_t [NUM_TILES-1:0] hold_push_word;
   frame_held_t [NUM_TILES-1:0] hold_head;
+  round_t [NUM_TILES-1:0] hold_head_last;
+  round_t [NUM_TILES-1:0] hold_head_segment;
   logic [NUM_TILES-1:0][$clog2(FRAME_HOLD_DEPTH+1)-1:0] hold_count;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_hold
@@ -361,6 +364,9 @@ module psc_frame_intake
     logic item_valid;
     frame_held_t item;
     logic item_entry;
+    round_t item_last;
+    round_t record_last;
+    round_t record_segment;
     frame_hold_t open_base;
     frame_hold_t open_fold;
     logic [LAYER_COUNT_W-1:0] end_layers;
@@ -390,8 +396,15 @@ module psc_frame_intake
     assign item_valid = hold_take[t] || end_queue[t];
     assign item_entry = item.record.final_window || item.record.segment_valid;
 
+    // Add the decoder record's rounds ahead of every select, so that a drain only selects them
+    assign record_last = dec_frame_commit_i[t].first_round +
+        round_t'(dec_frame_commit_i[t].commit_layers) - round_t'(1);
+    assign record_segment = dec_frame_commit_i[t].first_round +
+        round_t'(dec_frame_commit_i[t].segment_layer);
+    assign item_last = hold_take[t] ? record_last : end_q.last_round;
+
     // Fold the item into the open fold, or the open fold into the item's entry
-    assign open_base  = drain_open[t] ? '0 : open_q[t];
+    assign open_base = drain_open[t] ? '0 : open_q[t];
 
     always_comb begin
       open_fold = open_base;
@@ -399,6 +412,7 @@ module psc_frame_intake
       open_fold.untrusted = open_base.untrusted || item.untrusted;
       open_fold.first_round = item.record.first_round;
       open_fold.commit_layers = item.record.commit_layers;
+      open_fold.last_round = item_last;
       open_fold.cut = open_base.cut ^ item.record.cut_parity ^ item.record.cut_parity_late;
       open_fold.cut_high = open_base.cut_high ^ item.record.cut_high ^ item.record.cut_high_late;
       open_fold.offset = open_base.offset ^ item.record.offset_parity;
@@ -412,7 +426,10 @@ module psc_frame_intake
       hold_push_word[t].record.offset_parity = item.record.offset_parity ^ open_base.offset;
     end
 
-    assign hold_push[t] = item_valid && item_entry;
+    // Push from the port's own flags, because the item's select comes too late for the write
+    // enables of every slot. A window end never meets a record taken into the hold
+    assign hold_push[t] = (hold_take[t] && !record_plain[t]) ||
+        (end_queue[t] && end_q.final_window);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -428,14 +445,16 @@ module psc_frame_intake
     psc_frame_hold #(
         .TILE(tile_t'(t))
     ) u_hold (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (hold_push[t]),
-        .data_i (hold_push_word[t]),
-        .pop_i  (drain_pop[t]),
-        .data_o (hold_head[t]),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .push_i(hold_push[t]),
+        .data_i(hold_push_word[t]),
+        .pop_i(drain_pop[t]),
+        .data_o(hold_head[t]),
+        .last_round_o(hold_head_last[t]),
+        .segment_round_o(hold_head_segment[t]),
         .empty_o(hold_empty[t]),
-        .full_o (hold_full[t]),
+        .full_o(hold_full[t]),
         .count_o(hold_count[t])
     );
 
@@ -443,9 +462,13 @@ module psc_frame_intake
     always_comb begin
       commit_in[t] = dec_frame_commit_i[t];
       commit_in_untrusted[t] = 1'b0;
+      commit_in_segment[t] = record_segment;
+      commit_in_last[t] = record_last;
       if (drain_pop[t]) begin
         commit_in[t] = hold_head[t].record;
         commit_in_untrusted[t] = hold_head[t].untrusted;
+        commit_in_segment[t] = hold_head_segment[t];
+        commit_in_last[t] = hold_head_last[t];
       end else if (drain_open[t]) begin
         commit_in[t] = '0;
         commit_in[t].tile = tile_t'(t);
@@ -455,6 +478,8 @@ module psc_frame_intake
         commit_in[t].offset_parity = open_q[t].offset;
         commit_in[t].cut_high = open_q[t].cut_high;
         commit_in_untrusted[t] = open_q[t].untrusted;
+        commit_in_segment[t] = open_q[t].first_round;
+        commit_in_last[t] = open_q[t].last_round;
       end
     end
 

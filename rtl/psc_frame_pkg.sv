@@ -55,15 +55,20 @@ package psc_frame_pkg;
     commit_rec_t record;
   } frame_held_t;
 
-  // Held entries keep the low round bits, which the queue extends against its newest round
+  // Held entries keep the low round bits, which the queue extends against its newest round.
+  // The last round and the merge start round are added when the entry is written, each with
+  // the carry out of its low bits, so a drain only selects them. The last round is counted from
+  // the round before the first, so that its carry is 0 or 1 for any layer count
   typedef struct packed {
     logic untrusted;
     park_round_t first_round;
-    logic [LAYER_COUNT_W-1:0] commit_layers;
+    park_round_t last_round;
+    logic last_carry;
     logic final_window;
     logic [NUM_GRAPHS-1:0] cut_parity;
     logic segment_valid;
-    logic [LAYER_W-1:0] segment_layer;
+    park_round_t segment_round;
+    logic segment_carry;
     logic [NUM_GRAPHS-1:0] cut_parity_late;
     logic facing_parity;
     logic [NUM_GRAPHS-1:0] offset_parity;
@@ -79,6 +84,7 @@ package psc_frame_pkg;
     logic untrusted;
     round_t first_round;
     logic [LAYER_COUNT_W-1:0] commit_layers;
+    round_t last_round;
     logic [NUM_GRAPHS-1:0] cut;
     logic [NUM_GRAPHS-1:0] cut_high;
     logic [NUM_GRAPHS-1:0] offset;
