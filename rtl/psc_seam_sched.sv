@@ -18,11 +18,13 @@ module psc_seam_sched
     input logic   [8:0] sched_hard_floor_i,
     input logic   [3:0] sched_ahead_rounds_i,
 
-    // Tiles and length of each accepted MERGE
+    // Tiles, rounds and distance of each accepted MERGE
     input logic                   merge_seam_valid_i,
     input tile_t                  merge_seam_tile_a_i,
     input tile_t                  merge_seam_tile_b_i,
+    input round_t                 merge_seam_start_i,
     input logic [MERGE_LEN_W-1:0] merge_seam_length_i,
+    input distance_t              merge_seam_distance_i,
 
     // Built rounds and the committed rounds of every tile
     input logic         [NUM_TILES-1:0] build_sched_built_valid_i,
@@ -103,63 +105,94 @@ module psc_seam_sched
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Merge starts and splits
+  // Merge starts
   // ---------------------------------------------------------------------------
 
-  // Keep the length of each accepted MERGE for its owner, the lower tile, until the owner builds
-  // S, so that E is known from the start. A MERGE can be accepted after the oldest one of its tile
-  // has left the timed queue and before the built round of its S arrives, so a queue must hold
-  // one more length than the timed queue holds commands. It holds twice as many, so that its read
-  // select never passes its slots.
-  localparam int unsigned LengthDepth = 2 * LAYOUT_QUEUE_DEPTH;
-  localparam int unsigned LengthCountW = $clog2(LengthDepth + 1);
+  // Give a merge the slot of its tile of odd row + column, numbered as the command check does.
+  // Every pair of neighbours holds one such tile.
+  function automatic logic [1:0] pair_slot(int owner, int partner);
+    int slot;
+    int odd;
+    slot = 0;
+    odd = ((((owner / int'(GridCols)) + (owner % int'(GridCols))) & 1) == 1) ? owner : partner;
+    for (int t = 0; t < odd; t++) begin
+      if ((((t / int'(GridCols)) + (t % int'(GridCols))) & 1) == 1) begin
+        slot++;
+      end
+    end
+    return 2'(slot);
+  endfunction
+
+  typedef struct packed {
+    round_t start;
+    logic [MERGE_LEN_W-1:0] length;
+    distance_t distance;
+    logic vertical;
+  } queued_t;
+
+  // Queue each accepted MERGE for its owner, the lower tile, until the current round reaches S.
+  // Such a MERGE is either in the owner's timed queue (4 commands) or was promoted by a builder
+  // that leads the current round by at most AHEAD_ROUNDS + 1 (16) rounds. The starts of one
+  // tile's merges lie at least d + 1 = 4 rounds apart, so at most 4 promoted ones wait here.
+  localparam int unsigned QueueDepth = 2 * LAYOUT_QUEUE_DEPTH;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned QueuedW = $bits(queued_t);
 
   tile_t merge_owner;
-  logic [NUM_TILES-1:0] length_push;
-  logic [NUM_TILES-1:0] length_empty;
-  logic [NUM_TILES-1:0][LengthCountW-1:0] length_count;
-  logic [NUM_TILES-1:0][MERGE_LEN_W-1:0] length_head;
+  tile_t merge_partner;
+  queued_t merge_push;
+  logic [NUM_TILES-1:0] queue_push;
+  logic [NUM_TILES-1:0] queue_empty;
+  logic [NUM_TILES-1:0][QueueCountW-1:0] queue_count;
+  queued_t [NUM_TILES-1:0] queue_head;
 
   assign merge_owner = (merge_seam_tile_a_i < merge_seam_tile_b_i) ? merge_seam_tile_a_i :
       merge_seam_tile_b_i;
+  assign merge_partner = (merge_seam_tile_a_i < merge_seam_tile_b_i) ? merge_seam_tile_b_i :
+      merge_seam_tile_a_i;
+  assign merge_push = '{
+          start: merge_seam_start_i,
+          length: merge_seam_length_i,
+          distance: merge_seam_distance_i,
+          vertical: (merge_partner != merge_owner + tile_t'(1))
+      };
 
   // Hold each owner's merge start until an entry takes it
-  logic   [NUM_TILES-1:0] start_seen;
-  logic   [NUM_TILES-1:0] split_seen;
+  logic   [NUM_TILES-1:0] start_due;
   logic   [NUM_TILES-1:0] start_pending_q;
   merge_t [NUM_TILES-1:0] start_merge_q;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_owner
-    logic owner;
-    seam_phase_e phase;
+    logic [QueuedW-1:0] head_word;
 
-    assign owner = build_sched_built_valid_i[t] && build_sched_built_i[t].tag.seam_owner;
-    assign phase = build_sched_built_i[t].tag.seam_phase;
-    assign start_seen[t] = owner && (phase == SEAM_FIRST);
-    assign split_seen[t] = owner && (phase == SEAM_SPLIT);
-    assign length_push[t] = merge_seam_valid_i && (merge_owner == tile_t'(t));
+    assign queue_push[t] = merge_seam_valid_i && (merge_owner == tile_t'(t));
 
     // Only a tile with an east or a south neighbour owns merges
-    if ((t % GridCols != GridCols - 1) || (t + GridCols < NUM_TILES)) begin : g_owner_lengths
+    if ((t % GridCols != GridCols - 1) || (t + GridCols < NUM_TILES)) begin : g_owner_queue
       psc_reg_fifo #(
-          .DATA_W(MERGE_LEN_W),
-          .DEPTH (LengthDepth)
-      ) u_length_fifo (
+          .DATA_W(QueuedW),
+          .DEPTH (QueueDepth)
+      ) u_merge_fifo (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .clear_i(1'b0),
-          .push_i (length_push[t]),
-          .data_i (merge_seam_length_i),
-          .pop_i  (start_seen[t]),
-          .data_o (length_head[t]),
-          .empty_o(length_empty[t]),
-          .count_o(length_count[t])
+          .push_i (queue_push[t]),
+          .data_i (merge_push),
+          .pop_i  (start_due[t]),
+          .data_o (head_word),
+          .empty_o(queue_empty[t]),
+          .count_o(queue_count[t])
       );
-    end else begin : g_no_lengths
-      assign length_head[t]  = '0;
-      assign length_empty[t] = 1'b1;
-      assign length_count[t] = '0;
+    end else begin : g_no_queue
+      assign head_word = '0;
+      assign queue_empty[t] = 1'b1;
+      assign queue_count[t] = '0;
     end
+
+    // Start the merge's entry when the current round reaches S, whatever either builder waits for
+    assign queue_head[t] = queued_t'(head_word);
+    assign start_due[t] = !queue_empty[t] && !start_pending_q[t] &&
+        reached(queue_head[t].start, link_sched_round_i);
   end
 
   logic start_take;
@@ -174,7 +207,7 @@ module psc_seam_sched
       start_pending_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TILES; t++) begin
-        if (start_seen[t]) begin
+        if (start_due[t]) begin
           start_pending_q[t] <= 1'b1;
         end else if (start_take && (start_tile == tile_t'(t))) begin
           start_pending_q[t] <= 1'b0;
@@ -183,31 +216,34 @@ module psc_seam_sched
     end
   end
 
-  // Take the partner from the owner's merged side: east for a ZZ seam, south for an XX seam
+  // Take the partner from the merge's side: east for a ZZ seam, south for an XX seam
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_start
+    localparam logic [1:0] EastSlot = pair_slot(t, t + 1);
+    localparam logic [1:0] SouthSlot = pair_slot(t, t + GridCols);
+
     logic vertical;
 
-    assign vertical = (build_sched_built_i[t].tag.merged_side == SIDE_SOUTH);
+    assign vertical = queue_head[t].vertical;
 
     always_ff @(posedge clk_i) begin
-      if (start_seen[t]) begin
+      if (start_due[t]) begin
         start_merge_q[t] <= '{
             owner: tile_t'(t),
             partner: vertical ? tile_t'(t + GridCols) : tile_t'(t + 1),
             vertical: vertical,
-            merge_slot: build_sched_built_i[t].tag.seam_slot,
-            merge_start: build_sched_built_i[t].round,
-            merge_end: build_sched_built_i[t].round + round_t'(length_head[t]),
-            distance: build_sched_built_i[t].distance
+            merge_slot: vertical ? SouthSlot : EastSlot,
+            merge_start: queue_head[t].start,
+            merge_end: queue_head[t].start + round_t'(queue_head[t].length),
+            distance: queue_head[t].distance
         };
       end
     end
   end
 
-  round_t [NUM_TILES-1:0] start_merge_end;
+  round_t [NUM_TILES-1:0] start_merge_start;
 
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_start_end
-    assign start_merge_end[t] = start_merge_q[t].merge_end;
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_start_round
+    assign start_merge_start[t] = start_merge_q[t].merge_start;
   end
 
   // Mark the owner and partner of each start in a tile mask, so that dispatch decodes no tile
@@ -253,6 +289,27 @@ module psc_seam_sched
   end
 
   assign start_take = (|start_pending_q) && free_found_q;
+
+  // Track each tile's rounds that are both built and committed. A tile window that passes its
+  // hard deadline counts its rounds as committed also while its builder still waits for a lost
+  // round before them, and a seam window must not read rows that are not yet built.
+  round_t [NUM_TILES-1:0] built_q;
+  round_t [NUM_TILES-1:0] through_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_q   <= '1;
+      through_q <= '1;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (build_sched_built_valid_i[t]) begin
+          built_q[t] <= build_sched_built_i[t].round;
+        end
+        through_q[t] <= reached(tile_seam_committed_round_i[t], built_q[t]) ?
+            tile_seam_committed_round_i[t] : built_q[t];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -519,7 +576,7 @@ module psc_seam_sched
       end
     end
 
-    // Stage 2: ready once both tiles have committed through the last layer
+    // Stage 2: ready once both tiles have built and committed through the last layer
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ready_q[i] <= 1'b0;
@@ -527,9 +584,9 @@ module psc_seam_sched
         rebuild_late_q[i] <= 1'b0;
       end else begin
         ready_q[i] <= reached(
-            last_q[i], tile_seam_committed_round_i[merge_q[i].owner]
+            last_q[i], through_q[merge_q[i].owner]
         ) && reached(
-            last_q[i], tile_seam_committed_round_i[merge_q[i].partner]
+            last_q[i], through_q[merge_q[i].partner]
         );
         ring_q[i] <= reached(limit_q[i], link_sched_round_i);
         rebuild_late_q[i] <= reached(limit_q[i] - round_t'(RebuildMargin), link_sched_round_i);
@@ -970,6 +1027,6 @@ module psc_seam_sched
 
   logic unused_signals;
   assign unused_signals = ^{seam_sched_done_i, seam_sched_row_error_i, late_next, hard_next,
-      length_count, start_merge_end, entry_end, entry_distance};
+      queue_count, start_merge_start, entry_end, entry_distance, build_sched_built_i};
 
 endmodule

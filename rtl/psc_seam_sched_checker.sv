@@ -25,10 +25,20 @@ module psc_seam_sched_checker
     input logic         frame_sched_seam_ready_i,
     input seam_result_t sched_frame_seam_o,
 
+    // Current round, accepted MERGEs and built rounds
+    input round_t link_sched_round_i,
+    input logic merge_seam_valid_i,
+    input tile_t merge_seam_tile_a_i,
+    input tile_t merge_seam_tile_b_i,
+    input round_t merge_seam_start_i,
+    input logic [MERGE_LEN_W-1:0] merge_seam_length_i,
+    input logic [NUM_TILES-1:0] build_sched_built_valid_i,
+    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
+
     // Internal state
-    input logic [NUM_TILES-1:0] start_seen,
-    input logic [NUM_TILES-1:0] split_seen,
+    input logic [NUM_TILES-1:0] start_due,
     input logic [NUM_TILES-1:0] start_pending_q,
+    input round_t [NUM_TILES-1:0] start_merge_start,
     input logic [NUM_SEAM_ENGINES-1:0] busy_q,
     input logic [NUM_SEAM_ENGINES-1:0] offer_q,
     input logic [NUM_SEAM_ENGINES-1:0][$clog2(ENTRIES)-1:0] flight_entry_q,
@@ -66,12 +76,12 @@ module psc_seam_sched_checker
     input logic [$clog2(ENTRIES)-1:0] end_entry,
     input seam_carry_t [ENTRIES-1:0] carry_q,
 
-    // Merge lengths and split rounds
-    input logic [NUM_TILES-1:0] length_push,
-    input logic [NUM_TILES-1:0] length_empty,
-    input logic [NUM_TILES-1:0][$clog2(2*LAYOUT_QUEUE_DEPTH+1)-1:0] length_count,
-    input built_round_t [NUM_TILES-1:0] build_sched_built_i,
-    input round_t [NUM_TILES-1:0] start_merge_end,
+    // Merges waiting for S, and the rounds that a dispatched window reads
+    input logic [NUM_TILES-1:0] queue_push,
+    input logic [NUM_TILES-1:0][ROUND_W+MERGE_LEN_W+DIST_W:0] queue_head,
+    input logic [NUM_TILES-1:0][$clog2(2*LAYOUT_QUEUE_DEPTH+1)-1:0] queue_count,
+    input round_t [NUM_TILES-1:0] built_q,
+    input round_t [ENTRIES-1:0] last_q,
 
     // Deadlines of the current and front window of each entry
     input logic [ENTRIES-1:0] advance,
@@ -175,11 +185,16 @@ module psc_seam_sched_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     (&busy_q) |-> (flight_entry_q[0] != flight_entry_q[1]));
 
-  // Every merge start finds an entry before the owner's next start or split
+  // Every merge start finds an entry in its round S
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     a_start_taken :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      (start_seen[t] || split_seen[t]) |-> !start_pending_q[t]);
+      start_pending_q[t] |-> link_sched_round_i == start_merge_start[t]);
+
+    a_start_in_round :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      start_due[t] |-> link_sched_round_i ==
+          queue_head[t][ROUND_W+MERGE_LEN_W+DIST_W-:ROUND_W]);
   end
 
   a_entry_free :
@@ -354,21 +369,85 @@ module psc_seam_sched_checker
       end_valid && end_from_engine && (end_engine == EngineW'(e)) |-> engine_tracked[e]);
   end
 
-  // Every MERGE finds room for its length, every merge start finds its length, and the owner's
-  // split is built at the E that the length gave
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_length
-    a_length_room :
+  // Every MERGE finds room in its owner's queue
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_queue
+    a_queue_room :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      length_push[t] |-> length_count[t] <
+      queue_push[t] |-> queue_count[t] <
           ($clog2(2 * LAYOUT_QUEUE_DEPTH + 1))'(2 * LAYOUT_QUEUE_DEPTH));
+  end
 
-    a_length_known :
+  // The owner's builder builds S and E of each merge at the rounds that the MERGE gave, in the
+  // order of the MERGEs
+  localparam int unsigned ModelDepth = 2 * LAYOUT_QUEUE_DEPTH;
+  localparam int unsigned ModelW = $clog2(ModelDepth);
+
+  tile_t model_owner;
+  round_t [NUM_TILES-1:0][ModelDepth-1:0] model_start_q;
+  round_t [NUM_TILES-1:0][ModelDepth-1:0] model_end_q;
+  logic [NUM_TILES-1:0][ModelW-1:0] model_head_q;
+  logic [NUM_TILES-1:0][ModelW-1:0] model_tail_q;
+  logic [NUM_TILES-1:0][ModelW:0] model_count_q;
+  logic [NUM_TILES-1:0] start_seen;
+  logic [NUM_TILES-1:0] split_seen;
+
+  assign model_owner = (merge_seam_tile_a_i < merge_seam_tile_b_i) ? merge_seam_tile_a_i :
+      merge_seam_tile_b_i;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_seen
+    logic owner;
+
+    assign owner = build_sched_built_valid_i[t] && build_sched_built_i[t].tag.seam_owner;
+    assign start_seen[t] = owner && (build_sched_built_i[t].tag.seam_phase == SEAM_FIRST);
+    assign split_seen[t] = owner && (build_sched_built_i[t].tag.seam_phase == SEAM_SPLIT);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_head_q  <= '0;
+      model_tail_q  <= '0;
+      model_count_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        logic push;
+        push = merge_seam_valid_i && (model_owner == tile_t'(t));
+        if (push) begin
+          model_start_q[t][model_tail_q[t]] <= merge_seam_start_i;
+          model_end_q[t][model_tail_q[t]] <= merge_seam_start_i + round_t'(merge_seam_length_i);
+          model_tail_q[t] <= model_tail_q[t] + ModelW'(1);
+        end
+        if (split_seen[t]) begin
+          model_head_q[t] <= model_head_q[t] + ModelW'(1);
+        end
+        model_count_q[t] <= model_count_q[t] + (ModelW + 1)'(push) - (ModelW + 1)'(split_seen[t]);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : g_model
+    a_start_known :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      start_seen[t] |-> !length_empty[t]);
+      start_seen[t] |-> (model_count_q[t] != '0) &&
+          (build_sched_built_i[t].round == model_start_q[t][model_head_q[t]]));
 
     a_split_at_end :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      split_seen[t] |-> build_sched_built_i[t].round == start_merge_end[t]);
+      split_seen[t] |-> (model_count_q[t] != '0) &&
+          (build_sched_built_i[t].round == model_end_q[t][model_head_q[t]]));
+  end
+
+  // A window is dispatched only once both tiles have built its rounds
+  function automatic logic reached(round_t a, round_t b);
+    round_t gap;
+    gap = b - a;
+    return !gap[ROUND_W-1];
+  endfunction
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_built
+    a_dispatch_built :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+      dispatch[i] |-> reached(last_q[i], built_q[entry_owner[i]]) &&
+          reached(last_q[i], built_q[entry_partner[i]]));
   end
 
   logic unused_ready;
@@ -394,9 +473,17 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .sched_frame_seam_valid_o (sched_frame_seam_valid_o),
     .frame_sched_seam_ready_i (frame_sched_seam_ready_i),
     .sched_frame_seam_o       (sched_frame_seam_o),
-    .start_seen               (start_seen),
-    .split_seen               (split_seen),
+    .link_sched_round_i       (link_sched_round_i),
+    .merge_seam_valid_i       (merge_seam_valid_i),
+    .merge_seam_tile_a_i      (merge_seam_tile_a_i),
+    .merge_seam_tile_b_i      (merge_seam_tile_b_i),
+    .merge_seam_start_i       (merge_seam_start_i),
+    .merge_seam_length_i      (merge_seam_length_i),
+    .build_sched_built_valid_i(build_sched_built_valid_i),
+    .build_sched_built_i      (build_sched_built_i),
+    .start_due                (start_due),
     .start_pending_q          (start_pending_q),
+    .start_merge_start        (start_merge_start),
     .busy_q                   (u_dispatch.busy_q),
     .offer_q                  (u_dispatch.offer_q),
     .flight_entry_q           (u_dispatch.flight_entry_q),
@@ -430,11 +517,11 @@ bind psc_seam_sched psc_seam_sched_checker #(
     .end_engine               (end_engine),
     .end_entry                (end_entry),
     .carry_q                  (carry_q),
-    .length_push              (length_push),
-    .length_empty             (length_empty),
-    .length_count             (length_count),
-    .build_sched_built_i      (build_sched_built_i),
-    .start_merge_end          (start_merge_end),
+    .queue_push               (queue_push),
+    .queue_head               (queue_head),
+    .queue_count              (queue_count),
+    .built_q                  (built_q),
+    .last_q                   (last_q),
     .advance                  (advance),
     .front_tracked            (front_tracked),
     .front_step               (front_step),

@@ -188,7 +188,9 @@ module psc_win_sched
   logic merge_accept;
   tile_t merge_tile_a;
   tile_t merge_tile_b;
+  round_t merge_start;
   logic [MERGE_LEN_W-1:0] merge_length;
+  distance_t merge_distance;
 
   if (SURGERY_EN) begin : g_merge
     logic merge_valid_q;
@@ -200,7 +202,19 @@ module psc_win_sched
     tile_t split_tile_a_q;
     tile_t split_tile_b_q;
     round_t split_round_q;
+    distance_t [NUM_TILES-1:0] tile_distance_q;
     logic unused_cmd;
+
+    // Keep the distance of each tile's last accepted ALLOC. A MERGE is accepted only on two live
+    // tiles and after every queued command of both, so that ALLOC gives the distance at S.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tile_distance_q <= '0;
+      end else if (cmd_sched_valid_i && cmd_sched_accept_i &&
+                   (cmd_sched_cmd_i.opcode == OP_ALLOC)) begin
+        tile_distance_q[tile_t'(cmd_sched_cmd_i.tile_a)] <= cmd_sched_cmd_i.distance;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -236,7 +250,9 @@ module psc_win_sched
     assign merge_accept = merge_valid_q;
     assign merge_tile_a = merge_tile_a_q;
     assign merge_tile_b = merge_tile_b_q;
+    assign merge_start = merge_start_q;
     assign merge_length = merge_length_q;
+    assign merge_distance = tile_distance_q[merge_tile_a_q];
     assign unused_cmd = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.basis, cmd_sched_cmd_i.reserved};
   end else begin : g_no_merge
     logic unused_cmd;
@@ -246,7 +262,9 @@ module psc_win_sched
     assign merge_accept = 1'b0;
     assign merge_tile_a = '0;
     assign merge_tile_b = '0;
+    assign merge_start = '0;
     assign merge_length = '0;
+    assign merge_distance = '0;
     assign unused_cmd  = ^{cmd_sched_cmd_i.id, cmd_sched_cmd_i.tile_b, cmd_sched_cmd_i.basis,
         cmd_sched_cmd_i.length, cmd_sched_cmd_i.reserved};
   end
@@ -542,7 +560,9 @@ module psc_win_sched
         .merge_seam_valid_i         (merge_accept),
         .merge_seam_tile_a_i        (merge_tile_a),
         .merge_seam_tile_b_i        (merge_tile_b),
+        .merge_seam_start_i         (merge_start),
         .merge_seam_length_i        (merge_length),
+        .merge_seam_distance_i      (merge_distance),
         .build_sched_built_valid_i  (build_sched_built_valid_i),
         .build_sched_built_i        (build_sched_built_i),
         .tile_seam_committed_round_i(committed_round),
@@ -603,7 +623,7 @@ module psc_win_sched
         seam_rebuild_busy, seam_sched_job_ready_i, seam_sched_done_valid_i, seam_sched_done_i,
         seam_sched_commit_valid_i, seam_sched_commit_i, frame_sched_seam_ready_i,
         health_sched_seam_fault_ready_i, ahead_rounds_q, committed_round, cover_found, cover_last,
-        merge_accept, merge_tile_a, merge_tile_b, merge_length};
+        merge_accept, merge_tile_a, merge_tile_b, merge_start, merge_length, merge_distance};
   end
 
   // ---------------------------------------------------------------------------
