@@ -787,29 +787,42 @@ Merges and seam windows
 
 Variant A tracks a merge in one of four merge slots from its first round S to
 its split round E, and the slot is free again at E + 1. The merge also enters
-a seam job queue of eight entries at S and stays there until its last seam
-window has ended. Four merges can therefore split at E and four new ones start
-at E + 1 while the old seam windows still wait.
+a seam job queue of eight entries when the current round reaches S, and stays
+there until its last seam window has ended. Four merges can therefore split at
+E and four new ones start at E + 1 while the old seam windows still wait. The
+merge after the next one in a slot starts at E + d + 2 at the earliest, so
+eight entries hold every merge as long as each merge's last seam window ends
+before then. A merge whose seam windows wait longer, for example for a long
+``HARD_DEADLINE``, can leave a new merge without an entry, and that merge's
+deadlines then start late (see the known issues).
 
 A seam window covers the merged rounds of both seam graphs, which the seam
-decoder decodes at once. It is ready when both tiles have committed through
-its last layer, which for a merge of d rounds means through E. A longer merge
-gets sliding seam windows with the same commit and buffer rule. A seam decoder
-takes the seam-region bits from the two tiles' detector rows and the
-artificial defects from the seam store. Its deadlines count from a round L
-found on both tiles: on each, the tile window whose commit region holds the
-seam window's last layer, and L is the later of those two windows' last
-layers (interface specification, section Window deadlines).
+decoder decodes at once. It is ready when both tiles have built and committed
+its rounds through its last layer, which for a merge of d rounds means through
+E. Both are needed because a tile window that passes its hard deadline counts
+its rounds as committed also while the builder still waits for a lost round
+before them. A longer merge gets sliding seam windows with the same commit
+and buffer rule. A seam decoder takes the seam-region bits from the two tiles'
+detector rows and the artificial defects from the seam store. Its deadlines
+count from a round L found on both tiles: on each, the tile window whose
+commit region holds the seam window's last layer, and L is the later of those
+two windows' last layers (interface specification, section Window deadlines).
 
-The seam scheduler knows E of a merge from the start. It keeps the length of
-every accepted MERGE in a queue of its owner, the lower tile of the merge, and
-the entry takes E as S plus that length when the owner builds S. The seam
-windows of a merge, and which of them is final, are therefore fixed also while
-the owner's builder still waits for a lost round before E. A MERGE can be
-accepted after the oldest one of its tile has left the timed queue and before
-the built round of its S arrives, so a queue must hold one more length than a
-timed queue holds commands. It holds eight, so that its read select never
-passes its slots. Tile 7 owns no merge and has no queue.
+The seam scheduler knows every seam window of a merge from the accepted MERGE,
+as the tile scheduler knows the tile windows from the accepted ALLOC. It
+queues S, the length and the distance of every accepted MERGE for its owner,
+the lower tile of the merge, and makes the entry when the current round
+reaches S, with E as S plus the length. The distance is that of the owner's
+last accepted ALLOC, because a MERGE is accepted only on two live tiles and
+after every queued command of both. The partner follows from the two tiles,
+and the merge slot is that of the pair's tile of odd row plus column, as in
+the command check. The deadlines of a merge's seam windows therefore run from
+their own L whatever either tile's builder waits for, and only readiness and
+dispatch wait for built rows. A MERGE waits in the owner's queue while it is
+in the timed queue, or after a builder that leads the current round by up to
+``AHEAD_ROUNDS`` + 1 rounds has promoted it. The starts of one tile's merges
+lie at least d + 1 rounds apart, so at most four of the latter wait, and the
+queue holds eight. Tile 7 owns no merge and has no queue.
 
 The seam scheduler finds the tile windows by asking the tile schedulers for
 the window whose commit region holds a given round. It asks one question per

@@ -344,16 +344,17 @@ Weaknesses found by tests and reasoning
        commit record on this design, but tile 0's decoder is then slow enough
        that the window of its second patch can miss its own deadline, which
        the model does not predict, so those rates are not used.
-   * - Merge whose owner has not built S
-     - A seam job queue entry is made when the owner of a merge builds round
-       S. While the owner's builder still waits for a lost round before S,
-       the merge's seam windows have no deadlines. The entry finds and counts
-       every window that is late by then, but a seam window that passes its
-       hard deadline in that time is aborted only when the entry is made. If
-       the owner's tile windows have meanwhile been aborted at their own hard
-       deadlines, hold can be low while such a seam window is late. That
-       needs ``HARD_DEADLINE`` below the replay deadline of the lost round.
-       Found by reasoning, not tested.
+   * - Seam job queue full
+     - A merge enters the seam job queue when the current round reaches S
+       and holds its entry until its last seam window has ended. Eight
+       entries hold every merge while each merge's seam windows end before
+       the next merge but one of its slot starts, at E + d + 2 at the
+       earliest. A seam window that waits longer, for a long
+       ``HARD_DEADLINE`` or for a builder that waits for lost rounds, can
+       leave a new merge without an entry, and that merge's seam deadlines
+       then start only when an entry frees. The bound checker's
+       ``a_entry_free`` and ``a_start_taken`` assertions report it. Found by
+       reasoning, not tested.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam
