@@ -104,6 +104,30 @@ module psc_seam_sched
     return !distance[ROUND_W-1];
   endfunction
 
+  // Track each tile's rounds that are both built and committed. A tile window that passes its
+  // hard deadline counts its rounds as committed also while its builder still waits for a lost
+  // round before them, and a seam window must not read rows that are not yet built.
+  round_t [NUM_TILES-1:0] built_q;
+  round_t [NUM_TILES-1:0] through_q;
+  logic   [NUM_TILES-1:0] built_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_q      <= '1;
+      through_q    <= '1;
+      built_seen_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (build_sched_built_valid_i[t]) begin
+          built_q[t]      <= build_sched_built_i[t].round;
+          built_seen_q[t] <= 1'b1;
+        end
+        through_q[t] <= reached(tile_seam_committed_round_i[t], built_q[t]) ?
+            tile_seam_committed_round_i[t] : built_q[t];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Merge starts
   // ---------------------------------------------------------------------------
@@ -130,10 +154,9 @@ module psc_seam_sched
     logic vertical;
   } queued_t;
 
-  // Queue each accepted MERGE for its owner, the lower tile, until the current round reaches S.
-  // Such a MERGE is either in the owner's timed queue (4 commands) or was promoted by a builder
-  // that leads the current round by at most AHEAD_ROUNDS + 1 (16) rounds. The starts of one
-  // tile's merges lie at least d + 1 = 4 rounds apart, so at most 4 promoted ones wait here.
+  // Queue each accepted MERGE for its owner, the lower tile, until the owner builds S or the
+  // current round reaches it. Such a MERGE is in the owner's timed queue (4 commands) or was
+  // promoted by the owner's builder as it starts S, so at most 5 wait here.
   localparam int unsigned QueueDepth = 2 * LAYOUT_QUEUE_DEPTH;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned QueuedW = $bits(queued_t);
@@ -189,10 +212,13 @@ module psc_seam_sched
       assign queue_count[t] = '0;
     end
 
-    // Start the merge's entry when the current round reaches S, whatever either builder waits for
+    // Start the merge's entry when the owner has built S or the current round reaches S, whichever
+    // comes first. The build comes first when the owner's stream leads the current round, and the
+    // current round when the owner's builder waits for a lost round.
     assign queue_head[t] = queued_t'(head_word);
     assign start_due[t] = !queue_empty[t] && !start_pending_q[t] &&
-        reached(queue_head[t].start, link_sched_round_i);
+        (reached(queue_head[t].start, link_sched_round_i) ||
+         (built_seen_q[t] && reached(queue_head[t].start, built_q[t])));
   end
 
   logic start_take;
@@ -289,27 +315,6 @@ module psc_seam_sched
   end
 
   assign start_take = (|start_pending_q) && free_found_q;
-
-  // Track each tile's rounds that are both built and committed. A tile window that passes its
-  // hard deadline counts its rounds as committed also while its builder still waits for a lost
-  // round before them, and a seam window must not read rows that are not yet built.
-  round_t [NUM_TILES-1:0] built_q;
-  round_t [NUM_TILES-1:0] through_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      built_q   <= '1;
-      through_q <= '1;
-    end else begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (build_sched_built_valid_i[t]) begin
-          built_q[t] <= build_sched_built_i[t].round;
-        end
-        through_q[t] <= reached(tile_seam_committed_round_i[t], built_q[t]) ?
-            tile_seam_committed_round_i[t] : built_q[t];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Entries

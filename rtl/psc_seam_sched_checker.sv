@@ -101,6 +101,7 @@ module psc_seam_sched_checker
 
   localparam int unsigned EntryW = $clog2(ENTRIES);
   localparam int unsigned EngineW = $clog2(NUM_SEAM_ENGINES);
+  localparam int unsigned MaxBuildLead = 16;
 
   logic checks_on;
   logic checks_off;
@@ -185,16 +186,18 @@ module psc_seam_sched_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     (&busy_q) |-> (flight_entry_q[0] != flight_entry_q[1]));
 
-  // Every merge start finds an entry in its round S
+  // Every merge start finds an entry in its round S at the latest
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     a_start_taken :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      start_pending_q[t] |-> link_sched_round_i == start_merge_start[t]);
+      start_pending_q[t] |-> reached(link_sched_round_i, start_merge_start[t]));
 
-    a_start_in_round :
+    // A start is due early only after the owner built S, and a builder leads the current round
+    // by at most AHEAD_ROUNDS + 1 rounds
+    a_start_near :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      start_due[t] |-> link_sched_round_i ==
-          queue_head[t][ROUND_W+MERGE_LEN_W+DIST_W-:ROUND_W]);
+      start_due[t] |-> reached(queue_head[t][ROUND_W+MERGE_LEN_W+DIST_W-:ROUND_W],
+          link_sched_round_i + round_t'(MaxBuildLead)));
   end
 
   a_entry_free :
