@@ -787,14 +787,15 @@ Merges and seam windows
 
 Variant A tracks a merge in one of four merge slots from its first round S to
 its split round E, and the slot is free again at E + 1. The merge also enters
-a seam job queue of eight entries when the current round reaches S, and stays
-there until its last seam window has ended. Four merges can therefore split at
-E and four new ones start at E + 1 while the old seam windows still wait. The
-merge after the next one in a slot starts at E + d + 2 at the earliest, so
-eight entries hold every merge as long as each merge's last seam window ends
-before then. A merge whose seam windows wait longer, for example for a long
-``HARD_DEADLINE``, can leave a new merge without an entry, and that merge's
-deadlines then start late (see the known issues).
+a seam job queue of eight entries by round S, and stays there until its last
+seam window has ended. Four merges can therefore split at E and four new ones
+start at E + 1 while the old seam windows still wait. The merge after the next
+one in a slot starts at E + d + 2 at the earliest, and eight entries hold
+every merge only while each merge's last seam window ends before then. A final
+seam window's L can be as late as E + 2d - 1, so back-to-back merges on every
+slot at the largest distances can leave a new merge waiting for an entry, and
+its seam deadlines then start only when an entry frees (see the known
+issues).
 
 A seam window covers the merged rounds of both seam graphs, which the seam
 decoder decodes at once. It is ready when both tiles have built and committed
@@ -811,18 +812,23 @@ two windows' last layers (interface specification, section Window deadlines).
 The seam scheduler knows every seam window of a merge from the accepted MERGE,
 as the tile scheduler knows the tile windows from the accepted ALLOC. It
 queues S, the length and the distance of every accepted MERGE for its owner,
-the lower tile of the merge, and makes the entry when the current round
-reaches S, with E as S plus the length. The distance is that of the owner's
+the lower tile of the merge, and makes the entry when the owner has built S
+or the current round reaches or passes S, whichever comes first, with E as S
+plus the length. The build comes first when the owner's packets lead the
+current round, so that the seam windows of a leading stream are decoded as
+early as before, and the current round comes first when the owner's builder
+waits for a lost round. A builder leads the current round by at most
+``AHEAD_ROUNDS`` + 1 rounds, so an entry is never made earlier than that
+before S. The distance is that of the owner's
 last accepted ALLOC, because a MERGE is accepted only on two live tiles and
 after every queued command of both. The partner follows from the two tiles,
 and the merge slot is that of the pair's tile of odd row plus column, as in
 the command check. The deadlines of a merge's seam windows therefore run from
 their own L whatever either tile's builder waits for, and only readiness and
 dispatch wait for built rows. A MERGE waits in the owner's queue while it is
-in the timed queue, or after a builder that leads the current round by up to
-``AHEAD_ROUNDS`` + 1 rounds has promoted it. The starts of one tile's merges
-lie at least d + 1 rounds apart, so at most four of the latter wait, and the
-queue holds eight. Tile 7 owns no merge and has no queue.
+in the timed queue, or after the layout table has promoted it and before the
+owner has built S, so at most one more than the four commands of a timed
+queue wait, and the queue holds eight. Tile 7 owns no merge and has no queue.
 
 The seam scheduler finds the tile windows by asking the tile schedulers for
 the window whose commit region holds a given round. It asks one question per

@@ -421,8 +421,8 @@ Seam windows
 
 The seam windows of a merge are planned as the windows of a static patch of
 distance d that starts at round S and is read out at round E. The merge
-enters the seam job queue when the current round reaches S and leaves it when
-its last seam window has ended, so sliding seam windows of a long merge run
+enters the seam job queue by round S and leaves it when its last seam window
+has ended, so sliding seam windows of a long merge run
 before E. For the usual
 merge of length d this is one final window of d + 1 layers, S to E. Layer 0
 of a seam window is its first round. A seam window is ready when both tiles

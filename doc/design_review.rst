@@ -585,3 +585,92 @@ went from -74 to -107 ps (B) and from -92 to -111 ps (A). It met neither aim
 of the redesign and carried D11, so it was not merged. This release keeps the
 per-window deadline compares. A tracker that compares low-order offsets
 instead of 24-bit rounds was not tried.
+
+Review of timer-driven seam entries
+-----------------------------------
+
+A change of the seam scheduler was reviewed by a reviewer outside the design,
+from the requirements, the interface specification (Window deadlines,
+Commands, Results), the architecture chapter (Merges and seam windows,
+Windows and scheduling) and the decoding chapter, without the RTL or the
+testbench. The change makes a merge's seam job queue entry when the current
+round reaches S, from a queue of accepted MERGEs per seam owner, instead of
+when the owner's builder builds S, and a seam window is ready only once both
+tiles have also built its rounds. The reviewer worked the cases below by hand
+and recomputed the queue bounds. Under the reviewed change the owner's MERGE
+queue needed at most 4 unstarted merges plus 4 that the builder had started
+ahead of the current round (length-3 merges at ``AHEAD_ROUNDS`` 15), exactly
+its depth of eight. With the fix of E2 a merge leaves that queue once the
+owner has built S, so at most 5 wait. No fault was found in the merge distance and slot taken at
+acceptance, an erased S, a merge closed without SPLIT, two merges of one owner
+with different partners, a MERGE whose S arrives while the owner's earlier
+seam windows still wait, seam store writes after a merge's windows retire,
+reset, or the failing case of the known issue "Merge whose owner has not built
+S", which now gives the deadlines of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 15 25
+
+   * - id
+     - failing case
+     - severity
+     - outcome
+   * - E1
+     - Eight tiles at d = 13, noiseless, default registers. MERGEs of length
+       13 on (0,1), (2,3), (4,5), (6,7) at 100, on (0,4), (1,5), (2,6),
+       (3,7) at 114 and on the first four pairs again at 128. The final seam
+       windows of the merges at 100 have L = 126, and their rounds arrive
+       at about boundary 127, so with any decode time their entries are live
+       at boundary 128 when the four new entries are made: 12 entries for
+       a queue of 8. At d = 3 (merges of length 3 at 20, 24 and 28) one
+       packet of tile 1 round 26 replayed at 28 gives 9. An entry made by
+       the timer cannot wait, and the plan states no action for a full queue.
+     - lost merge or deadline violation
+     - Not fixed. A start that finds the queue full waits for a free entry,
+       so no merge is lost, but its seam deadlines start late and the bound
+       checker fails. Known issue "Seam job queue full". No test.
+   * - E2
+     - ``AHEAD_ROUNDS`` 7, SOFT 1, HARD 2, ``ROUND_PERIOD`` 2,000. Tiles 0, 1
+       and 2 at d = 3 from 26, MERGE 0,1 ZZ at 32 of length 3 (seam window
+       32..35, L = 38). In round 31, anchored by tile 2's round 30, tiles 0
+       and 1 send rounds 31 to 38 and tile 2 rounds 31 to 37, and every tile
+       window through L = 38 commits. The entry is made at boundary 32, and
+       about 8 cycles later tile 2's round 38 anchors the current round to
+       39. The seam window is late at 39 and is the only late window, but
+       its lookups started only 8 cycles earlier, so its late flag and hold
+       rise up to 25 cycles after the boundary instead of 4.
+     - hold timing
+     - Fixed. The entry is made when the owner has built S or the current
+       round reaches S, whichever comes first. No test jumps the timer.
+   * - E3
+     - Reset registers, MERGE at S = 12. At current round 11 a first
+       transmission of round 13 anchors the timer to 14, so the current
+       round never equals 12. The plan says "reaches S" without saying that
+       a passed S counts, and a coasting jump can pass every queued S of an
+       owner at once. Read as equality, the merge gets no entry, no seam
+       window runs or times out and the OUTCOME is never ready.
+     - specification gap, hang
+     - The design already compares for a reached or passed S, and each owner
+       starts its queued merges in order, one per cycle. The architecture
+       chapter now says "reaches or passes". No test jumps the timer.
+   * - E4
+     - ``AHEAD_ROUNDS`` 15. Tiles 0 and 1 at d = 3 stream 15 rounds ahead of
+       tile 2, which anchors every round. MERGE 0,1 at 60 of length 3. The
+       packet of round E + d = 66 arrives in round 51 and both tiles' windows
+       commit there, but the seam window waits for the entry at boundary 60,
+       more than 3,840 cycles later, so the reaction-time requirement is
+       missed. Entries made at the owner's build of S had no such wait.
+     - target miss, leading stream
+     - Fixed with E2. No test streams a merge's tiles ahead of the
+       current round.
+   * - E5
+     - The architecture chapter (Merges and seam windows) still makes the
+       entry and takes E when the owner builds S, and sizes the MERGE queue
+       from the built round. The decoding chapter (Seam windows) calls a
+       seam window ready once both tiles have committed or aborted its
+       rounds, without the new condition that both have built them, and the
+       known issue "Merge whose owner has not built S" is still listed.
+     - documentation
+     - Fixed. Both chapters give the rules above, and the known issue is
+       off the list.

@@ -345,16 +345,23 @@ Weaknesses found by tests and reasoning
        that the window of its second patch can miss its own deadline, which
        the model does not predict, so those rates are not used.
    * - Seam job queue full
-     - A merge enters the seam job queue when the current round reaches S
-       and holds its entry until its last seam window has ended. Eight
-       entries hold every merge while each merge's seam windows end before
-       the next merge but one of its slot starts, at E + d + 2 at the
-       earliest. A seam window that waits longer, for a long
-       ``HARD_DEADLINE`` or for a builder that waits for lost rounds, can
-       leave a new merge without an entry, and that merge's seam deadlines
-       then start only when an entry frees. The bound checker's
-       ``a_entry_free`` and ``a_start_taken`` assertions report it. Found by
-       reasoning, not tested.
+     - A merge holds its seam job queue entry from round S at the latest
+       until its last seam window has ended. Eight entries hold every merge
+       only while each merge's last seam window ends before the next merge
+       but one of its slot starts, at E + d + 2 at the earliest. The final
+       seam window's L can be E + 2d - 1, so merges back to back on all four
+       slots at d = 13, such as length-13 merges of the pairs (0,1), (2,3),
+       (4,5) and (6,7) at 100, (0,4), (1,5), (2,6) and (3,7) at 114 and the
+       first four again at 128, need up to 12 entries at round 128. The new
+       merge's start then waits for a free entry, and its seam deadlines
+       start only then. Its first seam window cannot turn late before
+       S + d + 1, so this matters only when the older seam windows wait
+       that long, but the bound checker's ``a_entry_free`` and
+       ``a_start_taken`` assertions fail on it, so a test of this case
+       would fail. Found in the design review (Review of timer-driven seam entries),
+       not tested. Twelve entries would hold it, but the lookup turn of
+       16 cycles and the late-flag bounds of the architecture chapter were
+       worked out for eight.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam
