@@ -346,19 +346,24 @@ Weaknesses found by tests and reasoning
        commit record on this design, but tile 0's decoder is then slow enough
        that the window of its second patch can miss its own deadline, which
        the model does not predict, so those rates are not used.
-   * - Merge whose owner has not built S
-     - A seam job queue entry is made when the owner of a merge builds round
-       S. While the owner's builder still waits for a lost round before S,
-       the merge's seam windows have no deadlines. The entry finds and counts
-       every window that is late by then, but a seam window that passes its
-       hard deadline in that time is aborted only when the entry is made. If
-       the owner's tile windows have meanwhile been aborted at their own hard
-       deadlines, hold can be low while such a seam window is late. That
-       needs ``HARD_DEADLINE`` below the replay deadline of the lost round.
-       ``top_seam_owner_wait`` fails on it in both simulators: hold is low
-       for most of rounds 22 and 25 while a seam window is late, and high for
-       15 cycles in round 26, when the seam windows are aborted, while none
-       can be late.
+   * - Seam job queue full
+     - A merge holds its seam job queue entry from round S at the latest
+       until its last seam window has ended. Eight entries hold every merge
+       only while each merge's last seam window ends before the next merge
+       but one of its slot starts, at E + d + 2 at the earliest. The final
+       seam window's L can be E + 2d - 1, so merges back to back on all four
+       slots at d = 13, such as length-13 merges of the pairs (0,1), (2,3),
+       (4,5) and (6,7) at 100, (0,4), (1,5), (2,6) and (3,7) at 114 and the
+       first four again at 128, need up to 12 entries at round 128. The new
+       merge's start then waits for a free entry, and its seam deadlines
+       start only then. Its first seam window cannot turn late before
+       S + d + 1, so this matters only when the older seam windows wait
+       that long, but the bound checker's ``a_entry_free`` and
+       ``a_start_taken`` assertions fail on it, so a test of this case
+       would fail. Found in the design review (Review of timer-driven seam
+       entries), not tested. Twelve entries would hold it, but the lookup turn of
+       16 cycles and the late-flag bounds of the architecture chapter were
+       worked out for eight.
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam
