@@ -848,9 +848,10 @@ all the time. A tile keeps the first round, commit length and last layer of
 its last 32 queued windows, also after they have left the queue, and answers
 two cycles later. Those 32 windows reach back past every round that a seam
 window can still need before the link replaces its rows. A tile queues each of
-its windows at the latest about 3 cycles after the boundary that passes the
-window's last layer, so a tile that does not find the window has not passed
-that last layer before, and the seam window is not late. The entry then keeps
+its windows 2 cycles after the boundary that passes the window's last layer,
+or up to 5 after a readout round or split learned just before that boundary,
+so a tile that does not find the window has not passed that last layer more
+than 5 cycles before, and the seam window is not late. The entry then keeps
 the answer that it has and asks again in its next turn, 16 cycles later. The
 question leaves the seam scheduler from a flop. With a ``SOFT_DEADLINE`` of 1,
 a seam window can turn late at the boundary that passes the last layer of its
