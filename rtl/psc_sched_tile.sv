@@ -283,10 +283,15 @@ module psc_sched_tile
   assign layout_to_plan = plan_valid_q && !plan_readout_known_q && layout_plan_hit;
 
   // Give a READOUT tag to the patch whose ALLOC round it follows, the held patch first. The tag
-  // is taken a cycle late, with its round in the last built round, so that the compares start
-  // from flops.
-  logic tag_after_next;
-  logic tag_after_plan;
+  // is taken a cycle late, with its round in the last built round. The ALLOC rounds are compared
+  // with the last built round a cycle ahead, on the values the registers take at the clock edge,
+  // so that the plan's load enables see only flags.
+  round_t built_last_next;
+  logic after_next_held;
+  logic after_plan_held;
+  logic after_alloc_head;
+  logic tag_after_next_q;
+  logic tag_after_plan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,11 +301,30 @@ module psc_sched_tile
     end
   end
 
-  assign tag_after_next = reached(next_alloc_q, built_last_q);
-  assign tag_after_plan = reached(plan_alloc_q, built_last_q);
+  assign built_last_next = build_sched_built_valid_i ? build_sched_built_i.round : built_last_q;
+  assign after_next_held = reached(next_alloc_q, built_last_next);
+  assign after_plan_held = reached(plan_alloc_q, built_last_next);
+  assign after_alloc_head = reached(alloc_head.alloc, built_last_next);
 
-  assign tag_to_next = tag_readout_q && next_valid_q && tag_after_next;
-  assign tag_to_plan = tag_readout_q && plan_valid_q && !tag_to_next && tag_after_plan;
+  // Select the compare that matches each register's next ALLOC round
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_after_next_q <= 1'b1;
+      tag_after_plan_q <= 1'b1;
+    end else begin
+      tag_after_next_q <= next_load ? after_alloc_head : after_next_held;
+      if (open_from_next) begin
+        tag_after_plan_q <= after_next_held;
+      end else if (open_from_queue) begin
+        tag_after_plan_q <= after_alloc_head;
+      end else begin
+        tag_after_plan_q <= after_plan_held;
+      end
+    end
+  end
+
+  assign tag_to_next = tag_readout_q && next_valid_q && tag_after_next_q;
+  assign tag_to_plan = tag_readout_q && plan_valid_q && !tag_to_next && tag_after_plan_q;
 
   assign learn_to_plan = tag_to_plan || layout_to_plan;
   assign learn_to_next = tag_to_next || layout_to_next;

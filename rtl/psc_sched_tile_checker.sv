@@ -48,6 +48,9 @@ module psc_sched_tile_checker
     input logic   plan_final_q,
     input round_t plan_alloc_q,
     input round_t plan_last_q,
+    input round_t next_alloc_q,
+    input logic   tag_after_plan_q,
+    input logic   tag_after_next_q,
     input logic   queue_full,
     input logic   push,
 
@@ -363,6 +366,21 @@ module psc_sched_tile_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
     plan_check_valid_q |-> (plan_link_hit_q == link_gap[ROUND_W-1]));
 
+  // The READOUT tag flags made a cycle early match the ALLOC rounds and the last built round
+  round_t plan_tag_gap;
+  round_t next_tag_gap;
+
+  assign plan_tag_gap = built_last_q - plan_alloc_q;
+  assign next_tag_gap = built_last_q - next_alloc_q;
+
+  a_tag_after_plan :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    tag_after_plan_q == !plan_tag_gap[ROUND_W-1]);
+
+  a_tag_after_next :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+    tag_after_next_q == !next_tag_gap[ROUND_W-1]);
+
 endmodule
 
 // Binding into every scheduler tile
@@ -399,6 +417,9 @@ bind psc_sched_tile psc_sched_tile_checker #(
     .plan_final_q               (plan_final_q),
     .plan_alloc_q               (plan_alloc_q),
     .plan_last_q                (plan_last_q),
+    .next_alloc_q               (next_alloc_q),
+    .tag_after_plan_q           (tag_after_plan_q),
+    .tag_after_next_q           (tag_after_next_q),
     .queue_full                 (queue_full),
     .push                       (push),
     .layout_sched_patch_i       (layout_sched_patch_i),
