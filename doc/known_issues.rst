@@ -25,10 +25,6 @@ Features not built yet
    * - Layout past routing
      - The flow stops after detailed routing. Fill, GDS, and sign-off DRC
        and LVS have not been run, so the only DRC figure is the router's.
-   * - ``make pnr`` not run whole
-     - ``make pnr`` was not run whole with the layouts of the README's
-       layout section. Its ``gate-reset`` and ``gate-top`` runs need the
-       netlists of ``make synth``, whose last figures are of an older tree.
 
 Failing tests
 -------------
@@ -204,56 +200,50 @@ Weaknesses found by tests and reasoning
        timer can be larger than ``AHEAD_ROUNDS`` + 1; the command unit's
        handling of queued commands passed by such a jump was not checked.
    * - Timing at 480 MHz
-     - ``make synth`` misses the clock by 85.5 ps in variant A and by
-       137.6 ps in B (slow corner, ideal clock, before buffering). The run is
-       of the tree with the peeling stage's decoded tag lookup and the
-       adjacency generator's written-out commit flags, before this release's
-       changes to the tile and seam schedulers, the seam decoder's row reader
-       and the frame unit were merged, and was not repeated after that merge.
-       The README's synthesis section gives the worst path of each unit.
-       The paths that miss are the tile scheduler's span rule (planned
-       window's first round to its last layer, -85.5 ps in A and -137.6 ps
-       in B), the union-find row reader's word mask from the job's layer
-       count (-52.4 ps in A, -27.8 ps in B), and in B alone the link
-       receiver's replay scan (-56.5 ps), the frame unit's intake
-       (-46.2 ps) and the window store's queue count (-20.6 ps).
-       Each unit's paths have had two attempts or more, measured by
-       ``make synth-unit`` (the unit alone, with the top's clock and port
-       budgets) and by whole-top runs: the link receiver (split into its
-       stages, the replay masks searched in groups, the header check's tile
-       decoded once), the tile decoder (detector words and touched lists on
-       macros, the row reader's header fields taken with the request, the
-       clear pass's writes and the side-write port registered, the walk
-       select in a flop of its own, the peeling tags looked up before the
-       walk select and then by a decoded layer, the timelike commit flags
-       written out from the far-kind rules, the union-find queue's word
-       count stepped by a select), the seam scheduler (one-hot grants and
-       per-entry tile masks), the tile scheduler (the committed round without
-       an adder chain, the link abort compare a cycle early, a one-hot head),
-       the seam store and the round timer (decoded claim writes, the period
-       compare against a count), the window store (write data and SECDED
-       encode in stage 1), the builder (the newest round in a flop of its
-       own) and the frame unit (per-patch counts loaded a cycle late, the
-       park queue's empty flag from its marks, a merge record's frame sample
-       added a cycle late). Each fixed the path it was aimed at, alone and at
-       the top, but the worst path of a unit moves from run to run: between
-       two whole-top runs of nearly the same tree a unit's worst path moved
-       by up to 250 ps, and the link receiver went from +84.1 ps to -56.5 ps
-       in B with no change to it. The row reader's scan and peer selects,
-       which took the job's layer count through a priority encoder into a
-       decode of the chosen layer, now pick a one-hot layer from a register
-       of the layers left. On the netlist of ``make synth-unit`` of the tile
-       decoder, the worst path into the reader's word mask went from
-       +351.5 ps to +879.7 ps. The whole top has not been run since. The best whole-top figures of this release are -85.5 ps (A, this
-       run) and -107.0 ps (B, an earlier tree). The tool's layout estimate,
-       which buffers and repairs nets of high fan-out, met the clock in every run. The tile scheduler's deadline
-       compare from the current round (``psc_sched_deadline``) misses by
-       83 ps alone and was not worked on. ``make synth-unit`` always builds
-       variant A. Laid out
-       alone with the top's clock and port budgets, every unit meets setup
-       and hold at the slow and fast corners after routing (``make
-       pnr-unit``, the README's layout section), the frame unit, scheduler
-       and builder included. The top has not been laid out whole.
+     - ``make synth`` of this release's RTL misses the clock by 154.8 ps in
+       variant A and by 98.1 ps in B (slow corner, ideal clock, before
+       buffering). A is worse than the -85.5 ps that the tree before this
+       release's scheduler, frame unit and decoder changes gave, and B is
+       better than its -137.6 ps. The paths that miss are the seam
+       scheduler's lookup bank load from an entry's valid flag (-154.8 ps
+       in A), the frame unit's merge outcome value (-38.6 ps in A), the
+       union-find graph's parked word mask from its push count (-98.1 ps in
+       B) and the tile scheduler's deadline compare from the current round
+       (-5.8 ps in B). The README's synthesis section gives the worst path
+       of each unit. Runs of this release's tree before its last changes
+       gave A -160.9, -333.2 and -97.2 ps and B -167.2, -182.1 and
+       -231.7 ps, with the worst path each time in another unit. The seam
+       scheduler's path showed at -141.8 ps and at -9.9 ps in two of them
+       with the same seam scheduler RTL, so the tool's result moves by more
+       than 100 ps between runs of nearly the same text, and a path that
+       meets in one run can miss in the next. This release mended the paths
+       that its own changes had added or lengthened, each measured by
+       ``make synth-unit`` (the unit alone with the top's clock and port
+       budgets, ``SYNTH_UNIT_PARAMS=SURGERY_EN=0`` for B): the frame unit's
+       hold queue drain (rounds precomputed at the push, -149.4 ps to
+       +200.8 ps in B alone), the tile scheduler's span rule (split into
+       two stages) and its READOUT tag compare (registered a cycle ahead,
+       +196.3 ps to +515.0 ps alone), the row reader's scan and peer
+       selects (a one-hot pick from a register of the layers left,
+       +351.5 ps to +879.7 ps alone), the builder's rebuild slot check
+       (laps compared without a subtraction, -26.3 ps to +264.9 ps in B
+       alone), the window store's queue count (stepped by a select) and the
+       link receiver's scan (the empty slots rotated in the second stage).
+       Earlier releases worked on every unit two times or more (the link
+       receiver's stages and replay masks, the tile decoder's macros, row
+       reader, clear pass, walk select, peeling tags and commit flags, the
+       seam scheduler's one-hot grants and tile masks, the tile scheduler's
+       committed round, link abort compare and one-hot head, the seam store
+       and round timer, the window store's write data, the builder's newest
+       round and the frame unit's counts, park queue and frame sample). The
+       remaining paths, among them the seam scheduler's lookup bank and the
+       parked word mask, were not worked on. The tool's layout estimate,
+       which buffers and repairs nets of high fan-out, met the clock in
+       every run (8 ps to spare in A, 4 ps in B). Laid out alone with the
+       top's clock and port budgets, every unit of this release's RTL meets
+       setup and hold at the slow and fast corners after routing (the
+       README's layout section), the scheduler and both decoders included.
+       The top has not been laid out whole.
    * - Scheduler area
      - The scheduler keeps up to 32 windows per tile, each with its own
        deadline comparators, because deadlines of windows from patches of
@@ -325,8 +315,7 @@ Weaknesses found by tests and reasoning
        cover point tells whether the second split record found the register
        busy. The held lost mark of a later patch (``top_later_split_lost``) and
        the kept range of a retired merge (``top_kept_range_tail``) are reached,
-       as their cover points show. ``make synth`` has not been run on the frame
-       unit's changes, so the figures of the timing line above predate them.
+       as their cover points show.
    * - Merge sample from a window end of a later patch
      - A tile window end of a later patch whose rounds reach S, which arrives
        while the tile's earlier patch still waits for its readout outcome,
@@ -367,8 +356,8 @@ Weaknesses found by tests and reasoning
    * - Commit region lookup
      - Each tile compares a round with the commit regions of its last 32
        queued windows, 32 subtractions of 24 bits per tile, to find a seam
-       window's deadline reference. Neither its area nor its timing has been
-       measured, because synthesis was not run on this change. A kept window
+       window's deadline reference. Its area has not been measured apart, and
+       it is not among the scheduler's worst paths that ``make synth`` lists. A kept window
        that was written 2^24 rounds earlier matches the same round number
        again. That needs a tile that queued fewer than 32 windows in 2^24
        rounds (about 17 s at one round per microsecond) and then merged, and
@@ -461,10 +450,8 @@ Weaknesses found by tests and reasoning
      - Synthesis treats the synchronized reset ``rst_n`` as an ideal net.
        The layout of each unit builds its own reset tree from the unit's
        reset input, with the 400 ps input budget, and meets recovery and
-       removal at every register at both corners (``make pnr-unit``: worst
-       recovery slack 506.7 ps in the builder at the slow corner, worst
-       removal slack 32.2 ps in the health and register unit at the fast
-       corner). The tree from the reset synchronizer to the units has not
+       removal at every register at both corners (``make pnr-unit``, whose
+       setup and hold figures include these checks). The tree from the reset synchronizer to the units has not
        been laid out, so the release of reset at one edge across the whole
        top, which the cycle counts of the interface specification assume,
        rests on that budget.

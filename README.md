@@ -229,42 +229,40 @@ RVT) at 480 MHz (2,083 ps), with every 39-bit RAM whose depth is a multiple of
 words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
-clock and before buffering. The layout section gives the units after routing. The figures below are
-of the tree after the changes to the peeling stage's tag lookup and the
-adjacency generator's commit flags, and before this release's changes to the
-tile and seam schedulers, the seam decoder's row reader and the frame unit
-were merged; not run again since.
+clock and before buffering. The layout section gives the units after routing.
+The figures below are of commit 4dedc6e, whose RTL is that of this release.
 
 | variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack | layout estimate of the tool |
 |---|---|---|---|---|---|---|
-| A | 1,138,772 (221,460) | 613,530 um2, 446,407 um2 | 129 x 2048x39, 20 x 256x32, 20 x 128x64 | -85.5 ps | -1,954 ps | met, 28 ps to spare |
-| B | 869,206 (175,641) | 488,029 um2, 359,809 um2 | 104 x 2048x39, 16 x 256x32, 16 x 128x64 | -137.6 ps | -7,854 ps | met, 54 ps to spare |
+| A | 1,187,162 (235,829) | 621,277 um2, 446,407 um2 | 129 x 2048x39, 20 x 256x32, 20 x 128x64 | -154.8 ps | -19,496 ps | met, 8 ps to spare |
+| B | 904,353 (183,980) | 493,282 um2, 359,809 um2 | 104 x 2048x39, 16 x 256x32, 16 x 128x64 | -98.1 ps | -365 ps | met, 4 ps to spare |
 
 Worst path of each unit that misses, from the same runs:
 
 | variant | unit | slack | logic depth | path |
 |---|---|---|---|---|
-| A | scheduler | -85.5 ps | 26 | planned window's first round to the span rule's last layer (`plan_first_q` to `behind_last_q`) |
-| A | decoders | -52.4 ps | 26 | union-find job's layer count to the row reader's word mask (`job_q` to `words_q`) |
-| B | scheduler | -137.6 ps | 28 | planned window's first round to the span rule's last layer |
-| B | link receiver | -56.5 ps | 26 | replay scan's deadline to its erase slots |
-| B | frame unit | -46.2 ps | 36 | intake's pending end round to its committed flags |
-| B | decoders | -27.8 ps | 24 | union-find job's layer count to the row reader's word mask |
-| B | window store | -20.6 ps | 38 | builder lane's round to a bank's queue count |
+| A | scheduler | -154.8 ps | 33 | seam job queue entry's valid flag to an entry's lookup bank (`u_seam_sched.valid_q` to `bank_last_q`) |
+| A | frame unit | -38.6 ps | 22 | merge unit's folded flag to its outcome value (`folded_q` to `value_q`) |
+| B | decoders | -98.1 ps | 20 | union-find graph's parked push count to its word mask (`u_parked.push_count_q` to `words_q`) |
+| B | scheduler | -5.8 ps | 30 | current round to a tile window's deadline compare (`round_q` to `u_deadline.elapsed_far_q`) |
 
-Every other unit meets the clock in both variants (link receiver +66.2 ps in
-A, command controller +157.8 and +261.6 ps, builder +31.8 and +14.2 ps,
-window store +157.1 ps in A, frame unit +16.0 ps in A). Both variants miss
-480 MHz before placement. The peeling path to the adjacency generator's
-committed flags, -81.2 ps in the run before, no longer shows among the
-decoders' worst paths. Between two whole-top runs of nearly the same tree the
-worst path of a unit moved by up to 250 ps (the link receiver went from +84.1
-to -56.5 ps in B with no change to it), so the paths above are the ones this
-run shows, not a fixed list; `doc/known_issues.rst` (Timing at 480 MHz) gives
-the attempts on each unit. The tool's layout estimate, which adds wires, the
-clock tree and buffers and repairs the nets of high fan-out, met the clock in
-both, but it is not a sign-off figure. With other jobs on the machine, A took
-343 s and B 276 s. `tools/README.rst` names the tool and its options.
+Every other unit meets the clock in both variants (link receiver +49.5 and
++38.9 ps, command controller +35.0 and +132.6 ps, builder +48.0 and +4.2 ps,
+window store +177.8 and +16.6 ps, decoders +17.6 ps in A, frame unit +91.2 ps
+in B). Both variants miss 480 MHz before placement, and A misses it by more
+than the -85.5 ps that the tree before this release's changes gave. The paths
+that this release's changes added or lengthened (the frame unit's hold queue
+drain, the row reader's word mask, the tile scheduler's span rule, its
+READOUT tag compare, the builder's rebuild slot check and the link receiver's
+scan) were mended in the RTL and no longer show. The seam scheduler path of A
+showed at -141.8 ps in a run of this release's tree before the seam scheduler
+was changed, and at -9.9 ps in another, so the result of the tool moves by
+more than 100 ps between runs of nearly the same text; `doc/known_issues.rst`
+(Timing at 480 MHz) gives the attempts. The tool's layout estimate, which
+adds wires, the clock tree and buffers and repairs the nets of high fan-out,
+met the clock in both, but it is not a sign-off figure. This release's
+changes added 14,369 registers to A (221,460 before).
+`tools/README.rst` names the tool and its options.
 
 ## Layout
 
@@ -294,42 +292,43 @@ passes only on a proof. `make pnr-eq` runs a self-test first, in which an
 output buffer of one routed netlist is turned into an inverter and must be
 found unequal. `tools/README.rst` names the tools and options.
 
-The table gives the results of `make pnr-unit` and `make pnr-eq-unit` on each
-unit (`make pnr-eq` for the self-test, which found the changed netlist
-unequal). The RTL is that of commit 9c2fbb0 ("Evaluate the union-find
-checker's cluster walk only at a growth step end"), with the units' default
-parameters, which are those of variant A. Slacks are in ps, and the layout time
-and memory are those of the flow on four threads, on a machine shared with
-other jobs.
+The table gives the results of the layouts, the equivalence proofs and the
+self-test of `make pnr`, which found the changed netlist unequal. Every
+target of `make pnr` was run on this release's RTL, in several make calls
+rather than one, so that the first six units could be laid out while the
+tile scheduler still changed: `psc_health_csr`, `psc_cmd_ctrl`,
+`psc_link_rx`, `psc_frame_out`, `psc_det_build` and `psc_win_store`, and the
+self-test, at commit 75387e6, and `psc_win_sched`, `psc_seam_decoder` and
+`psc_tile_decoder` at commit 4dedc6e. The only RTL files that differ between
+the two commits are the tile scheduler and its checker, which none of the
+first six units contains. The units have their default parameters, which are
+those of variant A. Slacks are in ps, and the layout time and memory are those
+of the flow on four threads, on a machine shared with other jobs.
 
 | unit | cells (macros) | routed nets | router DRC | setup, slow | hold, slow | setup, fast | hold, fast | equivalence | layout time, memory |
 |---|---|---|---|---|---|---|---|---|---|
-| `psc_health_csr` | 11,089 | 11,695 of 11,695 | 0 | 577.7 | 46.0 | 1,149.4 | 13.9 | equal, 3 s | 26 s, 0.3 GB |
-| `psc_cmd_ctrl` | 32,133 | 32,478 of 32,478 | 0 | 660.6 | 62.6 | 1,248.0 | 28.9 | equal, 9 s | 40 s, 0.7 GB |
-| `psc_link_rx` | 101,400 | 105,545 of 105,545 | 0 | 231.2 | 65.5 | 1,005.6 | 22.2 | equal, 35 s | 105 s, 1.5 GB |
-| `psc_frame_out` | 127,548 | 128,391 of 128,391 | 0 | 117.5 | 77.1 | 902.5 | 30.5 | equal, 69 s | 107 s, 1.9 GB |
-| `psc_win_sched` | 207,177 | 221,691 of 221,691 | 0 | 94.6 | 57.8 | 811.9 | 23.2 | equal, 85 s | 155 s, 3.0 GB |
-| `psc_det_build` | 136,930 | 140,623 of 140,623 | 0 | 37.9 | 66.7 | 726.4 | 25.9 | equal, 41 s | 116 s, 2.1 GB |
-| `psc_win_store` | 35,635 (9) | 37,313 of 37,313 | 0 | 160.0 | 57.3 | 773.2 | 8.9 | equal, 8 s | 54 s, 1.0 GB |
-| `psc_seam_decoder` | 64,242 (16) | 65,168 of 65,168 | 0 | 102.5 | 58.9 | 959.1 | 17.7 | equal, 24 s | 83 s, 1.4 GB |
-| `psc_tile_decoder` | 76,995 (16) | 77,845 of 77,845 | 0 | 347.2 | 50.7 | 1,077.4 | 18.0 | equal, 28 s | 85 s, 1.6 GB |
+| `psc_health_csr` | 11,089 | 11,695 of 11,695 | 0 | 577.7 | 46.0 | 1,149.4 | 13.9 | equal, 5 s | 45 s, 0.3 GB |
+| `psc_cmd_ctrl` | 32,133 | 32,478 of 32,478 | 0 | 660.6 | 62.6 | 1,248.0 | 28.9 | equal, 11 s | 95 s, 0.7 GB |
+| `psc_link_rx` | 100,180 | 104,324 of 104,324 | 0 | 189.1 | 62.7 | 991.3 | 26.6 | equal, 54 s | 239 s, 1.5 GB |
+| `psc_frame_out` | 179,734 | 180,641 of 180,641 | 0 | 59.0 | 69.3 | 928.1 | 29.2 | equal, 110 s | 382 s, 2.6 GB |
+| `psc_win_sched` | 216,894 | 232,918 of 232,918 | 0 | 62.0 | 50.5 | 756.8 | 21.2 | equal, 190 s | 388 s, 3.2 GB |
+| `psc_det_build` | 138,000 | 141,705 of 141,705 | 0 | 68.3 | 59.2 | 724.9 | 23.1 | equal, 41 s | 393 s, 2.2 GB |
+| `psc_win_store` | 34,788 (9) | 36,450 of 36,450 | 0 | 194.7 | 61.3 | 757.8 | 6.4 | equal, 9 s | 110 s, 1.0 GB |
+| `psc_seam_decoder` | 64,389 (16) | 65,317 of 65,317 | 0 | 30.2 | 65.0 | 927.2 | 14.5 | equal, 66 s | 227 s, 1.5 GB |
+| `psc_tile_decoder` | 76,059 (16) | 76,917 of 76,917 | 0 | 367.1 | 58.3 | 1,080.5 | 16.7 | equal, 79 s | 142 s, 1.6 GB |
 
 Every unit is routed with no violation and meets setup and hold at both
 corners, and every routed netlist was proved equal to its RTL. The cells
-exclude fillers, taps and decaps. Three units that miss the clock after
-synthesis alone (the frame unit by 92.5 ps, the scheduler by 61.1 ps and the
-builder by 10.1 ps, ideal clock and before buffering) meet it after the
-flow's repair. Of the reset checks, the smallest recovery slack is 506.7 ps
-(builder, slow corner) and the smallest removal slack 32.2 ps (health and
-register unit, fast corner).
+exclude fillers, taps and decaps. The reset's recovery and removal checks are
+part of these setup and hold figures. The frame unit has 179,734 cells, against
+127,548 before this release's changes to its hold queue.
 
 These runs do not cover the top. The wires and clock tree between the units,
 the reset synchronizer, the three event mergers and the top's own logic
 have not been laid out, and the port delays are budgets, not measured
 wires. Variant B has not been laid out. The flow stops at routing, so there
-is no fill, GDS or sign-off DRC and LVS. The netlist runs of `make pnr`
-(`gate-reset`, `gate-top`) were not run with these layouts, and the figures
-of the next section are older. `doc/known_issues.rst` lists these gaps.
+is no fill, GDS or sign-off DRC and LVS. `doc/known_issues.rst` lists these
+gaps. No ECO or metal change was made, and the tree holds no script for one.
 
 ## Netlist simulation
 
@@ -353,16 +352,15 @@ reset and the stream assertions. The commit records, the engine times, the
 RAM upset injector, the cover points and the checkers bound into the RTL do
 not run on the netlist, and the bench refuses a case that needs them.
 
-| run | netlist cells | result | wall clock, peak memory |
+| run | cells, as `make synth` counts them | result | wall clock, peak memory |
 |---|---|---|---|
-| `gate-reset`, B | 877,288 | self-test passes; 54,096 checks pass, every control output known, no assertion fails | 7 s, 2.0 GB |
-| `gate-reset`, A | 1,129,662 | self-test passes; 54,096 checks pass, no assertion fails | 11 s, 2.5 GB |
-| `gate-top`, A, `smoke_a.vec` | 1,129,662 | 2,208 checks at the ports pass, as on the RTL, no assertion fails | 15 s, 2.4 GB |
+| `gate-reset`, B | 904,353 | self-test passes; 54,096 checks pass, every control output known, no assertion fails | 58 s, 1.9 GB |
+| `gate-reset`, A | 1,187,162 | self-test passes; 54,096 checks pass, no assertion fails | 76 s, 2.7 GB |
+| `gate-top`, A, `smoke_a.vec` | 1,187,162 | 2,178 checks at the ports pass, no assertion fails | 39 s, 3.1 GB |
 
-These runs used the netlists of an earlier `make synth` than the synthesis
-section's, of the tree before this release's changes to the schedulers, the seam decoder's row reader
-and the frame unit; not run again since. The cells run without delays, so no
-timing is checked.
+These runs used the netlists of the synthesis section's `make synth` (commit
+4dedc6e), on a machine shared with other jobs. The cells run without delays,
+so no timing is checked.
 
 ## Documents
 
