@@ -140,8 +140,8 @@ Weaknesses found by tests and reasoning
        simulation only.
    * - Coverage per instance
      - ``make coverage`` counts a line or a branch point as covered when any
-       instance of its module takes it, and over the 178 Verilator runs of the
-       CI gate the design RTL has 99.0 % of its lines and 98.9 % of its
+       instance of its module takes it, and over the 179 Verilator runs of the
+       CI gate the design RTL has 98.9 % of its lines and 98.6 % of its
        branch points covered, with every one of the 63 cover points of the
        test plan hit. Counted once for every instance under every testbench
        top and variant, 83.2 % of the branch points are taken (the report
@@ -431,6 +431,17 @@ Weaknesses found by tests and reasoning
      - The windowed and whole-history decoders fail on almost the same shots
        (8 of 286 shots differ at d = 5), so the factor-of-1.5 check can only
        find a gross windowing fault.
+   * - CI time
+     - ``bash .ci/run`` took 2,267 s and 297.9 processor minutes in a clean
+       clone on an idle 8-core machine, against the aims of 30 minutes and
+       200 processor minutes, so it would not finish within 120 minutes on
+       two cores. The same CI run of the tree before this release's changes
+       was measured at 1,513 s and 172.6 processor minutes on another
+       machine. On this machine ``top_static_a`` took the same processor
+       time on both trees (Verilator compile 19 min 59 s and 19 min 53 s,
+       run 273 s and 275 s), so the difference is the machine's, not the
+       change's. The four top-level Verilator builds take 81 of the 121
+       processor minutes of compiling, and no further cut was tried.
    * - Link receiver testbench speed in Verilator
      - The directed link cases take more processor time in Verilator than in
        the simulator. Run by hand with the arguments of

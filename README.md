@@ -217,8 +217,8 @@ the mutants run against (`top_mutant`, `top_aborts`, `top_park_end`,
 | mutants of the ten units in CI (deliberate one-line faults, 3 or more per unit; 2 in the union-find engine and the frame unit, whose lines of M004 and M035 are gone) | all killed, at most two waived | 29 of 30 killed; M024 survives and is waived with its reason in `dv/mutants/waivers.tsv` (an equivalence proof by eqy, `make mutant-proofs`, did not finish in 40 minutes) | `make mutants` |
 | single faults around a merge and split, d = 3 and 5, ZZ and XX | every determined outcome right | 3,940 faults, 0 wrong outcomes, 0 frames off by a logical | `make model-full` (model test `test_seam_replay`; `make test` runs the 1,392 faults at d = 3) |
 | formal proofs, two tiles at d = 3 | the five properties of the requirements | commit order, layout changes at round boundaries and frame updates proved by k-induction (depth 6, 6 and 4); chain bound and cluster parity checked on the union stage for 20 cycles only, not proved | `make formal` |
-| line and branch coverage of the RTL over the CI Verilator runs | 90 % of lines and of branches | lines 99.0 %, branch points 98.9 % over 178 Verilator runs, each source line or branch point counted once over its instances; every unit at 95 % or more of both; all 63 cover points of the test plan hit. Counted once per instance, 83.2 % of branch points (`doc/known_issues.rst`) | `make coverage` |
-| CI time, `bash .ci/run` on 8 cores, empty HOME | 30 minutes on 8 cores, 200 CPU minutes | 25 min 13 s (`make ci` 1,513 s) and 172.6 CPU minutes (167.9 user, 4.7 system, from the run's `times` line), in a clean clone with an empty HOME on an otherwise idle machine; every target passed | `bash .ci/run` |
+| line and branch coverage of the RTL over the CI Verilator runs | 90 % of lines and of branches | lines 98.9 %, branch points 98.6 % over 179 Verilator runs, each source line or branch point counted once over its instances; every unit at 95 % or more of both; all 63 cover points of the test plan hit. Counted once per instance, 83.2 % of branch points (`doc/known_issues.rst`) | `make coverage` |
+| CI time, `bash .ci/run` on 8 cores, empty HOME | 30 minutes on 8 cores, 200 CPU minutes | 37 min 47 s (`make ci` 2,267 s) and 297.9 CPU minutes (288.1 user, 9.8 system, from the run's `times` line), in a clean clone of commit a282956 with an empty HOME on an otherwise idle machine; every target passed. Both figures miss (`doc/known_issues.rst`, CI time) | `bash .ci/run` |
 
 ## Synthesis
 
