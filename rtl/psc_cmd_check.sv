@@ -77,20 +77,13 @@ module psc_cmd_check
     return table_out;
   endfunction
 
-  // Number the tiles of odd row + column as merge slots
-  // Every pair of neighbours holds one such tile and a tile is in one merge at a time, so the
-  // merges that share a round never share a slot, and a tile's next merge may start at E + 1.
+  // Tabulate the merge slot and the odd row + column flag of every tile
   function automatic slot_table_t odd_slots();
     slot_table_t table_out;
-    int slot;
     table_out = '0;
-    slot = 0;
-    for (int row = 0; row < int'(GRID_ROWS); row++) begin
-      for (int col = 0; col < int'(GRID_COLS); col++) begin
-        if (((row + col) & 1) == 1) begin
-          table_out[row*int'(GRID_COLS)+col] = 2'(slot);
-          slot++;
-        end
+    for (int unsigned tile = 0; tile < NumTiles; tile++) begin
+      if (odd_tile(GRID_COLS, tile)) begin
+        table_out[tile] = odd_tile_slot(GRID_COLS, tile);
       end
     end
     return table_out;
@@ -99,10 +92,8 @@ module psc_cmd_check
   function automatic logic [NUM_TILES-1:0] odd_tiles();
     logic [NUM_TILES-1:0] mask;
     mask = '0;
-    for (int row = 0; row < int'(GRID_ROWS); row++) begin
-      for (int col = 0; col < int'(GRID_COLS); col++) begin
-        mask[row*int'(GRID_COLS)+col] = ((row + col) & 1) == 1;
-      end
+    for (int unsigned tile = 0; tile < NumTiles; tile++) begin
+      mask[tile] = odd_tile(GRID_COLS, tile);
     end
     return mask;
   endfunction
@@ -117,13 +108,6 @@ module psc_cmd_check
     round_t diff;
     diff = r - x;
     return (diff != '0) && !diff[RoundMsb];
-  endfunction
-
-  // Round r has been reached by round x
-  function automatic logic round_reached(input round_t r, input round_t x);
-    round_t diff;
-    diff = x - r;
-    return !diff[RoundMsb];
   endfunction
 
   // Decode, check the fields and read the projected state of the named tiles
@@ -382,8 +366,9 @@ module psc_cmd_check
   logic after_last_a;
   logic after_last_b;
 
-  assign last_a_open = s2_pending_a_q && !round_reached(s2_last_a_q, s2_current_q);
-  assign last_b_open = s2_two_tile_q && s2_pending_b_q && !round_reached(s2_last_b_q, s2_current_q);
+  assign last_a_open = s2_pending_a_q && !round_reached_by(s2_last_a_q, s2_current_q);
+  assign last_b_open = s2_two_tile_q && s2_pending_b_q &&
+      !round_reached_by(s2_last_b_q, s2_current_q);
   assign after_last_a = round_after(s2_cmd_q.round, s2_last_a_q);
   assign after_last_b = round_after(s2_cmd_q.round, s2_last_b_q);
   assign past_last_a = last_a_open && !after_last_a;

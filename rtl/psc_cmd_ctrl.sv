@@ -57,7 +57,6 @@ module psc_cmd_ctrl
 );
 
   localparam int unsigned NumTiles = GRID_ROWS * GRID_COLS;
-  localparam int unsigned RoundMsb = ROUND_W - 1;
   localparam int unsigned SweepW = $clog2(NUM_TILES);
   localparam round_t StaleFirst = round_t'(1) << 21;
   localparam round_t StaleLast = round_t'(5) << 21;
@@ -65,13 +64,6 @@ module psc_cmd_ctrl
   if (NumTiles > NUM_TILES || NumTiles < 2) begin : g_grid_check
     $error("psc_cmd_ctrl: the grid must hold 2 to NUM_TILES tiles");
   end
-
-  // Round r has been reached by round x
-  function automatic logic round_reached(input round_t r, input round_t x);
-    round_t diff;
-    diff = x - r;
-    return !diff[RoundMsb];
-  endfunction
 
   // Round r lies 2^21 to 2^23 + 2^21 rounds behind round x
   function automatic logic round_stale(input round_t r, input round_t x);
@@ -232,7 +224,7 @@ module psc_cmd_ctrl
   logic [SweepW-1:0] sweep_q;
   logic sweep_retire;
 
-  assign sweep_retire = pending_q[sweep_q] && round_reached(last_q[sweep_q], current_q);
+  assign sweep_retire = pending_q[sweep_q] && round_reached_by(last_q[sweep_q], current_q);
 
   // Forget a merge whose E lies 2^21 to 2^23 + 2^21 rounds behind the current round
   // Past that, a round compare with E modulo 2^24 would call a valid command's round not after E

@@ -84,12 +84,6 @@ module psc_cmd_ctrl_checker
     return (diff != '0) && !diff[RoundMsb];
   endfunction
 
-  function automatic logic round_reached(input round_t r, input round_t x);
-    round_t diff;
-    diff = x - r;
-    return !diff[RoundMsb];
-  endfunction
-
   // Command stream rules of the sender, checked so that a bench fault shows at once
   assume_cmd_hold :
   assume property (@(posedge clk_i) disable iff (checks_off)
@@ -264,7 +258,7 @@ module psc_cmd_ctrl_checker
 
     assert_promote_due :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      cmd_build_promoted_o[t] && cmd_build_active_o[t].valid |-> round_reached(
+      cmd_build_promoted_o[t] && cmd_build_active_o[t].valid |-> round_reached_by(
         cmd_build_active_o[t].round, request_round_q
     ));
 

@@ -45,7 +45,6 @@ module psc_layout_table
 
   localparam int unsigned QueueDepth = LAYOUT_QUEUE_DEPTH;
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
-  localparam int unsigned RoundMsb = ROUND_W - 1;
 
   typedef struct packed {
     opcode_e op;
@@ -57,13 +56,6 @@ module psc_layout_table
     logic vertical;
     logic [1:0] seam_slot;
   } entry_t;
-
-  // Round r has been reached by round x
-  function automatic logic round_reached(input round_t r, input round_t x);
-    round_t diff;
-    diff = x - r;
-    return !diff[RoundMsb];
-  endfunction
 
   entry_t [NUM_TILES-1:0][QueueDepth-1:0] entry_q;
   logic [NUM_TILES-1:0][CountW-1:0] count_q;
@@ -107,7 +99,7 @@ module psc_layout_table
       head_round[t] = entry_q[t][0].round;
       head_op[t] = entry_q[t][0].op;
       hit[t] = build_cmd_promote_i[t] && (count_q[t] != '0) &&
-          round_reached(head_round[t], build_cmd_promote_round_i[t]);
+          round_reached_by(head_round[t], build_cmd_promote_round_i[t]);
     end
   end
 

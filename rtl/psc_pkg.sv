@@ -634,4 +634,36 @@ package psc_pkg;
     return difference;
   endfunction
 
+  // Test whether round a has been reached by round b, modulo 2^24
+  function automatic logic round_reached_by(round_t a, round_t b);
+    round_t distance;
+    distance = b - a;
+    return !distance[ROUND_W-1];
+  endfunction
+
+  // Tell whether a tile of a grid of the given width lies at an odd row + column. Every pair of
+  // neighbours holds one such tile and a tile is in one merge at a time, so merges that share a
+  // round never share the slot of their odd tile, and a tile's next merge may start at E + 1.
+  function automatic logic odd_tile(int unsigned cols, int unsigned tile);
+    return (((tile / cols) + (tile % cols)) & 1) == 1;
+  endfunction
+
+  // Number the tiles of odd row + column in tile order as merge slots
+  function automatic logic [1:0] odd_tile_slot(int unsigned cols, int unsigned tile);
+    int unsigned slot;
+    slot = 0;
+    for (int unsigned t = 0; t < tile; t++) begin
+      if (odd_tile(cols, t)) begin
+        slot++;
+      end
+    end
+    return 2'(slot);
+  endfunction
+
+  // Give the merge slot of two neighbouring tiles
+  function automatic logic [1:0] pair_merge_slot(int unsigned cols, int unsigned tile_a,
+                                                 int unsigned tile_b);
+    return odd_tile_slot(cols, odd_tile(cols, tile_a) ? tile_a : tile_b);
+  endfunction
+
 endpackage

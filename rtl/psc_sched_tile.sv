@@ -88,13 +88,6 @@ module psc_sched_tile
     logic patch_first;
   } window_t;
 
-  // Test whether round a has been reached by round b
-  function automatic logic reached(round_t a, round_t b);
-    round_t distance;
-    distance = b - a;
-    return !distance[ROUND_W-1];
-  endfunction
-
   // Window queue
   window_t [SLOTS-1:0] slot_q;
   logic [SLOTS-1:0] slot_valid_q;
@@ -247,7 +240,7 @@ module psc_sched_tile
     end else begin
       link_abort_q <= link_sched_abort_i;
       link_limit_q <= link_limit;
-      plan_link_hit_q <= !reached(link_limit, plan_first_q);
+      plan_link_hit_q <= !round_reached_by(link_limit, plan_first_q);
     end
   end
 
@@ -302,9 +295,9 @@ module psc_sched_tile
   end
 
   assign built_last_next = build_sched_built_valid_i ? build_sched_built_i.round : built_last_q;
-  assign after_next_held = reached(next_alloc_q, built_last_next);
-  assign after_plan_held = reached(plan_alloc_q, built_last_next);
-  assign after_alloc_head = reached(alloc_head.alloc, built_last_next);
+  assign after_next_held = round_reached_by(next_alloc_q, built_last_next);
+  assign after_plan_held = round_reached_by(plan_alloc_q, built_last_next);
+  assign after_alloc_head = round_reached_by(alloc_head.alloc, built_last_next);
 
   // Select the compare that matches each register's next ALLOC round
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,7 +381,8 @@ module psc_sched_tile
       plan_ready_q  <= 1'b0;
       plan_passed_q <= 1'b0;
     end else begin
-      plan_ready_q <= plan_check_valid_q && !plan_update && reached(plan_last_q, built_last_q);
+      plan_ready_q <= plan_check_valid_q && !plan_update &&
+          round_reached_by(plan_last_q, built_last_q);
       plan_passed_q <= plan_check_valid_q && !plan_update && (push_elapsed != '0) &&
           !push_elapsed[ROUND_W-1];
     end
@@ -646,7 +640,7 @@ module psc_sched_tile
   // Abort the oldest window while the link needs a slot that it holds
   logic head_link_abort;
 
-  assign head_link_abort = link_abort_q && !queue_empty && !reached(
+  assign head_link_abort = link_abort_q && !queue_empty && !round_reached_by(
       link_limit_q, slot_q[head_q].first_round
   );
 
@@ -745,7 +739,7 @@ module psc_sched_tile
     if (!rst_ni) begin
       head_built_q <= 1'b0;
     end else begin
-      head_built_q <= !queue_empty && !pop && reached(head_last, built_last_q);
+      head_built_q <= !queue_empty && !pop && round_reached_by(head_last, built_last_q);
     end
   end
 
@@ -879,7 +873,8 @@ module psc_sched_tile
     end else if (patch_start) begin
       released_q <= build_sched_built_i.round - round_t'(1);
       release_window_q <= 1'b1;
-    end else if (!release_window_q || reached(released_q, build_sched_released_round_i)) begin
+    end else if (!release_window_q ||
+                 round_reached_by(released_q, build_sched_released_round_i)) begin
       released_q <= build_sched_released_round_i;
       release_window_q <= 1'b0;
     end

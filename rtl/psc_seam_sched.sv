@@ -97,13 +97,6 @@ module psc_seam_sched
     distance_t distance;
   } merge_t;
 
-  // Test whether round a has been reached by round b
-  function automatic logic reached(round_t a, round_t b);
-    round_t distance;
-    distance = b - a;
-    return !distance[ROUND_W-1];
-  endfunction
-
   // Track each tile's rounds that are both built and committed. A tile window that passes its
   // hard deadline counts its rounds as committed also while its builder still waits for a lost
   // round before them, and a seam window must not read rows that are not yet built.
@@ -122,7 +115,7 @@ module psc_seam_sched
           built_q[t]      <= build_sched_built_i[t].round;
           built_seen_q[t] <= 1'b1;
         end
-        through_q[t] <= reached(tile_seam_committed_round_i[t], built_q[t]) ?
+        through_q[t] <= round_reached_by(tile_seam_committed_round_i[t], built_q[t]) ?
             tile_seam_committed_round_i[t] : built_q[t];
       end
     end
@@ -131,21 +124,6 @@ module psc_seam_sched
   // ---------------------------------------------------------------------------
   // Merge starts
   // ---------------------------------------------------------------------------
-
-  // Give a merge the slot of its tile of odd row + column, numbered as the command check does.
-  // Every pair of neighbours holds one such tile.
-  function automatic logic [1:0] pair_slot(int owner, int partner);
-    int slot;
-    int odd;
-    slot = 0;
-    odd = ((((owner / int'(GridCols)) + (owner % int'(GridCols))) & 1) == 1) ? owner : partner;
-    for (int t = 0; t < odd; t++) begin
-      if ((((t / int'(GridCols)) + (t % int'(GridCols))) & 1) == 1) begin
-        slot++;
-      end
-    end
-    return 2'(slot);
-  endfunction
 
   typedef struct packed {
     round_t start;
@@ -217,8 +195,8 @@ module psc_seam_sched
     // current round when the owner's builder waits for a lost round.
     assign queue_head[t] = queued_t'(head_word);
     assign start_due[t] = !queue_empty[t] && !start_pending_q[t] &&
-        (reached(queue_head[t].start, link_sched_round_i) ||
-         (built_seen_q[t] && reached(queue_head[t].start, built_q[t])));
+        (round_reached_by(queue_head[t].start, link_sched_round_i) ||
+         (built_seen_q[t] && round_reached_by(queue_head[t].start, built_q[t])));
   end
 
   logic start_take;
@@ -244,8 +222,8 @@ module psc_seam_sched
 
   // Take the partner from the merge's side: east for a ZZ seam, south for an XX seam
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_start
-    localparam logic [1:0] EastSlot = pair_slot(t, t + 1);
-    localparam logic [1:0] SouthSlot = pair_slot(t, t + GridCols);
+    localparam logic [1:0] EastSlot = pair_merge_slot(GridCols, t, t + 1);
+    localparam logic [1:0] SouthSlot = pair_merge_slot(GridCols, t, t + GridCols);
 
     logic vertical;
 
@@ -588,13 +566,14 @@ module psc_seam_sched
         ring_q[i] <= 1'b0;
         rebuild_late_q[i] <= 1'b0;
       end else begin
-        ready_q[i] <= reached(
+        ready_q[i] <= round_reached_by(
             last_q[i], through_q[merge_q[i].owner]
-        ) && reached(
+        ) && round_reached_by(
             last_q[i], through_q[merge_q[i].partner]
         );
-        ring_q[i] <= reached(limit_q[i], link_sched_round_i);
-        rebuild_late_q[i] <= reached(limit_q[i] - round_t'(RebuildMargin), link_sched_round_i);
+        ring_q[i] <= round_reached_by(limit_q[i], link_sched_round_i);
+        rebuild_late_q[i] <= round_reached_by(limit_q[i] - round_t'(RebuildMargin),
+            link_sched_round_i);
       end
     end
 
@@ -663,9 +642,9 @@ module psc_seam_sched
         front_due_q <= '0;
       end else begin
         due_valid_q[i] <= &cover_known;
-        due_q[i] <= reached(cover_last[1], cover_last[0]) ? cover_last[0] : cover_last[1];
+        due_q[i] <= round_reached_by(cover_last[1], cover_last[0]) ? cover_last[0] : cover_last[1];
         front_due_valid_q <= &front_known;
-        front_due_q <= reached(
+        front_due_q <= round_reached_by(
             front_cover_last[1], front_cover_last[0]
         ) ? front_cover_last[0] : front_cover_last[1];
       end

@@ -190,13 +190,13 @@ module psc_seam_sched_checker
   for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
     a_start_taken :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      start_pending_q[t] |-> reached(link_sched_round_i, start_merge_start[t]));
+      start_pending_q[t] |-> round_reached_by(link_sched_round_i, start_merge_start[t]));
 
     // A start is due early only after the owner built S, and a builder leads the current round
     // by at most AHEAD_ROUNDS + 1 rounds
     a_start_near :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      start_due[t] |-> reached(queue_head[t][ROUND_W+MERGE_LEN_W+DIST_W-:ROUND_W],
+      start_due[t] |-> round_reached_by(queue_head[t][ROUND_W+MERGE_LEN_W+DIST_W-:ROUND_W],
           link_sched_round_i + round_t'(MaxBuildLead)));
   end
 
@@ -440,17 +440,11 @@ module psc_seam_sched_checker
   end
 
   // A window is dispatched only once both tiles have built its rounds
-  function automatic logic reached(round_t a, round_t b);
-    round_t gap;
-    gap = b - a;
-    return !gap[ROUND_W-1];
-  endfunction
-
   for (genvar i = 0; i < ENTRIES; i++) begin : g_built
     a_dispatch_built :
     assert property (@(posedge clk_i) disable iff (checks_off)
-      dispatch[i] |-> reached(last_q[i], built_q[entry_owner[i]]) &&
-          reached(last_q[i], built_q[entry_partner[i]]));
+      dispatch[i] |-> round_reached_by(last_q[i], built_q[entry_owner[i]]) &&
+          round_reached_by(last_q[i], built_q[entry_partner[i]]));
   end
 
   logic unused_ready;
