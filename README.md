@@ -230,7 +230,9 @@ words of 33 to 64 bits on a `fakeram7_128x64`, and prints worst
 slack, total negative slack, cell area, macro count and the worst path of each
 unit. The slack is the synthesis tool's timing of the netlist with an ideal
 clock and before buffering. The layout section gives the units after routing.
-The figures below are of commit 4dedc6e, whose RTL is that of this release.
+The figures below are of commit 4dedc6e. The one later RTL commit, fff157e,
+moved the round compare and the merge slot numbering of several units into the
+package without a change of logic, and was not synthesized or laid out again.
 
 | variant | cells (registers) | cell area, of which macros | macros | worst slack | total negative slack | layout estimate of the tool |
 |---|---|---|---|---|---|---|
@@ -301,7 +303,8 @@ tile scheduler still changed: `psc_health_csr`, `psc_cmd_ctrl`,
 self-test, at commit 75387e6, and `psc_win_sched`, `psc_seam_decoder` and
 `psc_tile_decoder` at commit 4dedc6e. The only RTL files that differ between
 the two commits are the tile scheduler and its checker, which none of the
-first six units contains. The units have their default parameters, which are
+first six units contains. Commit fff157e, after both, was not laid out (see
+the synthesis section). The units have their default parameters, which are
 those of variant A. Slacks are in ps, and the layout time and memory are those
 of the flow on four threads, on a machine shared with other jobs.
 
